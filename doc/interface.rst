@@ -299,44 +299,84 @@ and its later pieces are discarded (see `Resets`_).
 Read path
 ---------
 
-Forwarded reads are translated like writes and queued in the non-posted queue of their
-direction (32 requests). At the egress port they are split at boundaries of the egress
-port's Max Read Request Size, aligned to it, and each piece is issued with the egress
-port's requester ID and a tag from a pool of 256. Before a piece is issued the tracker of
-its direction reserves completion buffer space for it (32 KB in 256-byte granules), so
-the infinite completion credits of an endpoint are always honoured. At most 128 pieces
-per direction are outstanding.
+Forwarded reads (MRd) are translated like writes and queued in the non-posted queue of
+their direction (32 requests, the non-posted header credits the bridge advertises). In
+the rest of this section X is the port the read arrived on and Y the port it is issued
+on.
 
-A received completion is accepted when its tag belongs to a live piece, its requester ID
-is the bridge's own on that port, its byte count equals the piece's remaining bytes, its
-lower address matches, its data does not overrun, and every completion except the last of
-a piece ends on a 64-byte address boundary. Anything else is an unexpected completion: it
-is dropped, logged and reported as Unexpected Completion on the port it arrived on.
+Splitting and issue. At Y a read is cut at multiples of Y's Max Read Request Size,
+sampled as each piece is issued, so every piece is naturally aligned. Each piece is an
+MRd with a 3-DW header below 4 GB and a 4-DW header otherwise, Y's own requester ID
+(bus, device, function 0), a tag from a pool of 256, and the TC and attributes of the
+original request. The first piece carries the request's First DW BE and the last piece
+its Last DW BE, and the DWs in between have all bytes enabled. A piece of one DW carries
+its only byte enables as First DW BE and has Last DW BE zero. A piece is issued only
+when the read's stamp allows it, Y's partner has a non-posted header credit, a tag is
+free, fewer than 128 pieces are live, and the tracker can reserve completion buffer
+space for it (32 KB in 256-byte granules, so the infinite completion credits of an
+endpoint are always honoured). Pieces are issued one per cycle at most, in request
+order. The non-posted credits of a read are released when its last piece has been
+issued or when it has ended.
 
-Completions are returned to the original requester in issue order from the tracker's
-ring head, with the original requester ID and tag, the bridge's completer ID on the
-requester's side, the byte count still to come and the lower address of the first
-returned byte. A returned completion carries at most the requester side's MPS and ends
-only at a 128-byte address boundary or at the end of the request (read completion
-boundary 128 bytes). The bridge waits until that much data has arrived.
+Completion intake. A completion received on Y is accepted when all of these hold: its
+tag belongs to a live piece, its requester ID is Y's own, its status is SC with data or
+UR or CA without data, its byte count equals the bytes the piece still expects, its
+lower address equals bits 6:0 of the address of the next byte the piece expects, its
+data does not go past the end of the piece, and, unless it is the last completion of the
+piece, it ends on a 64-byte address boundary. Anything else, locked completions and CRS
+included, is an unexpected completion: it is dropped, counted in Y's
+``UNEXPECTED_CPL``, logged and reported as Unexpected Completion on Y. A malformed
+completion is dropped as malformed and leaves its piece waiting.
 
-Every original request ends with exactly one outcome: all its data, the completer's
-error status (UR or CA, which ends the request and is passed on), or CA from the bridge
-after a completion timeout, containment or a reset of the completer's port. A completion
-timeout is reported on the port where the piece was issued, with the header of the piece.
-Once a request has ended early its other pieces become orphans. An orphan keeps its tag
-and granules until its own completion arrives or it times out. Its data is discarded
-without any log or error. The splitter issues no further piece of a request that has ended.
-A completion with UR or CA status ends its piece and frees its tag at once. A tag whose
-piece timed out or was flushed goes to a quarantine for one timeout period before reuse,
-and a completion carrying such a tag is unexpected.
+A poisoned completion that passes the checks is accepted. It is counted in Y's
+``POISONED``, logged and reported as Poisoned TLP Received on Y, and every completion
+returned to X that carries any of its bytes has ``m_*_tx_poison`` asserted.
 
-The timeout is programmed in microseconds from 50 to 50,000 (``CPL_TIMEOUT``) and counted
-on the oldest piece that has not received all its data. When the last completion of a
-piece and its timeout fall in the same cycle, the completion wins and the piece is
-complete.
+Returning data. Completions go back to the original requester in issue order. Each
+returned completion is a CplD with status SC, X's completer ID (bus, device, function
+0), the original requester ID, tag, TC and attributes, BCM zero, the byte count of the
+original request still to come (4096 is sent as 0) and bits 6:0 of the address of its
+first byte. The completions of one request leave in address order. Each ends at a
+multiple of 128 bytes or at the end of the request and carries at most X's Max Payload
+Size, sampled when the completion is built. How a request is cut within these rules is
+not specified. A completion is sent only after all its data has arrived, and it leaves
+after every posted write from Y that arrived before the last completion whose data it
+carries, unless the original request has Relaxed Ordering set.
 
-Poisoned completion data is returned with ``m_*_tx_poison`` set.
+Outcomes. Every forwarded read ends with exactly one outcome, sent to X in issue order:
+
+* all its data;
+* the completer's UR or CA, passed on with the same status;
+* CA from the bridge, after a completion timeout, containment, a reset of Y, or Y's Bus
+  Master Enable found clear when a piece was due.
+
+When a read ends early, the data of its pieces before the failure is returned first, then
+one completion without data carries the status, the byte count still to come and the
+lower address of the first byte not returned. A CA that the bridge generates is counted
+in X's ``CA`` and reported as Completer Abort on X with the header of that completion. A
+status passed on from the completer is neither counted nor reported again.
+
+Once a read has ended, no further piece of it is issued, and its pieces still in flight
+become orphans. An orphan keeps its tag and granules until its own completions arrive or
+it times out, and its data is discarded without any record or error request. A completion
+with UR or CA status ends its piece and frees its tag at once. A tag whose piece timed
+out or was ended by containment or a reset waits in a quarantine for one timeout period
+before reuse, and a completion carrying it is unexpected.
+
+Timeout. A piece's timer starts when it is issued. The timeout is programmed in
+microseconds from 50 to 50,000 (``CPL_TIMEOUT``) and counted with ``TIME_US``, so a piece
+times out between ``CPL_TIMEOUT`` - 1 and ``CPL_TIMEOUT`` microseconds after issue. It is
+checked on the oldest piece that has not received all its data. A timeout is counted in
+Y's ``CPL_TIMEOUT``, logged (reason 15) and reported as Completion Timeout on Y with the
+header of the piece, also for an orphan. When the last completion of a piece and its
+timeout fall in the same cycle, the completion wins and the piece is complete.
+
+Resets and containment. A reset of X discards the reads of X still queued (their credits
+are not released, because X restarts from its initial credits) and turns every issued
+piece of X's reads into an orphan, so nothing from a read that arrived before the reset
+is returned to X. A reset of Y, or containment, ends every queued read toward Y and
+every live piece with CA from the bridge. Completions arriving in containment find no
+live piece and are unexpected.
 
 Local completions
 -----------------
@@ -513,7 +553,7 @@ Offset  Name                  Counts
 0x10    ``UR``                requests answered or reported UR
 0x14    ``CA``                requests answered CA
 0x18    ``MALFORMED``         malformed TLPs
-0x1C    ``POISONED``          poisoned TLPs
+0x1C    ``POISONED``          poisoned TLPs (requests and accepted completions)
 0x20    ``UNEXPECTED_CPL``    unexpected completions
 0x24    ``CPL_TIMEOUT``       completion timeouts of pieces issued on this port
 0x28    ``OVERFLOW``          receiver overflows (two-way mode)
@@ -654,7 +694,7 @@ but the event is still counted and logged.
 =====  ==========================  ============================================================
 Code   Error                       Raised for
 =====  ==========================  ============================================================
-12     Poisoned TLP Received       poisoned requests
+12     Poisoned TLP Received       poisoned requests and accepted poisoned completions
 14     Completion Timeout          a piece issued on this port that timed out
 15     Completer Abort             CA completions the bridge sends
 16     Unexpected Completion       completions that match no live piece or break its rules

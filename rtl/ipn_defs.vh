@@ -127,6 +127,28 @@
 `define IPN_NP_DROP 3'd4
 `define IPN_NP_QUEUE_DEPTH 32
 
+// Read path
+`define IPN_NPQ_IDX_W 5
+`define IPN_MRRS_W 3
+`define IPN_PIECES 128
+`define IPN_PIECE_W 7
+`define IPN_TAGS 256
+`define IPN_GRANULES 128
+`define IPN_GRANULE_W 7
+`define IPN_GRANULE_BYTES 256
+`define IPN_MAX_PIECE_GRANULES_W 5
+`define IPN_CBUF_ROWS 512
+`define IPN_CBUF_ROW_W 9
+`define IPN_REQ_BYTES_W 13
+`define IPN_REQ_SERIAL_W 8
+`define IPN_RCPL_LEN_W 7
+`define IPN_RCPL_DATA_CRED_W 5
+`define IPN_DW_LANE_W 4
+`define IPN_US_W 16
+`define IPN_WINDOWS 2
+`define IPN_WIN_DIRECT 0
+`define IPN_WIN_LUT 1
+
 // Error request types: bit positions of the AER Uncorrectable Error Status register
 `define IPN_ERR_TYPE_W 5
 `define IPN_ERR_NONE 5'd0
