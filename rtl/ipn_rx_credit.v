@@ -11,6 +11,7 @@ module ipn_rx_credit (
     input wire [     `IPN_REL_DATA_W-1:0] posted_release_pd,
     input wire                            np_release_valid,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] np_release_data_credits,
+    input wire                            read_release_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Kept for the one-way pacer, which counts the posted TLPs it may release
     input wire                            rx_posted_valid,
@@ -35,9 +36,12 @@ module ipn_rx_credit (
   wire [`IPN_REL_DATA_W-1:0] posted_pd_next = posted_release_valid ? posted_release_pd : 12'd0;
 
   // Non-posted release path
-  wire [ `IPN_REL_HDR_W-1:0] np_ph_next = {7'd0, np_release_valid};
+  // A forwarded read releases its header from the read path, a local completion from the
+  // local completer, and both may come in one cycle. Reads carry no data.
+  wire [ `IPN_REL_HDR_W-1:0] np_ph_next;
   wire [`IPN_REL_DATA_W-1:0] np_pd_next;
 
+  assign np_ph_next = {7'd0, np_release_valid} + {7'd0, read_release_valid};
   assign np_pd_next = np_release_valid ? {3'd0, np_release_data_credits} : 12'd0;
 
   // Release registers

@@ -60,6 +60,7 @@ module ipn_rx_parser (
     output wire [`IPN_HDR_W-1:0] cpl_header,
     output wire                  cpl_poisoned,
     output wire                  cpl_malformed,
+    output wire [`IPN_SEQ_W-1:0] cpl_stamp,
 
     output wire                   cpl_beat_valid,
     output wire                   cpl_beat_sop,
@@ -98,7 +99,8 @@ module ipn_rx_parser (
   // Completion record layout
   localparam integer CplRecMalformed = 0;
   localparam integer CplRecPoisoned = 1;
-  localparam integer CplRecHeader = 2;
+  localparam integer CplRecStamp = 2;
+  localparam integer CplRecHeader = CplRecStamp + `IPN_SEQ_W;
   localparam integer CplRecWidth = CplRecHeader + 3 * 32;
 
   integer                      i;
@@ -476,10 +478,13 @@ module ipn_rx_parser (
     ctx_id_reg
   };
   wire [CplRecWidth-1:0] old_cpl_record = {
-    ctx_header_reg[95:0], ctx_poison_reg & ctx_with_data_reg, 1'b1
+    ctx_header_reg[95:0], ctx_stamp_reg, ctx_poison_reg & ctx_with_data_reg, 1'b1
   };
   wire [CplRecWidth-1:0] cur_cpl_record = {
-    beat_start ? new_header[95:0] : ctx_header_reg[95:0], cur_poison & cur_with_data, cur_malformed
+    beat_start ? new_header[95:0] : ctx_header_reg[95:0],
+    beat_start ? posted_arrival_count : ctx_stamp_reg,
+    cur_poison & cur_with_data,
+    cur_malformed
   };
 
   wire old_req_push = truncate & ~ctx_cpl_reg;
@@ -574,6 +579,7 @@ module ipn_rx_parser (
   assign cpl_header          = {32'd0, cpl_head[CplRecHeader+:96]};
   assign cpl_poisoned        = cpl_head[CplRecPoisoned];
   assign cpl_malformed       = cpl_head[CplRecMalformed];
+  assign cpl_stamp           = cpl_head[CplRecStamp+:`IPN_SEQ_W];
 
   // Completion beats leave straight from the input register
   assign cpl_beat_valid      = (beat_start & new_cpl) | (beat_cont & ctx_cpl_reg);

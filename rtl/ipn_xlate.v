@@ -7,8 +7,8 @@
 
 `include "ipn_defs.vh"
 
-// The lookup-table window and the read path are not built, so their build options,
-// BAR4 hit and BAR4 base are not read yet.
+// The lookup-table window is not built, so its build option, BAR4 hit and BAR4 base are
+// not read yet.
 /* verilator lint_off UNUSEDPARAM */
 module ipn_xlate #(
     // the top passes the 1-bit IPN_SIDE_* codes
@@ -45,6 +45,7 @@ module ipn_xlate #(
     input wire                            req_malformed,
     input wire                            req_has_entry,
     input wire [          `IPN_SEQ_W-1:0] req_seq,
+    input wire [          `IPN_SEQ_W-1:0] req_stamp,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits,
 
     // live configuration, two banks
@@ -100,6 +101,9 @@ module ipn_xlate #(
     output wire [           `IPN_BE_W-1:0] np_last_be,
     output wire [         `IPN_ADDR_W-1:0] np_addr,
     output wire [`IPN_TLP_DATA_CRED_W-1:0] np_data_credits,
+    output wire [          `IPN_SEQ_W-1:0] np_stamp,
+    output wire                            np_window,
+    output wire                            np_epoch,
 
     // one event per record
     output wire                       ev_valid,
@@ -122,7 +126,7 @@ module ipn_xlate #(
 
   // Record fields carried unchanged through the pipeline
   localparam integer RecordWidth = 1 + `IPN_KIND_W + `IPN_HDR_W + `IPN_ADDR_W + `IPN_LEN_W +
-      2 * `IPN_BE_W + `IPN_RID_W + `IPN_TAG_W + `IPN_TC_W + `IPN_ATTR_W + 64 + `IPN_SEQ_W +
+      2 * `IPN_BE_W + `IPN_RID_W + `IPN_TAG_W + `IPN_TC_W + `IPN_ATTR_W + 64 + 2 * `IPN_SEQ_W +
       `IPN_TLP_DATA_CRED_W + 1;
 
   // Decisions taken in the first stage
@@ -155,6 +159,7 @@ module ipn_xlate #(
     req_attr,
     req_immediate,
     req_seq,
+    req_stamp,
     req_data_credits,
     live_epoch
   };
@@ -368,12 +373,13 @@ module ipn_xlate #(
   wire [         `IPN_ATTR_W-1:0] check_attr;
   wire [                    63:0] check_immediate;
   wire [          `IPN_SEQ_W-1:0] check_seq;
+  wire [          `IPN_SEQ_W-1:0] check_stamp;
   wire [`IPN_TLP_DATA_CRED_W-1:0] check_data_credits;
   wire                            check_epoch;
 
   assign {check_posted, check_kind, check_header, check_addr, check_length, check_first_be,
           check_last_be, check_requester_id, check_tag, check_tc, check_attr, check_immediate,
-          check_seq, check_data_credits, check_epoch} = check_record_reg;
+          check_seq, check_stamp, check_data_credits, check_epoch} = check_record_reg;
 
   wire check_overflow;
   wire check_malformed;
@@ -415,6 +421,7 @@ module ipn_xlate #(
   reg [ `IPN_ERR_TYPE_W-1:0] decision_err_type;
   reg [   `IPN_REASON_W-1:0] decision_reason;
   reg                        decision_forwarded;
+  reg                        decision_read_forward;
 
   always @* begin
     decision_rec_kind  = `IPN_PREC_SKIP;
@@ -423,6 +430,7 @@ module ipn_xlate #(
     decision_err_type  = `IPN_ERR_NONE;
     decision_reason    = `IPN_REASON_NONE;
     decision_forwarded = 1'b0;
+    decision_read_forward = 1'b0;
 
     if (check_overflow) begin
       decision_err_type = `IPN_ERR_RECEIVER_OVERFLOW;
@@ -479,9 +487,11 @@ module ipn_xlate #(
     end else if (check_posted) begin  // rule 10
       decision_rec_kind  = `IPN_PREC_FORWARD;
       decision_forwarded = 1'b1;
+    end else if (READ_PATH_EN != 0) begin
+      decision_np_action    = `IPN_NP_FORWARD;
+      decision_forwarded    = 1'b1;
+      decision_read_forward = 1'b1;
     end else begin
-      // Forwarding a read needs the non-posted queue and tracker, which this
-      // build does not have, so every build answers UR here.
       decision_err_type = `IPN_ERR_UNSUPPORTED;
       decision_reason   = `IPN_REASON_NO_READ_PATH;
     end
@@ -515,6 +525,8 @@ module ipn_xlate #(
   reg [           `IPN_BE_W-1:0] np_last_be_reg;
   reg [         `IPN_ADDR_W-1:0] np_addr_reg;
   reg [`IPN_TLP_DATA_CRED_W-1:0] np_data_credits_reg;
+  reg [          `IPN_SEQ_W-1:0] np_stamp_reg;
+  reg                            np_epoch_reg;
   reg                            ev_valid_reg;
   reg [     `IPN_ERR_TYPE_W-1:0] ev_err_type_reg;
   reg [       `IPN_REASON_W-1:0] ev_reason_reg;
@@ -568,15 +580,23 @@ module ipn_xlate #(
     np_length_reg       <= check_length;
     np_first_be_reg     <= check_first_be;
     np_last_be_reg      <= check_last_be;
-    np_addr_reg         <= check_addr;
     np_data_credits_reg <= check_data_credits;
+    np_stamp_reg        <= check_stamp;
+    np_epoch_reg        <= check_epoch;
+    // A forwarded read goes out with the translated address. The local completer needs
+    // the address as received, for BAR0 offsets and lower addresses.
+    if (decision_read_forward) begin
+      np_addr_reg <= check_translated_reg;
+    end else begin
+      np_addr_reg <= check_addr;
+    end
 
-    ev_err_type_reg     <= decision_err_type;
-    ev_reason_reg       <= decision_reason;
-    ev_posted_reg       <= check_posted;
-    ev_forwarded_reg    <= decision_forwarded;
-    ev_header_reg       <= check_header;
-    ev_epoch_reg        <= check_epoch;
+    ev_err_type_reg  <= decision_err_type;
+    ev_reason_reg    <= decision_reason;
+    ev_posted_reg    <= check_posted;
+    ev_forwarded_reg <= decision_forwarded;
+    ev_header_reg    <= check_header;
+    ev_epoch_reg     <= check_epoch;
   end
 
   assign rec_wr_valid    = rec_wr_valid_reg;
@@ -606,6 +626,9 @@ module ipn_xlate #(
   assign np_last_be      = np_last_be_reg;
   assign np_addr         = np_addr_reg;
   assign np_data_credits = np_data_credits_reg;
+  assign np_stamp        = np_stamp_reg;
+  assign np_window       = `IPN_WIN_DIRECT;
+  assign np_epoch        = np_epoch_reg;
 
   assign ev_valid        = ev_valid_reg;
   assign ev_err_type     = ev_err_type_reg;

@@ -46,9 +46,10 @@ module ipn_local_cpl_checker (
   end
 
   // Input contract
-  a_no_forward :
+  // Forwarded reads belong to the read path and are never queued here
+  a_forward_ignored :
   assert property (@(posedge clk) disable iff (!rst_n)
-      np_valid |-> np_action inside {`IPN_NP_UR, `IPN_NP_CA, `IPN_NP_BAR0_READ, `IPN_NP_DROP});
+      np_valid && (np_action == `IPN_NP_FORWARD) |-> !queue_push);
 
   a_credit_limit :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= Depth);

@@ -10,6 +10,7 @@ module ipn_rx_credit_checker (
     input wire [      `IPN_REL_DATA_W-1:0] posted_release_pd,
     input wire                             np_release_valid,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] np_release_data_credits,
+    input wire                             read_release_valid,
     input wire                             rx_posted_valid,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
     input wire [       `IPN_REL_HDR_W-1:0] rx_release_ph,
@@ -82,17 +83,18 @@ module ipn_rx_credit_checker (
   end
   a_np_follows:
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |=> rx_release_nph == ($past(np_release_valid) ? 1 : 0) &&
+      rst_n |=> rx_release_nph == ($past(np_release_valid) ? 1 : 0) +
+      ($past(read_release_valid) ? 1 : 0) &&
       rx_release_npd == ($past(np_release_valid) ? $past(np_release_data_credits) : 0))
   else begin
     failures++;
     $error("a_np_follows");
   end
 
-  // One non-posted request per cycle at most, with its data credits
+  // One local and one forwarded non-posted request per cycle at most, data only local
   a_np_bounds:
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_release_nph <= 1 && rx_release_npd <= 256 && (rx_release_npd == 0 || rx_release_nph == 1))
+      rx_release_nph <= 2 && rx_release_npd <= 256 && (rx_release_npd == 0 || rx_release_nph >= 1))
   else begin
     failures++;
     $error("a_np_bounds");
@@ -119,6 +121,7 @@ bind ipn_rx_credit ipn_rx_credit_checker u_checker (
     .posted_release_pd      (posted_release_pd),
     .np_release_valid       (np_release_valid),
     .np_release_data_credits(np_release_data_credits),
+    .read_release_valid     (read_release_valid),
     .rx_posted_valid        (rx_posted_valid),
     .rx_posted_data_credits (rx_posted_data_credits),
     .rx_release_ph          (rx_release_ph),

@@ -97,7 +97,12 @@ module ipn_xlate_checker #(
   // Decisions this build can take
   a_np_action_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      np_valid |-> np_action inside {`IPN_NP_UR, `IPN_NP_CA, `IPN_NP_BAR0_READ, `IPN_NP_DROP});
+      np_valid |-> np_action inside {`IPN_NP_UR, `IPN_NP_CA, `IPN_NP_BAR0_READ, `IPN_NP_DROP,
+          `IPN_NP_FORWARD});
+
+  a_np_forward_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      np_valid |-> (np_action == `IPN_NP_FORWARD) == ev_forwarded);
 
   a_np_not_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) np_valid |-> np_kind != `IPN_KIND_RESERVED);
@@ -124,7 +129,7 @@ module ipn_xlate_checker #(
 
   a_forward_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_valid && ev_forwarded |-> rec_wr_valid && (rec_wr_kind == `IPN_PREC_FORWARD) &&
+      ev_valid && ev_forwarded && ev_posted |-> rec_wr_valid && (rec_wr_kind == `IPN_PREC_FORWARD) &&
       (ev_err_type == `IPN_ERR_NONE) && (ev_reason == `IPN_REASON_NONE));
 
   a_forward_flagged :

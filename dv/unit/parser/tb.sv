@@ -252,6 +252,7 @@ module tb;
       .posted_release_pd      (posted_release_pd),
       .np_release_valid       (np_release_valid),
       .np_release_data_credits(np_release_data_credits),
+      .read_release_valid     (1'b0),
       .rx_posted_valid        (rx_posted_valid),
       .rx_posted_data_credits (rx_posted_data_credits),
       .rx_release_ph          (rx_release_ph),

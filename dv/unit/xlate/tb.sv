@@ -11,8 +11,9 @@ module tb;
   always #1 clk = ~clk;
 
   xlate_harness #(
-      .SIDE       (0),
-      .DOORBELL_EN(1)
+      .SIDE        (0),
+      .DOORBELL_EN (1),
+      .READ_PATH_EN(1)
   ) u_host (
       .clk   (clk),
       .done  (host_done),
@@ -20,8 +21,9 @@ module tb;
   );
 
   xlate_harness #(
-      .SIDE       (1),
-      .DOORBELL_EN(0)
+      .SIDE        (1),
+      .DOORBELL_EN (0),
+      .READ_PATH_EN(0)
   ) u_secure (
       .clk   (clk),
       .done  (secure_done),

@@ -5,6 +5,7 @@
 module xlate_harness #(
     parameter integer SIDE        = 0,
     parameter integer DOORBELL_EN = 1,
+    parameter integer READ_PATH_EN = 1,
     parameter integer PHASES      = 40
 ) (
     input  logic clk,
@@ -219,7 +220,7 @@ module xlate_harness #(
       .SIDE         (SIDE),
       .LUT_WINDOW_EN(1),
       .DOORBELL_EN  (DOORBELL_EN),
-      .READ_PATH_EN (1)
+      .READ_PATH_EN (READ_PATH_EN)
   ) u_xlate (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -488,6 +489,10 @@ module xlate_harness #(
 
     if (r.posted) begin
       o.rec_kind  = `IPN_PREC_FORWARD;
+      o.rec_addr  = translated;
+      o.forwarded = 1;
+    end else if (READ_PATH_EN != 0) begin
+      o.np_action = `IPN_NP_FORWARD;
       o.rec_addr  = translated;
       o.forwarded = 1;
     end else begin
@@ -773,16 +778,19 @@ module xlate_harness #(
         if (o.np_valid) begin
           decision_t d;
           d = '{o.np_action, req.kind, req.requester_id, req.tag, req.tc, req.attr, req.length,
-                req.first_be, req.last_be, req.addr, req.data_credits};
+                req.first_be, req.last_be,
+                (o.np_action == `IPN_NP_FORWARD) ? o.rec_addr : req.addr, req.data_credits};
           if (req.kind == `IPN_KIND_ATOMIC && req.header[28:24] == `IPN_TYPE_CAS) begin
             d.kind = `IPN_KIND_ATOMIC_CAS;
             cas_seen++;
           end
           expected_decisions.push_back(d);
-          expected_releases.push_back(req.data_credits);
-          if (o.np_action != `IPN_NP_DROP) expected_completions.push_back(expected_completion(d));
+          // a forwarded read belongs to the read path, which releases its credit
+          if (o.np_action != `IPN_NP_FORWARD) expected_releases.push_back(req.data_credits);
+          if (o.np_action != `IPN_NP_DROP && o.np_action != `IPN_NP_FORWARD)
+            expected_completions.push_back(expected_completion(d));
           if (o.np_action == `IPN_NP_BAR0_READ) expected_reads.push_back(req.addr[13:2]);
-          outstanding++;
+          if (o.np_action != `IPN_NP_FORWARD) outstanding++;
           action_seen[o.np_action]++;
         end
         reason_seen[o.reason]++;
@@ -1063,6 +1071,7 @@ module xlate_harness #(
     for (int reason = 1; reason <= 14; reason++) begin
       if (reason == `IPN_REASON_UNEXPECTED_CPL) continue;
       if (reason == `IPN_REASON_SECURE_RANGE && SIDE != 0) continue;
+      if (reason == `IPN_REASON_NO_READ_PATH && READ_PATH_EN != 0) continue;
       if (reason_seen[reason] == 0) fail($sformatf("reason %0d never taken", reason));
     end
     if (reason_seen[`IPN_REASON_SECURE_RANGE] != 0 && SIDE != 0)
@@ -1072,6 +1081,8 @@ module xlate_harness #(
           action_seen[i] == 0)
         fail($sformatf("non-posted action %0d never taken", i));
     end
+    if (READ_PATH_EN != 0 && action_seen[`IPN_NP_FORWARD] == 0) fail("no read forwarded");
+    if (READ_PATH_EN == 0 && action_seen[`IPN_NP_FORWARD] != 0) fail("read forwarded without a read path");
     if (kind_seen[`IPN_PREC_FORWARD] == 0 || kind_seen[`IPN_PREC_SKIP] == 0)
       fail("posted record kinds missing");
     if (DOORBELL_EN != 0 && kind_seen[`IPN_PREC_DOORBELL] == 0) fail("no doorbell record");
