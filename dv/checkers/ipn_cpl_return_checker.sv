@@ -1,0 +1,107 @@
+// Assertions of the return engine toward the requester port
+
+`include "ipn_defs.vh"
+
+module ipn_cpl_return_checker (
+    input wire                             clk,
+    input wire                             rst_n,
+    input wire                             req_rst_n,
+    input wire                             rcpl_valid,
+    input wire                             rcpl_ready,
+    input wire [  `IPN_CPL_STATUS_W-1:0]   rcpl_status,
+    input wire [        `IPN_BCNT_W-1:0]   rcpl_byte_count,
+    input wire [       `IPN_LADDR_W-1:0]   rcpl_lower_addr,
+    input wire [         `IPN_RID_W-1:0]   rcpl_requester_id,
+    input wire [         `IPN_TAG_W-1:0]   rcpl_tag,
+    input wire [    `IPN_RCPL_LEN_W-1:0]   rcpl_length,
+    input wire [    `IPN_CBUF_ROW_W-1:0]   rcpl_row,
+    input wire [     `IPN_DW_LANE_W-1:0]   rcpl_dw,
+    input wire                             rcpl_poison,
+    input wire [`IPN_RCPL_DATA_CRED_W-1:0] rcpl_data_credits,
+    input wire [                    8:0]   accepted,
+    input wire [                    8:0]   sent,
+    input wire                             rcpl_sent,
+    input wire                             close_valid,
+    input wire                             head_sync,
+    input wire                             head_present
+);
+
+  localparam integer FieldsW = `IPN_CPL_STATUS_W + `IPN_BCNT_W + `IPN_LADDR_W + `IPN_RID_W +
+      `IPN_TAG_W + `IPN_RCPL_LEN_W + `IPN_CBUF_ROW_W + `IPN_DW_LANE_W + 1 +
+      `IPN_RCPL_DATA_CRED_W;
+
+  wire [FieldsW-1:0] fields = {
+    rcpl_status,
+    rcpl_byte_count,
+    rcpl_lower_addr,
+    rcpl_requester_id,
+    rcpl_tag,
+    rcpl_length,
+    rcpl_row,
+    rcpl_dw,
+    rcpl_poison,
+    rcpl_data_credits
+  };
+
+  // Handshake held until taken, except across a reset of X
+  a_rcpl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcpl_valid && !rcpl_ready |=> !req_rst_n || (rcpl_valid && $stable(fields)));
+  a_rcpl_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !req_rst_n |-> !rcpl_valid);
+
+  // Shape of each completion
+  a_rcpl_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcpl_valid |-> (rcpl_length <= `IPN_MAX_PAYLOAD_DW) &&
+      ((rcpl_status == `IPN_CPL_SC) == (rcpl_length != 0)));
+  a_rcpl_credits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcpl_valid |-> rcpl_data_credits == (rcpl_length + 3) / 4);
+  a_rcpl_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcpl_valid |-> rcpl_status == `IPN_CPL_SC || rcpl_status == `IPN_CPL_UR ||
+      rcpl_status == `IPN_CPL_CA);
+  a_rcpl_no_poison_without_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcpl_valid && rcpl_length == 0 |-> !rcpl_poison);
+
+  // The builder never reports more than it took
+  wire [8:0] outstanding = accepted - sent;
+
+  a_sent_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding < 9'd256);
+  a_sent_needs_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n || !req_rst_n)
+      rcpl_sent |-> outstanding != 0);
+
+  // A piece closes only from a snapshot of itself
+  a_close_on_present_piece :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid |-> head_sync && head_present);
+
+endmodule
+
+bind ipn_cpl_return ipn_cpl_return_checker u_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .req_rst_n        (req_rst_n),
+    .rcpl_valid       (rcpl_valid),
+    .rcpl_ready       (rcpl_ready),
+    .rcpl_status      (rcpl_status),
+    .rcpl_byte_count  (rcpl_byte_count),
+    .rcpl_lower_addr  (rcpl_lower_addr),
+    .rcpl_requester_id(rcpl_requester_id),
+    .rcpl_tag         (rcpl_tag),
+    .rcpl_length      (rcpl_length),
+    .rcpl_row         (rcpl_row),
+    .rcpl_dw          (rcpl_dw),
+    .rcpl_poison      (rcpl_poison),
+    .rcpl_data_credits(rcpl_data_credits),
+    .accepted         (accepted_reg),
+    .sent             (sent_reg),
+    .rcpl_sent        (rcpl_sent),
+    .close_valid      (close_valid),
+    .head_sync        (head_sync),
+    .head_present     (head_present)
+);

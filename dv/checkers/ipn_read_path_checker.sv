@@ -1,0 +1,125 @@
+// Assertions of the read path as a whole: outcomes per request and the port handshakes
+
+`include "ipn_defs.vh"
+
+module ipn_read_path_checker (
+    input wire clk,
+    input wire rst_n,
+    input wire req_rst_n,
+    input wire cpl_rst_n,
+
+    input wire                   cpl_cfg_bus_master_en,
+    input wire                   piece_valid,
+    input wire                   piece_ready,
+    input wire [`IPN_ADDR_W-1:0] piece_addr,
+    input wire [ `IPN_LEN_W-1:0] piece_length,
+    input wire [  `IPN_BE_W-1:0] piece_first_be,
+    input wire [  `IPN_BE_W-1:0] piece_last_be,
+    input wire [ `IPN_TAG_W-1:0] piece_tag,
+
+    input wire                               alloc_valid,
+    input wire                               alloc_dead,
+    input wire                               alloc_first,
+    input wire [`IPN_REQ_SERIAL_W-1:0]       alloc_serial,
+    input wire [         `IPN_TAG_W-1:0]     alloc_tag,
+    input wire                               alloc_tag_valid,
+    input wire [       `IPN_PIECE_W:0]       free_pieces,
+
+    input wire                         rcpl_valid,
+    input wire                         rcpl_ready,
+    input wire [`IPN_CPL_STATUS_W-1:0] rcpl_status,
+    input wire                         offer_closes,
+    input wire                         close_valid,
+    input wire                         head_last,
+    input wire                         head_orphan,
+    input wire [`IPN_REQ_SERIAL_W-1:0] head_serial,
+    input wire                         ring_live,
+
+    input wire ev_cpl_valid,
+    input wire ev_timeout_valid,
+    input wire ev_abort_valid
+);
+
+  // Piece handshake held until issued
+  localparam integer PieceW = `IPN_ADDR_W + `IPN_LEN_W + 2 * `IPN_BE_W + `IPN_TAG_W;
+
+  wire [PieceW-1:0] piece_fields = {
+    piece_addr, piece_length, piece_first_be, piece_last_be, piece_tag
+  };
+
+  // An offered piece is withdrawn when Y's Bus Master Enable clears
+  a_piece_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_valid && !piece_ready |=> !req_rst_n || !cpl_rst_n || !cpl_cfg_bus_master_en ||
+      !$past(cpl_cfg_bus_master_en) || (piece_valid && $stable(piece_fields)));
+  a_piece_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_valid && piece_ready |-> alloc_valid && !alloc_dead && alloc_tag_valid &&
+      (piece_tag == alloc_tag));
+  a_entry_room :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_pieces != 0);
+
+  // No completion leaves without a live tracker entry
+  a_return_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) rcpl_valid |-> ring_live);
+
+  // Every request gets exactly one outcome, unless a reset of X made it an orphan
+  wire accept = rcpl_valid && rcpl_ready;
+  wire outcome = accept && ((rcpl_status != `IPN_CPL_SC) || (offer_closes && head_last));
+  reg [(1<<`IPN_REQ_SERIAL_W)-1:0] outcome_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outcome_seen_reg <= '0;
+    end else begin
+      if (outcome) outcome_seen_reg[head_serial] <= 1'b1;
+      if (alloc_valid && alloc_first) outcome_seen_reg[alloc_serial] <= 1'b0;
+    end
+  end
+
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) outcome |-> !outcome_seen_reg[head_serial]);
+  a_outcome_before_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid && head_last && !outcome |-> outcome_seen_reg[head_serial] || head_orphan);
+
+  // Events are pulses of one cycle each at most per stream, so nothing is checked on them
+  // beyond their reset value
+  a_events_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !ev_cpl_valid && !ev_timeout_valid && !ev_abort_valid);
+
+endmodule
+
+bind ipn_read_path ipn_read_path_checker u_checker (
+    .cpl_cfg_bus_master_en(cpl_cfg_bus_master_en),
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .req_rst_n       (req_rst_n),
+    .cpl_rst_n       (cpl_rst_n),
+    .piece_valid     (piece_valid),
+    .piece_ready     (piece_ready),
+    .piece_addr      (piece_addr),
+    .piece_length    (piece_length),
+    .piece_first_be  (piece_first_be),
+    .piece_last_be   (piece_last_be),
+    .piece_tag       (piece_tag),
+    .alloc_valid     (alloc_valid),
+    .alloc_dead      (alloc_dead),
+    .alloc_first     (alloc_first),
+    .alloc_serial    (alloc_serial),
+    .alloc_tag       (alloc_tag),
+    .alloc_tag_valid (alloc_tag_valid),
+    .free_pieces     (free_pieces),
+    .rcpl_valid      (rcpl_valid),
+    .rcpl_ready      (rcpl_ready),
+    .rcpl_status     (rcpl_status),
+    .offer_closes    (u_return.offer_closes_reg),
+    .close_valid     (close_valid),
+    .head_last       (ret_last),
+    .head_orphan     (ret_orphan),
+    .head_serial     (ret_serial),
+    .ring_live       (u_tracker.return_reg != u_tracker.tail_reg),
+    .ev_cpl_valid    (ev_cpl_valid),
+    .ev_timeout_valid(ev_timeout_valid),
+    .ev_abort_valid  (ev_abort_valid)
+);

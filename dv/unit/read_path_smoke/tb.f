@@ -1,0 +1,17 @@
++incdir+rtl
+rtl/ipn_ram_1r1w.v
+rtl/ipn_tag_fifo.v
+rtl/ipn_tag_pool.v
+rtl/ipn_cbuf.v
+rtl/ipn_cpl_intake.v
+rtl/ipn_cpl_timeout.v
+rtl/ipn_tracker.v
+rtl/ipn_cpl_return.v
+rtl/ipn_np_queue.v
+rtl/ipn_splitter.v
+rtl/ipn_read_path.v
+-f dv/macros/macros.f
+dv/checkers/ipn_tracker_checker.sv
+dv/checkers/ipn_cpl_return_checker.sv
+dv/checkers/ipn_read_path_checker.sv
+dv/unit/read_path_smoke/tb.sv
