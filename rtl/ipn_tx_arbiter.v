@@ -1,8 +1,9 @@
 // Egress arbiter of one port.
-// Every source gets a candidate register one cycle ahead: the posted queue's next piece
-// (split at the egress MPS, with its header) and the local completion (stamp checked).
-// Each candidate also holds its consumed-plus-needed credit sums, so the issue cycle only
-// compares them with the partner's limits before the round robin picks one for the builder.
+// Five sources take turns round robin: the posted queue's next piece (split at the egress
+// MPS), the local completer, read pieces, returned completions and MSI-X writes. Every
+// credit check starts from registered sums and limits, so no input reaches the grant
+// through an adder. Where two sources share a class, the check is made a cycle ahead for
+// each outcome of the current grant and picked by the registered outcome.
 
 `include "ipn_defs.vh"
 
@@ -40,43 +41,81 @@ module ipn_tx_arbiter (
     input  wire                         cpl_stamp_en,
     input  wire [       `IPN_SEQ_W-1:0] cpl_stamp,
 
+    // Read pieces issued on this port
+    input  wire                   piece_valid,
+    output wire                   piece_ready,
+    input  wire [`IPN_ADDR_W-1:0] piece_addr,
+    input  wire [ `IPN_LEN_W-1:0] piece_length,
+    input  wire [  `IPN_BE_W-1:0] piece_first_be,
+    input  wire [  `IPN_BE_W-1:0] piece_last_be,
+    input  wire [ `IPN_TAG_W-1:0] piece_tag,
+    input  wire [  `IPN_TC_W-1:0] piece_tc,
+    input  wire [`IPN_ATTR_W-1:0] piece_attr,
+
+    // Completions returned for this port's own reads
+    input  wire                             rcpl_valid,
+    output wire                             rcpl_ready,
+    input  wire [    `IPN_CPL_STATUS_W-1:0] rcpl_status,
+    input  wire [          `IPN_BCNT_W-1:0] rcpl_byte_count,
+    input  wire [         `IPN_LADDR_W-1:0] rcpl_lower_addr,
+    input  wire [           `IPN_RID_W-1:0] rcpl_requester_id,
+    input  wire [           `IPN_TAG_W-1:0] rcpl_tag,
+    input  wire [            `IPN_TC_W-1:0] rcpl_tc,
+    input  wire [          `IPN_ATTR_W-1:0] rcpl_attr,
+    input  wire [      `IPN_RCPL_LEN_W-1:0] rcpl_length,
+    input  wire [      `IPN_CBUF_ROW_W-1:0] rcpl_row,
+    input  wire [       `IPN_DW_LANE_W-1:0] rcpl_dw,
+    input  wire                             rcpl_poison,
+    input  wire [`IPN_RCPL_DATA_CRED_W-1:0] rcpl_data_credits,
+
+    // MSI-X writes of this port
+    input  wire                   msix_valid,
+    output wire                   msix_ready,
+    input  wire [`IPN_ADDR_W-1:0] msix_addr,
+    input  wire [           31:0] msix_data,
+
     // Partner credits and config shadow
     input wire [  `IPN_HDR_CRED_W-1:0] partner_ph_limit,
     input wire [ `IPN_DATA_CRED_W-1:0] partner_pd_limit,
+    input wire [  `IPN_HDR_CRED_W-1:0] partner_nph_limit,
+    input wire [ `IPN_DATA_CRED_W-1:0] partner_npd_limit,
     input wire [  `IPN_HDR_CRED_W-1:0] partner_cplh_limit,
     input wire [ `IPN_DATA_CRED_W-1:0] partner_cpld_limit,
-    // NPH and NPD wait for the non-posted splitter
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`IPN_CRED_CLASSES-1:0] partner_infinite,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [       `IPN_BUS_W-1:0] cfg_bus,
     input wire [    `IPN_DEVICE_W-1:0] cfg_device,
     input wire [       `IPN_MPS_W-1:0] cfg_mps,
     input wire                         cfg_bus_master_en,
 
     // Builder
-    output wire                  cmd_valid,
-    input  wire                  cmd_ready,
-    output wire                  cmd_posted,
-    output wire [`IPN_HDR_W-1:0] cmd_header,
-    output wire                  cmd_header_4dw,
-    output wire [           6:0] cmd_length,
-    output wire [          11:0] cmd_src_dw,
-    output wire [          63:0] cmd_data,
-    output wire                  cmd_last_piece,
-    output wire [           4:0] cmd_data_credits,
-    output wire                  discard_req,
-    input  wire                  builder_idle,
-    input  wire                  refund_valid,
-    input  wire [           1:0] refund_ph,
-    input  wire [           5:0] refund_pd
+    output wire                       cmd_valid,
+    input  wire                       cmd_ready,
+    output wire                       cmd_posted,
+    output wire [     `IPN_HDR_W-1:0] cmd_header,
+    output wire                       cmd_header_4dw,
+    output wire [                6:0] cmd_length,
+    output wire [               11:0] cmd_src_dw,
+    output wire [               63:0] cmd_data,
+    output wire                       cmd_last_piece,
+    output wire [                4:0] cmd_data_credits,
+    output wire                       cmd_return,
+    output wire                       cmd_poison,
+    output wire [`IPN_CBUF_ROW_W-1:0] cmd_cbuf_row,
+    output wire [ `IPN_DW_LANE_W-1:0] cmd_cbuf_dw,
+    output wire                       discard_req,
+    input  wire                       builder_idle,
+    input  wire                       refund_valid,
+    input  wire [                1:0] refund_ph,
+    input  wire [                5:0] refund_pd
 );
 
-  // Sources, in round-robin order. Later sources (non-posted splitter, return engine,
-  // MSI-X) take further indices.
-  localparam integer Sources = 2;
+  // Sources, in round-robin order
+  localparam integer Sources = 5;
   localparam integer SourcePosted = 0;
   localparam integer SourceCpl = 1;
+  localparam integer SourcePiece = 2;
+  localparam integer SourceReturn = 3;
+  localparam integer SourceMsix = 4;
   localparam integer OneSource = 1;
 
   localparam integer HdrWidth = `IPN_HDR_CRED_W;
@@ -102,6 +141,7 @@ module ipn_tx_arbiter (
   // Consumed counters
   reg  [  HdrWidth-1:0] ph_consumed_reg;
   reg  [ DataWidth-1:0] pd_consumed_reg;
+  reg  [  HdrWidth-1:0] nph_consumed_reg;
   reg  [  HdrWidth-1:0] cplh_consumed_reg;
   reg  [ DataWidth-1:0] cpld_consumed_reg;
 
@@ -113,43 +153,65 @@ module ipn_tx_arbiter (
   reg  [          10:0] write_offset_reg;
 
   // Next piece of the head write
-  wire [          11:0] piece_addr_lo;
-  wire [          10:0] piece_left;
-  wire [          10:0] piece_offset;
-  wire [           6:0] piece_room;
-  wire [          10:0] piece_dws;
-  wire                  piece_last;
-  wire [           3:0] piece_first_be;
-  wire [           3:0] piece_last_be;
-  wire [          63:0] piece_addr;
-  wire                  piece_4dw;
-  wire [           4:0] piece_credits;
-  wire [          31:0] piece_dw0;
-  wire [          31:0] piece_dw1;
-  wire [`IPN_HDR_W-1:0] piece_header;
+  wire [          11:0] split_addr_lo;
+  wire [          10:0] split_left;
+  wire [          10:0] split_offset;
+  wire [           6:0] split_room;
+  wire [          10:0] split_dws;
+  wire                  split_last;
+  wire [           3:0] split_first_be;
+  wire [           3:0] split_last_be;
+  wire [          63:0] split_addr;
+  wire                  split_4dw;
+  wire [           4:0] split_credits;
+  wire [          31:0] split_dw0;
+  wire [          31:0] split_dw1;
+  wire [`IPN_HDR_W-1:0] split_header;
 
-  assign piece_addr_lo = write_active_reg ? write_addr_lo_reg : head_addr[11:0];
-  assign piece_left = write_active_reg ? write_left_reg :
+  assign split_addr_lo = write_active_reg ? write_addr_lo_reg : head_addr[11:0];
+  assign split_left = write_active_reg ? write_left_reg :
       ((head_length == 0) ? 11'd1024 : {1'b0, head_length});
-  assign piece_offset = write_active_reg ? write_offset_reg : 11'd0;
+  assign split_offset = write_active_reg ? write_offset_reg : 11'd0;
 
   // MPS 128 for encoding 0, 256 for everything else
-  assign piece_room = (cfg_mps == `IPN_MPS_128) ? (7'd32 - {2'd0, piece_addr_lo[6:2]}) :
-      (7'd64 - {1'b0, piece_addr_lo[7:2]});
-  assign piece_dws = (piece_left < {4'd0, piece_room}) ? piece_left : {4'd0, piece_room};
-  assign piece_last = piece_dws == piece_left;
+  assign split_room = (cfg_mps == `IPN_MPS_128) ? (7'd32 - {2'd0, split_addr_lo[6:2]}) :
+      (7'd64 - {1'b0, split_addr_lo[7:2]});
+  assign split_dws = (split_left < {4'd0, split_room}) ? split_left : {4'd0, split_room};
+  assign split_last = split_dws == split_left;
 
   // A one-DW piece carries its only BE in First DW BE
-  assign piece_first_be = !write_active_reg ? head_first_be :
-      (piece_last && (piece_dws == 11'd1)) ? head_last_be : 4'hF;
-  assign piece_last_be = (piece_dws == 11'd1) ? 4'h0 : piece_last ? head_last_be : 4'hF;
+  assign split_first_be = !write_active_reg ? head_first_be :
+      (split_last && (split_dws == 11'd1)) ? head_last_be : 4'hF;
+  assign split_last_be = (split_dws == 11'd1) ? 4'h0 : split_last ? head_last_be : 4'hF;
 
-  assign piece_addr = {head_addr[63:12], piece_addr_lo[11:2], 2'b00};
-  assign piece_4dw = head_addr[63:32] != 32'd0;
-  assign piece_credits = piece_dws[6:2] + {4'd0, piece_dws[1:0] != 2'd0};
+  assign split_addr = {head_addr[63:12], split_addr_lo[11:2], 2'b00};
+  assign split_4dw = head_addr[63:32] != 32'd0;
+  assign split_credits = split_dws[6:2] + {4'd0, split_dws[1:0] != 2'd0};
 
-  assign piece_dw0 = {
-    piece_4dw ? `IPN_FMT_4DW_DATA : `IPN_FMT_3DW_DATA,
+  // The data credit sum is the longest path from the queue head, so it is split: the
+  // credits of both outcomes of the minimum above are counted beside the compare, and
+  // only the low bits are added after it. The upper bits take a precomputed increment.
+  // The left count is used only when it is below the room, so its low bits suffice.
+  wire                 split_left_first;
+  wire [          4:0] left_credits;
+  wire [          4:0] room_credits;
+  wire [          4:0] pick_credits;
+  wire [          5:0] pd_sum_low;
+  wire [DataWidth-6:0] pd_high_next;
+  wire [DataWidth-1:0] split_pd_sum;
+
+  assign split_left_first = split_left < {4'd0, split_room};
+  assign left_credits = split_left[6:2] + {4'd0, split_left[1:0] != 2'd0};
+  assign room_credits = split_room[6:2] + {4'd0, split_room[1:0] != 2'd0};
+  assign pick_credits = split_left_first ? left_credits : room_credits;
+  assign pd_sum_low = {1'b0, pd_consumed_reg[4:0]} + {1'b0, pick_credits};
+  assign pd_high_next = pd_consumed_reg[DataWidth-1:5] + 1'b1;
+  assign split_pd_sum = {
+    pd_sum_low[5] ? pd_high_next : pd_consumed_reg[DataWidth-1:5], pd_sum_low[4:0]
+  };
+
+  assign split_dw0 = {
+    split_4dw ? `IPN_FMT_4DW_DATA : `IPN_FMT_3DW_DATA,
     `IPN_TYPE_MEM,
     1'b0,
     head_tc,
@@ -159,12 +221,12 @@ module ipn_tx_arbiter (
     1'b0,
     head_attr[1:0],
     2'b00,
-    piece_dws[9:0]
+    split_dws[9:0]
   };
-  assign piece_dw1 = {cfg_bus, cfg_device, 3'b000, 8'h00, piece_last_be, piece_first_be};
-  assign piece_header = piece_4dw ?
-      {piece_addr[31:0], piece_addr[63:32], piece_dw1, piece_dw0} :
-      {32'd0, piece_addr[31:0], piece_dw1, piece_dw0};
+  assign split_dw1 = {cfg_bus, cfg_device, 3'b000, 8'h00, split_last_be, split_first_be};
+  assign split_header = split_4dw ?
+      {split_addr[31:0], split_addr[63:32], split_dw1, split_dw0} :
+      {32'd0, split_addr[31:0], split_dw1, split_dw0};
 
   // Local completion
   wire [`IPN_SEQ_W-1:0] stamp_distance;
@@ -199,92 +261,345 @@ module ipn_tx_arbiter (
   assign cpl_credits = (cpl_length != 2'd0) ? 5'd1 : 5'd0;
 
   // Candidate registers
-  reg                         posted_cand_reg;
-  reg                         posted_cand_discard_reg;
-  reg  [      `IPN_HDR_W-1:0] posted_cand_header_reg;
-  reg                         posted_cand_4dw_reg;
-  reg  [                 6:0] posted_cand_dws_reg;
-  reg  [                11:0] posted_cand_src_reg;
-  reg                         posted_cand_last_reg;
-  reg  [                 4:0] posted_cand_credits_reg;
-  reg  [                11:0] posted_cand_next_addr_reg;
-  reg  [                10:0] posted_cand_next_left_reg;
-  reg  [                10:0] posted_cand_next_offset_reg;
-  reg  [        HdrWidth-1:0] posted_cand_ph_sum_reg;
-  reg  [       DataWidth-1:0] posted_cand_pd_sum_reg;
-  reg                         cpl_cand_reg;
-  reg  [        HdrWidth-1:0] cpl_cand_h_sum_reg;
-  reg  [       DataWidth-1:0] cpl_cand_d_sum_reg;
+  reg                          posted_cand_reg;
+  reg                          posted_cand_discard_reg;
+  reg  [       `IPN_HDR_W-1:0] posted_cand_header_reg;
+  reg                          posted_cand_4dw_reg;
+  reg  [                  6:0] posted_cand_dws_reg;
+  reg  [                 11:0] posted_cand_src_reg;
+  reg                          posted_cand_last_reg;
+  reg  [                  4:0] posted_cand_credits_reg;
+  reg  [                 11:0] posted_cand_next_addr_reg;
+  reg  [                 10:0] posted_cand_next_left_reg;
+  reg  [                 10:0] posted_cand_next_offset_reg;
+  reg  [         HdrWidth-1:0] posted_cand_ph_sum_reg;
+  reg  [        DataWidth-1:0] posted_cand_pd_sum_reg;
+  reg                          cpl_cand_reg;
 
   // Issue
-  wire [         Sources-1:0] request;
-  wire [         Sources-1:0] grant;
-  reg  [         Sources-1:0] last_grant_reg;
-  wire [         Sources-1:0] above_last;
-  wire [         Sources-1:0] masked_request;
-  wire [         Sources-1:0] lowest_masked;
-  wire [         Sources-1:0] lowest_request;
-  wire                        issue;
-  wire                        posted_issue;
-  wire                        cpl_issue;
-  wire                        posted_credit_ok;
-  wire                        cpl_credit_ok;
-  wire                        discard_issue;
+  wire [          Sources-1:0] request;
+  wire [          Sources-1:0] grant;
+  reg  [          Sources-1:0] last_grant_reg;
+  wire [          Sources-1:0] above_last;
+  wire [          Sources-1:0] masked_request;
+  wire [          Sources-1:0] lowest_masked;
+  wire [          Sources-1:0] lowest_request;
+  wire                         issue;
+  wire                         posted_issue;
+  wire                         cpl_issue;
+  wire                         piece_issue;
+  wire                         return_issue;
+  wire                         msix_issue;
+  wire                         posted_credit_ok;
+  wire                         cpl_credit_ok;
+  wire                         piece_credit_ok;
+  wire                         return_credit_ok;
+  wire                         discard_issue;
+
+  // Outcome of the last cycle, which picks the precomputed credit checks
+  reg                          cpl_issue_reg;
+  reg                          piece_issue_reg;
+  reg                          return_issue_reg;
+  reg                          msix_issue_reg;
 
   // Partner limits
   // The limits are registered on entry. A limit only grows, so a one-cycle-old copy never
   // grants a credit the partner has not given, and the input delay stays off the check.
-  reg  [ `IPN_HDR_CRED_W-1:0] limit_ph_reg;
-  reg  [`IPN_DATA_CRED_W-1:0] limit_pd_reg;
-  reg  [ `IPN_HDR_CRED_W-1:0] limit_cplh_reg;
-  reg  [`IPN_DATA_CRED_W-1:0] limit_cpld_reg;
-  reg  [                 3:0] infinite_reg;
+  reg  [  `IPN_HDR_CRED_W-1:0] limit_ph_reg;
+  reg  [ `IPN_DATA_CRED_W-1:0] limit_pd_reg;
+  reg  [  `IPN_HDR_CRED_W-1:0] limit_nph_reg;
+  reg  [ `IPN_DATA_CRED_W-1:0] limit_npd_reg;
+  reg  [  `IPN_HDR_CRED_W-1:0] limit_cplh_reg;
+  reg  [ `IPN_DATA_CRED_W-1:0] limit_cpld_reg;
+  reg  [`IPN_CRED_CLASSES-1:0] infinite_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       limit_ph_reg   <= {`IPN_HDR_CRED_W{1'b0}};
       limit_pd_reg   <= {`IPN_DATA_CRED_W{1'b0}};
+      limit_nph_reg  <= {`IPN_HDR_CRED_W{1'b0}};
+      limit_npd_reg  <= {`IPN_DATA_CRED_W{1'b0}};
       limit_cplh_reg <= {`IPN_HDR_CRED_W{1'b0}};
       limit_cpld_reg <= {`IPN_DATA_CRED_W{1'b0}};
-      infinite_reg   <= 4'd0;
+      infinite_reg   <= {`IPN_CRED_CLASSES{1'b0}};
     end else begin
-      limit_ph_reg <= partner_ph_limit;
-      limit_pd_reg <= partner_pd_limit;
+      limit_ph_reg   <= partner_ph_limit;
+      limit_pd_reg   <= partner_pd_limit;
+      limit_nph_reg  <= partner_nph_limit;
+      limit_npd_reg  <= partner_npd_limit;
       limit_cplh_reg <= partner_cplh_limit;
       limit_cpld_reg <= partner_cpld_limit;
-      infinite_reg <= {
-        partner_infinite[`IPN_CRED_CPLD],
-        partner_infinite[`IPN_CRED_CPLH],
-        partner_infinite[`IPN_CRED_PD],
-        partner_infinite[`IPN_CRED_PH]
-      };
+      infinite_reg   <= partner_infinite;
     end
   end
 
-  assign posted_credit_ok = (infinite_reg[0] || credit_ok_hdr(
+  assign posted_credit_ok = (infinite_reg[`IPN_CRED_PH] || credit_ok_hdr(
       limit_ph_reg, posted_cand_ph_sum_reg
-  )) && (infinite_reg[1] || credit_ok_data(
+  )) && (infinite_reg[`IPN_CRED_PD] || credit_ok_data(
       limit_pd_reg, posted_cand_pd_sum_reg
   ));
-  // The completion check is registered to keep it off the grant path. Its candidate
-  // therefore rests two cycles after an issue, so the check always sees the new sums.
-  reg cpl_credit_ok_reg;
-  reg cpl_issue_reg;
+
+  // Returned completions
+  localparam integer ReturnWidth = `IPN_CPL_STATUS_W + `IPN_BCNT_W + `IPN_LADDR_W +
+      `IPN_RID_W + `IPN_TAG_W + `IPN_TC_W + `IPN_ATTR_W + `IPN_RCPL_LEN_W + `IPN_CBUF_ROW_W +
+      `IPN_DW_LANE_W + 1 + `IPN_RCPL_DATA_CRED_W;
+
+  wire [                      ReturnWidth-1:0] return_push_data;
+  wire                                         return_head_valid;
+  wire                                         return_next_valid;
+  wire [                      ReturnWidth-1:0] return_head;
+  wire [                      ReturnWidth-1:0] return_next;
+  wire [                `IPN_CPL_STATUS_W-1:0] return_status;
+  wire [                      `IPN_BCNT_W-1:0] return_byte_count;
+  wire [                     `IPN_LADDR_W-1:0] return_lower_addr;
+  wire [                       `IPN_RID_W-1:0] return_requester_id;
+  wire [                       `IPN_TAG_W-1:0] return_tag;
+  wire [                        `IPN_TC_W-1:0] return_tc;
+  wire [                      `IPN_ATTR_W-1:0] return_attr;
+  wire [                  `IPN_RCPL_LEN_W-1:0] return_length;
+  wire [                  `IPN_CBUF_ROW_W-1:0] return_row;
+  wire [                   `IPN_DW_LANE_W-1:0] return_dw;
+  wire                                         return_poison;
+  wire [            `IPN_RCPL_DATA_CRED_W-1:0] return_need;
+  wire [            `IPN_RCPL_DATA_CRED_W-1:0] return_next_need;
+  wire [                       `IPN_HDR_W-1:0] return_header;
+  // Only the data credits of the entry behind the head are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ReturnWidth-`IPN_RCPL_DATA_CRED_W-1:0] return_next_rest;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign return_push_data = {
+    rcpl_status,
+    rcpl_byte_count,
+    rcpl_lower_addr,
+    rcpl_requester_id,
+    rcpl_tag,
+    rcpl_tc,
+    rcpl_attr,
+    rcpl_length,
+    rcpl_row,
+    rcpl_dw,
+    rcpl_poison,
+    rcpl_data_credits
+  };
+  assign {
+    return_status,
+    return_byte_count,
+    return_lower_addr,
+    return_requester_id,
+    return_tag,
+    return_tc,
+    return_attr,
+    return_length,
+    return_row,
+    return_dw,
+    return_poison,
+    return_need
+  } = return_head;
+  assign {return_next_rest, return_next_need} = return_next;
+
+  ipn_tx_return_queue #(
+      .WIDTH(ReturnWidth)
+  ) u_return_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rcpl_valid),
+      .push_ready(rcpl_ready),
+      .push_data (return_push_data),
+      .pop       (return_issue),
+      .head_valid(return_head_valid),
+      .head_data (return_head),
+      .next_valid(return_next_valid),
+      .next_data (return_next)
+  );
+
+  // Completion credits
+  // The local completer and the returned completions share CPLH and CPLD. Each check is
+  // made a cycle ahead for every outcome of this cycle's grant: nothing issued, the local
+  // completion issued, or the returned head issued (then the entry behind it is checked).
+  wire [           HdrWidth-1:0] cplh_sum_one;
+  wire [           HdrWidth-1:0] cplh_sum_two;
+  wire [          DataWidth-1:0] cpld_sum_local;
+  wire [          DataWidth-1:0] cpld_sum_return;
+  wire [          DataWidth-1:0] cpld_sum_both;
+  wire [          DataWidth-1:0] cpld_sum_returns;
+  wire [`IPN_RCPL_DATA_CRED_W:0] local_return_need;
+  wire [`IPN_RCPL_DATA_CRED_W:0] returns_need;
+  reg                            cplh_ok_one_reg;
+  reg                            cplh_ok_two_reg;
+  reg                            cpld_ok_local_reg;
+  reg                            cpld_ok_return_reg;
+  reg                            cpld_ok_both_reg;
+  reg                            cpld_ok_returns_reg;
+  reg                            return_checked_reg;
+
+  assign local_return_need = {1'b0, return_need} + {{`IPN_RCPL_DATA_CRED_W{1'b0}}, cpl_credits[0]};
+  assign returns_need = {1'b0, return_need} + {1'b0, return_next_need};
+  assign cplh_sum_one = cplh_consumed_reg + 12'd1;
+  assign cplh_sum_two = cplh_consumed_reg + 12'd2;
+  assign cpld_sum_local = cpld_consumed_reg + {11'd0, cpl_credits};
+  assign cpld_sum_return = cpld_consumed_reg + {
+    {(DataWidth - `IPN_RCPL_DATA_CRED_W) {1'b0}}, return_need
+  };
+  assign cpld_sum_both = cpld_consumed_reg + {
+    {(DataWidth - `IPN_RCPL_DATA_CRED_W - 1) {1'b0}}, local_return_need
+  };
+  assign cpld_sum_returns = cpld_consumed_reg + {
+    {(DataWidth - `IPN_RCPL_DATA_CRED_W - 1) {1'b0}}, returns_need
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cpl_credit_ok_reg <= 1'b0;
+      cplh_ok_one_reg     <= 1'b0;
+      cplh_ok_two_reg     <= 1'b0;
+      cpld_ok_local_reg   <= 1'b0;
+      cpld_ok_return_reg  <= 1'b0;
+      cpld_ok_both_reg    <= 1'b0;
+      cpld_ok_returns_reg <= 1'b0;
+      return_checked_reg  <= 1'b0;
     end else begin
-      cpl_credit_ok_reg <= (infinite_reg[2] || credit_ok_hdr(limit_cplh_reg, cpl_cand_h_sum_reg)) &&
-          (infinite_reg[3] || credit_ok_data(limit_cpld_reg, cpl_cand_d_sum_reg));
+      cplh_ok_one_reg <= infinite_reg[`IPN_CRED_CPLH] || credit_ok_hdr(
+          limit_cplh_reg, cplh_sum_one
+      );
+      cplh_ok_two_reg <= infinite_reg[`IPN_CRED_CPLH] || credit_ok_hdr(
+          limit_cplh_reg, cplh_sum_two
+      );
+      cpld_ok_local_reg <= infinite_reg[`IPN_CRED_CPLD] || credit_ok_data(
+          limit_cpld_reg, cpld_sum_local
+      );
+      cpld_ok_return_reg <= infinite_reg[`IPN_CRED_CPLD] || credit_ok_data(
+          limit_cpld_reg, cpld_sum_return
+      );
+      cpld_ok_both_reg <= infinite_reg[`IPN_CRED_CPLD] || credit_ok_data(
+          limit_cpld_reg, cpld_sum_both
+      );
+      cpld_ok_returns_reg <= infinite_reg[`IPN_CRED_CPLD] || credit_ok_data(
+          limit_cpld_reg, cpld_sum_returns
+      );
+      return_checked_reg <= return_issue ? return_next_valid : return_head_valid;
     end
   end
 
-  assign cpl_credit_ok = cpl_credit_ok_reg;
+  assign cpl_credit_ok = return_issue_reg ? (cplh_ok_two_reg && cpld_ok_both_reg) :
+      (cplh_ok_one_reg && cpld_ok_local_reg);
+  assign return_credit_ok = return_issue_reg ? (cplh_ok_two_reg && cpld_ok_returns_reg) :
+      cpl_issue_reg ? (cplh_ok_two_reg && cpld_ok_both_reg) :
+      (cplh_ok_one_reg && cpld_ok_return_reg);
 
+  // Read pieces
+  // Only pieces take NPH, one each. No request of ours carries data, so NPD consumed
+  // stays zero and the data check is the limit alone.
+  reg nph_ok_one_reg;
+  reg nph_ok_two_reg;
+  reg npd_ok_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nph_ok_one_reg <= 1'b0;
+      nph_ok_two_reg <= 1'b0;
+      npd_ok_reg     <= 1'b0;
+    end else begin
+      nph_ok_one_reg <= infinite_reg[`IPN_CRED_NPH] || credit_ok_hdr(
+          limit_nph_reg, nph_consumed_reg + 12'd1
+      );
+      nph_ok_two_reg <= infinite_reg[`IPN_CRED_NPH] || credit_ok_hdr(
+          limit_nph_reg, nph_consumed_reg + 12'd2
+      );
+      npd_ok_reg <= infinite_reg[`IPN_CRED_NPD] || credit_ok_data(limit_npd_reg, {DataWidth{1'b0}});
+    end
+  end
+
+  assign piece_credit_ok = npd_ok_reg && (piece_issue_reg ? nph_ok_two_reg : nph_ok_one_reg);
+
+  // MSI-X writes
+  // An MSI-X write enters the posted consumed counters one cycle after its issue, through
+  // the refund adder, to keep the grant off that adder. Its own check is made a cycle
+  // ahead and holds only when no posted credit was taken in between.
+  reg                    msix_full_reg;
+  reg  [`IPN_ADDR_W-1:0] msix_addr_reg;
+  reg  [           31:0] msix_data_reg;
+  reg                    msix_checked_reg;
+  reg                    msix_credit_ok_reg;
+  wire [ `IPN_HDR_W-1:0] msix_header;
+  wire                   msix_4dw;
+
+  assign msix_ready = rst_n && !msix_full_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      msix_full_reg      <= 1'b0;
+      msix_checked_reg   <= 1'b0;
+      msix_credit_ok_reg <= 1'b0;
+    end else begin
+      msix_full_reg <= msix_full_reg ? !msix_issue : msix_valid;
+      msix_checked_reg <= msix_full_reg && !msix_issue && !posted_issue;
+      msix_credit_ok_reg <= (infinite_reg[`IPN_CRED_PH] || credit_ok_hdr(
+          limit_ph_reg, ph_consumed_reg + (msix_issue_reg ? 12'd2 : 12'd1)
+      )) && (infinite_reg[`IPN_CRED_PD] || credit_ok_data(
+          limit_pd_reg, pd_consumed_reg + (msix_issue_reg ? 16'd2 : 16'd1)
+      ));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (msix_ready && msix_valid) begin
+      msix_addr_reg <= msix_addr;
+      msix_data_reg <= msix_data;
+    end
+  end
+
+  // Headers of the new sources
+  wire [`IPN_HDR_W-1:0] read_header;
+  wire                  read_4dw;
+
+  ipn_tx_header u_header (
+      .cfg_bus            (cfg_bus),
+      .cfg_device         (cfg_device),
+      .piece_addr         (piece_addr),
+      .piece_length       (piece_length),
+      .piece_first_be     (piece_first_be),
+      .piece_last_be      (piece_last_be),
+      .piece_tag          (piece_tag),
+      .piece_tc           (piece_tc),
+      .piece_attr         (piece_attr),
+      .piece_header       (read_header),
+      .piece_4dw          (read_4dw),
+      .return_status      (return_status),
+      .return_byte_count  (return_byte_count),
+      .return_lower_addr  (return_lower_addr),
+      .return_requester_id(return_requester_id),
+      .return_tag         (return_tag),
+      .return_tc          (return_tc),
+      .return_attr        (return_attr),
+      .return_length      (return_length),
+      .return_header      (return_header),
+      .msix_addr          (msix_addr_reg),
+      .msix_header        (msix_header),
+      .msix_4dw           (msix_4dw)
+  );
+
+  // Bus Master Enable, a cycle old like the posted discard
+  // The producers check it before they offer, but a piece or an MSI-X write offered
+  // before it fell may still be waiting for credits here, and no request may leave
+  // while it is clear.
+  reg bus_master_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bus_master_reg <= 1'b0;
+    end else begin
+      bus_master_reg <= cfg_bus_master_en;
+    end
+  end
+
+  // Requests
   assign request[SourcePosted] = posted_cand_reg && !posted_cand_discard_reg && head_valid &&
       !flush && posted_credit_ok;
   assign request[SourceCpl] = cpl_cand_reg && cpl_valid && cpl_credit_ok;
+  assign request[SourcePiece] = piece_valid && piece_credit_ok && bus_master_reg;
+  assign request[SourceReturn] = return_checked_reg && return_credit_ok;
+  assign request[SourceMsix] = msix_full_reg && msix_checked_reg && msix_credit_ok_reg &&
+      bus_master_reg;
 
   // Round robin: the lowest requester above the last grant wins, else the lowest one
   assign above_last = ~((last_grant_reg << 1) - OneSource[Sources-1:0]);
@@ -295,20 +610,29 @@ module ipn_tx_arbiter (
 
   assign cmd_valid = request != 0;
 
-  // Both outcomes of the consumed counters are summed ahead, because the grant comes late
+  // Both outcomes of the consumed counters are summed ahead, because the grant comes late.
+  // The refund step also takes in the MSI-X write issued in the cycle before.
+  wire [          2:0] ph_adjust;
+  wire [          6:0] pd_adjust;
   wire [ HdrWidth-1:0] ph_after_refund;
   wire [ HdrWidth-1:0] ph_after_issue;
   wire [DataWidth-1:0] pd_after_refund;
   wire [DataWidth-1:0] pd_after_issue;
 
-  assign ph_after_refund = ph_consumed_reg - (refund_valid ? {10'd0, refund_ph} : 12'd0);
+  assign ph_adjust = {2'd0, msix_issue_reg} - (refund_valid ? {1'b0, refund_ph} : 3'd0);
+  assign pd_adjust = {6'd0, msix_issue_reg} - (refund_valid ? {1'b0, refund_pd} : 7'd0);
+  assign ph_after_refund = ph_consumed_reg + {{(HdrWidth - 3) {ph_adjust[2]}}, ph_adjust};
   assign ph_after_issue = ph_after_refund + 12'd1;
-  assign pd_after_refund = pd_consumed_reg - (refund_valid ? {10'd0, refund_pd} : 16'd0);
+  assign pd_after_refund = pd_consumed_reg + {{(DataWidth - 7) {pd_adjust[6]}}, pd_adjust};
   assign pd_after_issue = pd_after_refund + {11'd0, posted_cand_credits_reg};
   assign issue = cmd_valid && cmd_ready;
   assign posted_issue = issue && grant[SourcePosted];
   assign cpl_issue = issue && grant[SourceCpl];
+  assign piece_issue = issue && grant[SourcePiece];
+  assign return_issue = issue && grant[SourceReturn];
+  assign msix_issue = issue && grant[SourceMsix];
   assign cpl_ready = cpl_issue;
+  assign piece_ready = piece_issue;
 
   // With Bus Master Enable clear the rest of the write goes, once the builder has
   // finished reading the rows of its earlier pieces.
@@ -316,45 +640,64 @@ module ipn_tx_arbiter (
       builder_idle;
   assign discard_req = discard_issue;
 
+  // Command of the granted source
   assign cmd_posted = grant[SourcePosted];
-  assign cmd_header = grant[SourcePosted] ? posted_cand_header_reg :
-      {32'd0, cpl_dw2, cpl_dw1, cpl_dw0};
-  assign cmd_header_4dw = grant[SourcePosted] && posted_cand_4dw_reg;
-  assign cmd_length = grant[SourcePosted] ? posted_cand_dws_reg : {5'd0, cpl_length};
+  assign cmd_header = ({`IPN_HDR_W{grant[SourcePosted]}} & posted_cand_header_reg) |
+      ({`IPN_HDR_W{grant[SourceCpl]}} & {32'd0, cpl_dw2, cpl_dw1, cpl_dw0}) |
+      ({`IPN_HDR_W{grant[SourcePiece]}} & read_header) |
+      ({`IPN_HDR_W{grant[SourceReturn]}} & return_header) |
+      ({`IPN_HDR_W{grant[SourceMsix]}} & msix_header);
+  assign cmd_header_4dw = (grant[SourcePosted] && posted_cand_4dw_reg) ||
+      (grant[SourcePiece] && read_4dw) || (grant[SourceMsix] && msix_4dw);
+  assign cmd_length = ({7{grant[SourcePosted]}} & posted_cand_dws_reg) |
+      ({7{grant[SourceCpl]}} & {5'd0, cpl_length}) |
+      ({7{grant[SourceReturn]}} & return_length) | {6'd0, grant[SourceMsix]};
   assign cmd_src_dw = posted_cand_src_reg;
-  assign cmd_data = cpl_data;
+  assign cmd_data = grant[SourceMsix] ? {32'd0, msix_data_reg} : cpl_data;
   assign cmd_last_piece = grant[SourcePosted] && posted_cand_last_reg;
-  assign cmd_data_credits = grant[SourcePosted] ? posted_cand_credits_reg : cpl_credits;
+  assign cmd_data_credits = ({5{grant[SourcePosted]}} & posted_cand_credits_reg) |
+      ({5{grant[SourceCpl]}} & cpl_credits) | ({5{grant[SourceReturn]}} & return_need) |
+      {4'd0, grant[SourceMsix]};
+  assign cmd_return = grant[SourceReturn];
+  assign cmd_poison = grant[SourceReturn] && return_poison;
+  assign cmd_cbuf_row = return_row;
+  assign cmd_cbuf_dw = return_dw;
 
-  // Candidates, recomputed every cycle and dropped for one cycle after their own issue
+  // Candidates, recomputed every cycle and dropped for one cycle after their own issue.
+  // A posted candidate also rests for the two cycles after an MSI-X write, whose credits
+  // reach the consumed counters late.
   always @(posedge clk) begin
     if (!rst_n) begin
-      posted_cand_reg <= 1'b0;
-      cpl_cand_reg    <= 1'b0;
-      cpl_issue_reg   <= 1'b0;
+      posted_cand_reg  <= 1'b0;
+      cpl_cand_reg     <= 1'b0;
+      cpl_issue_reg    <= 1'b0;
+      piece_issue_reg  <= 1'b0;
+      return_issue_reg <= 1'b0;
+      msix_issue_reg   <= 1'b0;
     end else begin
       cpl_issue_reg <= cpl_issue;
+      piece_issue_reg <= piece_issue;
+      return_issue_reg <= return_issue;
+      msix_issue_reg <= msix_issue;
       posted_cand_reg <= head_valid && !flush && !write_wait_reg && !posted_issue &&
-          !discard_issue && !head_retire;
-      cpl_cand_reg <= cpl_valid && !stamp_blocked && !cpl_issue && !cpl_issue_reg;
+          !discard_issue && !head_retire && !msix_issue && !msix_issue_reg;
+      cpl_cand_reg <= cpl_valid && !stamp_blocked && !cpl_issue;
     end
   end
 
   always @(posedge clk) begin
     posted_cand_discard_reg     <= !cfg_bus_master_en;
-    posted_cand_header_reg      <= piece_header;
-    posted_cand_4dw_reg         <= piece_4dw;
-    posted_cand_dws_reg         <= piece_dws[6:0];
-    posted_cand_src_reg         <= {head_row, 4'd0} + {1'b0, piece_offset};
-    posted_cand_last_reg        <= piece_last;
-    posted_cand_credits_reg     <= piece_credits;
-    posted_cand_next_addr_reg   <= piece_addr_lo + {piece_dws[9:0], 2'b00};
-    posted_cand_next_left_reg   <= piece_left - piece_dws;
-    posted_cand_next_offset_reg <= piece_offset + piece_dws;
+    posted_cand_header_reg      <= split_header;
+    posted_cand_4dw_reg         <= split_4dw;
+    posted_cand_dws_reg         <= split_dws[6:0];
+    posted_cand_src_reg         <= {head_row, 4'd0} + {1'b0, split_offset};
+    posted_cand_last_reg        <= split_last;
+    posted_cand_credits_reg     <= split_credits;
+    posted_cand_next_addr_reg   <= split_addr_lo + {split_dws[9:0], 2'b00};
+    posted_cand_next_left_reg   <= split_left - split_dws;
+    posted_cand_next_offset_reg <= split_offset + split_dws;
     posted_cand_ph_sum_reg      <= ph_consumed_reg + 12'd1;
-    posted_cand_pd_sum_reg      <= pd_consumed_reg + {11'd0, piece_credits};
-    cpl_cand_h_sum_reg          <= cplh_consumed_reg + 12'd1;
-    cpl_cand_d_sum_reg          <= cpld_consumed_reg + {11'd0, cpl_credits};
+    posted_cand_pd_sum_reg      <= split_pd_sum;
   end
 
   // Split state, grant pointer and consumed credits
@@ -368,6 +711,7 @@ module ipn_tx_arbiter (
       last_grant_reg    <= {1'b1, {(Sources - 1) {1'b0}}};
       ph_consumed_reg   <= 0;
       pd_consumed_reg   <= 0;
+      nph_consumed_reg  <= 0;
       cplh_consumed_reg <= 0;
       cpld_consumed_reg <= 0;
     end else begin
@@ -392,9 +736,16 @@ module ipn_tx_arbiter (
 
       ph_consumed_reg <= posted_issue ? ph_after_issue : ph_after_refund;
       pd_consumed_reg <= posted_issue ? pd_after_issue : pd_after_refund;
+      if (piece_issue) begin
+        nph_consumed_reg <= nph_consumed_reg + 12'd1;
+      end
+      if (cpl_issue || return_issue) begin
+        cplh_consumed_reg <= cplh_sum_one;
+      end
       if (cpl_issue) begin
-        cplh_consumed_reg <= cplh_consumed_reg + 12'd1;
-        cpld_consumed_reg <= cpld_consumed_reg + {11'd0, cpl_credits};
+        cpld_consumed_reg <= cpld_sum_local;
+      end else if (return_issue) begin
+        cpld_consumed_reg <= cpld_sum_return;
       end
     end
   end

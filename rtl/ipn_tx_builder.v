@@ -1,8 +1,10 @@
 // Egress TLP builder of one port.
-// Commands from the arbiter wait in two slots. A fetcher reads the payload rows of the
-// slots in order into a four-row FIFO, and the beat engine works on the older slot,
-// rotating two neighbouring rows by DWs so the payload lands right behind the header.
-// Beats leave through one output register, so a TLP, once started, runs at full rate.
+// Commands from the arbiter wait in two slots. Payload rows are fetched in slot order,
+// posted rows from the posted queue and completion rows from the completion buffer, each
+// into its own four-row FIFO, so a reset flush of the posted queue never touches
+// completion data. The beat engine works on the older slot, rotating two neighbouring
+// rows by DWs so the payload lands right behind the header, and beats leave through one
+// output register, so a TLP, once started, runs at full rate.
 
 `include "ipn_defs.vh"
 
@@ -12,21 +14,25 @@ module ipn_tx_builder (
     input wire flush,
 
     // Arbiter
-    input  wire                  cmd_valid,
-    output wire                  cmd_ready,
-    input  wire                  cmd_posted,
-    input  wire [`IPN_HDR_W-1:0] cmd_header,
-    input  wire                  cmd_header_4dw,
-    input  wire [           6:0] cmd_length,
-    input  wire [          11:0] cmd_src_dw,
-    input  wire [          63:0] cmd_data,
-    input  wire                  cmd_last_piece,
-    input  wire [           4:0] cmd_data_credits,
-    input  wire                  discard_req,
-    output wire                  idle,
-    output wire                  refund_valid,
-    output wire [           1:0] refund_ph,
-    output wire [           5:0] refund_pd,
+    input  wire                       cmd_valid,
+    output wire                       cmd_ready,
+    input  wire                       cmd_posted,
+    input  wire [     `IPN_HDR_W-1:0] cmd_header,
+    input  wire                       cmd_header_4dw,
+    input  wire [                6:0] cmd_length,
+    input  wire [               11:0] cmd_src_dw,
+    input  wire [               63:0] cmd_data,
+    input  wire                       cmd_last_piece,
+    input  wire [                4:0] cmd_data_credits,
+    input  wire                       cmd_return,
+    input  wire                       cmd_poison,
+    input  wire [`IPN_CBUF_ROW_W-1:0] cmd_cbuf_row,
+    input  wire [ `IPN_DW_LANE_W-1:0] cmd_cbuf_dw,
+    input  wire                       discard_req,
+    output wire                       idle,
+    output wire                       refund_valid,
+    output wire [                1:0] refund_ph,
+    output wire [                5:0] refund_pd,
 
     // Posted queue
     output wire                     pay_rd_en,
@@ -35,6 +41,12 @@ module ipn_tx_builder (
     output wire                     head_retire,
     output wire                     head_discard,
     output wire                     bme_discard,
+
+    // Completion buffer of the returned completions
+    output wire                       cbuf_rd_en,
+    output wire [`IPN_CBUF_ROW_W-1:0] cbuf_rd_row,
+    input  wire [    `IPN_DATA_W-1:0] cbuf_rd_data,
+    output wire                       rcpl_sent,
 
     // TX stream
     output wire [`IPN_DATA_W-1:0] m_tx_data,
@@ -48,14 +60,18 @@ module ipn_tx_builder (
 
   localparam integer Lanes = `IPN_DW_PER_BEAT;
   localparam integer RowFifo = 4;
+  localparam integer RowWidth = (`IPN_CBUF_ROW_W > `IPN_PQ_ROW_W) ? `IPN_CBUF_ROW_W : `IPN_PQ_ROW_W;
 
   // Static part of a slot, packed
   localparam integer FieldPosted = 0;
   localparam integer Field4dw = 1;
   localparam integer FieldLast = 2;
-  localparam integer FieldLength = 3;
+  localparam integer FieldReturn = 3;
+  localparam integer FieldCbuf = 4;
+  localparam integer FieldPoison = 5;
+  localparam integer FieldLength = 6;
   localparam integer FieldFirstRow = FieldLength + 7;
-  localparam integer FieldRows = FieldFirstRow + `IPN_PQ_ROW_W;
+  localparam integer FieldRows = FieldFirstRow + RowWidth;
   localparam integer FieldShift = FieldRows + 3;
   localparam integer FieldCredits = FieldShift + 4;
   localparam integer FieldData = FieldCredits + 5;
@@ -67,20 +83,29 @@ module ipn_tx_builder (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [          6:0] cmd_span;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                 cmd_cbuf;
+  wire [          3:0] cmd_shift;
+  wire [ RowWidth-1:0] cmd_first_row;
   wire [          2:0] cmd_rows;
   wire [SlotWidth-1:0] cmd_slot;
   wire                 cmd_fire;
 
-  assign cmd_span = {3'd0, cmd_src_dw[3:0]} + cmd_length - 7'd1;
-  assign cmd_rows = cmd_posted ? (cmd_span[6:4] + 3'd1) : 3'd0;
+  assign cmd_cbuf = cmd_return && (cmd_length != 7'd0);
+  assign cmd_shift = cmd_cbuf ? cmd_cbuf_dw : cmd_src_dw[3:0];
+  assign cmd_first_row = cmd_cbuf ? cmd_cbuf_row : {{(RowWidth - 8) {1'b0}}, cmd_src_dw[11:4]};
+  assign cmd_span = {3'd0, cmd_shift} + cmd_length - 7'd1;
+  assign cmd_rows = (cmd_posted || cmd_cbuf) ? (cmd_span[6:4] + 3'd1) : 3'd0;
   assign cmd_slot = {
     cmd_header,
     cmd_data,
     cmd_data_credits,
-    cmd_src_dw[3:0],
+    cmd_shift,
     cmd_rows,
-    cmd_src_dw[11:4],
+    cmd_first_row,
     cmd_length,
+    cmd_poison,
+    cmd_cbuf,
+    cmd_return,
     cmd_last_piece,
     cmd_header_4dw,
     cmd_posted
@@ -93,45 +118,57 @@ module ipn_tx_builder (
   reg                 slot0_started_reg;
   reg                 slot0_poison_reg;
   reg                 slot0_retired_reg;
+  reg                 slot0_sent_reg;
   reg [SlotWidth-1:0] slot1_reg;
   reg                 slot1_valid_reg;
   reg [          2:0] slot1_fetched_reg;
 
   assign cmd_ready = !slot1_valid_reg;
   assign cmd_fire  = cmd_valid && cmd_ready;
-  assign idle      = !slot0_valid_reg;
 
-  wire                     s0_posted;
-  wire                     s0_4dw;
-  wire                     s0_last;
-  wire [              6:0] s0_length;
-  wire [`IPN_PQ_ROW_W-1:0] s0_first_row;
-  wire [              2:0] s0_rows;
-  wire [              3:0] s0_shift;
-  wire [              4:0] s0_credits;
-  wire [             63:0] s0_data;
-  wire [   `IPN_HDR_W-1:0] s0_header;
-  wire                     s1_posted;
-  wire [`IPN_PQ_ROW_W-1:0] s1_first_row;
-  wire [              2:0] s1_rows;
-  wire [              4:0] s1_credits;
+  wire                  s0_posted;
+  wire                  s0_4dw;
+  wire                  s0_last;
+  wire                  s0_return;
+  wire                  s0_cbuf;
+  wire                  s0_send_poisoned;
+  wire [           6:0] s0_length;
+  wire [  RowWidth-1:0] s0_first_row;
+  wire [           2:0] s0_rows;
+  wire [           3:0] s0_shift;
+  wire [           4:0] s0_credits;
+  wire [          63:0] s0_data;
+  wire [`IPN_HDR_W-1:0] s0_header;
+  wire                  s1_posted;
+  wire                  s1_cbuf;
+  wire [  RowWidth-1:0] s1_first_row;
+  wire [           2:0] s1_rows;
+  wire [           4:0] s1_credits;
 
-  assign s0_posted    = slot0_reg[FieldPosted];
-  assign s0_4dw       = slot0_reg[Field4dw];
-  assign s0_last      = slot0_reg[FieldLast];
-  assign s0_length    = slot0_reg[FieldLength+:7];
-  assign s0_first_row = slot0_reg[FieldFirstRow+:`IPN_PQ_ROW_W];
-  assign s0_rows      = slot0_reg[FieldRows+:3];
-  assign s0_shift     = slot0_reg[FieldShift+:4];
-  assign s0_credits   = slot0_reg[FieldCredits+:5];
-  assign s0_data      = slot0_reg[FieldData+:64];
-  assign s0_header    = slot0_reg[FieldHeader+:`IPN_HDR_W];
-  assign s1_posted    = slot1_reg[FieldPosted];
-  assign s1_first_row = slot1_reg[FieldFirstRow+:`IPN_PQ_ROW_W];
-  assign s1_rows      = slot1_reg[FieldRows+:3];
-  assign s1_credits   = slot1_reg[FieldCredits+:5];
+  assign s0_posted        = slot0_reg[FieldPosted];
+  assign s0_4dw           = slot0_reg[Field4dw];
+  assign s0_last          = slot0_reg[FieldLast];
+  assign s0_return        = slot0_reg[FieldReturn];
+  assign s0_cbuf          = slot0_reg[FieldCbuf];
+  assign s0_send_poisoned = slot0_reg[FieldPoison];
+  assign s0_length        = slot0_reg[FieldLength+:7];
+  assign s0_first_row     = slot0_reg[FieldFirstRow+:RowWidth];
+  assign s0_rows          = slot0_reg[FieldRows+:3];
+  assign s0_shift         = slot0_reg[FieldShift+:4];
+  assign s0_credits       = slot0_reg[FieldCredits+:5];
+  assign s0_data          = slot0_reg[FieldData+:64];
+  assign s0_header        = slot0_reg[FieldHeader+:`IPN_HDR_W];
+  assign s1_posted        = slot1_reg[FieldPosted];
+  assign s1_cbuf          = slot1_reg[FieldCbuf];
+  assign s1_first_row     = slot1_reg[FieldFirstRow+:RowWidth];
+  assign s1_rows          = slot1_reg[FieldRows+:3];
+  assign s1_credits       = slot1_reg[FieldCredits+:5];
 
-  // Row fetch
+  // Idle for the posted queue: no piece of a write is held, so the arbiter may discard
+  // the head. Completions in the slots do not count, or a stream of them could hold it.
+  assign idle             = !(slot0_valid_reg && s0_posted) && !(slot1_valid_reg && s1_posted);
+
+  // Posted row fetch
   reg  [            2:0] row_count_reg;
   reg  [            1:0] row_wr_ptr_reg;
   reg  [            1:0] row_rd_ptr_reg;
@@ -163,16 +200,59 @@ module ipn_tx_builder (
   assign read_cmd = read_fire && !fetch0 && !fetch1;
 
   assign pay_rd_en = read_fire;
-  assign pay_rd_row = fetch0 ? (s0_first_row + {5'd0, slot0_fetched_reg}) :
-      fetch1 ? (s1_first_row + {5'd0, slot1_fetched_reg}) : cmd_src_dw[11:4];
+  assign pay_rd_row = fetch0 ? (s0_first_row[7:0] + {5'd0, slot0_fetched_reg}) :
+      fetch1 ? (s1_first_row[7:0] + {5'd0, slot1_fetched_reg}) : cmd_src_dw[11:4];
 
   assign row_push = row_inflight_reg && !flush;
   assign row_head = row_fifo_reg[row_rd_ptr_reg];
+
+  // Completion row fetch, in the same order and never flushed
+  reg  [                2:0] cbuf_count_reg;
+  reg  [                1:0] cbuf_wr_ptr_reg;
+  reg  [                1:0] cbuf_rd_ptr_reg;
+  reg                        cbuf_inflight_reg;
+  reg  [    `IPN_DATA_W-1:0] cbuf_fifo_reg     [0:RowFifo-1];
+  wire                       cbuf_fetch0;
+  wire                       cbuf_fetch1;
+  wire                       cbuf_fetch_cmd;
+  wire                       cbuf_read_fire;
+  wire                       cbuf_read_slot0;
+  wire                       cbuf_read_slot1;
+  wire                       cbuf_read_cmd;
+  wire                       cbuf_pop;
+  wire                       cbuf_ready;
+  wire [    `IPN_DATA_W-1:0] cbuf_head;
+  wire [`IPN_CBUF_ROW_W-1:0] cbuf_row0;
+  wire [`IPN_CBUF_ROW_W-1:0] cbuf_row1;
+
+  assign cbuf_fetch0 = slot0_valid_reg && s0_cbuf && (slot0_fetched_reg != s0_rows);
+  assign cbuf_fetch1 = slot1_valid_reg && s1_cbuf && (slot1_fetched_reg != s1_rows);
+  assign cbuf_fetch_cmd = cmd_fire && cmd_cbuf && !cbuf_fetch0 && !cbuf_fetch1;
+  assign cbuf_read_fire = (cbuf_fetch0 || cbuf_fetch1 || cbuf_fetch_cmd) &&
+      (({1'b0, cbuf_count_reg} + {3'd0, cbuf_inflight_reg}) < RowFifo[3:0]);
+  assign cbuf_read_slot0 = cbuf_read_fire && cbuf_fetch0;
+  assign cbuf_read_slot1 = cbuf_read_fire && !cbuf_fetch0 && cbuf_fetch1;
+  assign cbuf_read_cmd = cbuf_read_fire && !cbuf_fetch0 && !cbuf_fetch1;
+
+  // Rows wrap at the end of the buffer
+  assign cbuf_row0 = s0_first_row[`IPN_CBUF_ROW_W-1:0] +
+      {{(`IPN_CBUF_ROW_W - 3) {1'b0}}, slot0_fetched_reg};
+  assign cbuf_row1 = s1_first_row[`IPN_CBUF_ROW_W-1:0] +
+      {{(`IPN_CBUF_ROW_W - 3) {1'b0}}, slot1_fetched_reg};
+  assign cbuf_rd_en = cbuf_read_fire;
+  assign cbuf_rd_row = cbuf_fetch0 ? cbuf_row0 : cbuf_fetch1 ? cbuf_row1 : cmd_cbuf_row;
+
+  // An empty FIFO passes the row arriving from the buffer straight on, so a completion
+  // whose row was read in its acceptance cycle starts one cycle later.
+  assign cbuf_ready = (cbuf_count_reg != 3'd0) || cbuf_inflight_reg;
+  assign cbuf_head = (cbuf_count_reg == 3'd0) ? cbuf_rd_data : cbuf_fifo_reg[cbuf_rd_ptr_reg];
 
   // Beat engine
   reg  [            2:0] beat_reg;
   reg                    preloaded_reg;
   reg  [`IPN_DATA_W-1:0] prev_row_reg;
+  wire                   s0_fetch;
+  wire                   single_row;
   wire [            2:0] header_dws;
   wire [            6:0] total_dws;
   wire [            2:0] beats;
@@ -185,21 +265,28 @@ module ipn_tx_builder (
   wire                   out_free;
   wire                   blocked_by_flush;
   wire                   preload_step;
+  wire                   beat_ready;
   wire                   beat_step;
   wire                   sop_step;
   wire                   done0;
   wire                   drop0;
   wire                   drop1;
+  wire                   pop_step;
 
+  assign s0_fetch = s0_posted || s0_cbuf;
   assign header_dws = s0_4dw ? 3'd4 : 3'd3;
   assign total_dws = {4'd0, header_dws} + s0_length;
   assign beats = total_dws[6:4] + {2'd0, total_dws[3:0] != 4'd0};
   assign beat_left = total_dws - {beat_reg, 4'd0};
-  assign preload_needed = s0_posted && !slot0_poison_reg && (s0_shift >= {1'b0, header_dws});
+  // A completion whose data lies in one row from lane 3 on is a single beat. It takes that
+  // row as both halves of the pair, so it needs no preload cycle.
+  assign single_row = s0_cbuf && (s0_rows == 3'd1) && (s0_shift >= {1'b0, header_dws});
+  assign preload_needed = s0_fetch && !slot0_poison_reg && !single_row &&
+      (s0_shift >= {1'b0, header_dws});
   assign rotate = s0_shift - {1'b0, header_dws};
   assign pop_index = {1'b0, beat_reg} + {3'd0, preload_needed};
-  assign need_pop = s0_posted && !slot0_poison_reg && (pop_index < {1'b0, s0_rows});
-  assign row_ready = row_count_reg != 3'd0;
+  assign need_pop = s0_fetch && !slot0_poison_reg && (pop_index < {1'b0, s0_rows});
+  assign row_ready = s0_cbuf ? cbuf_ready : (row_count_reg != 3'd0);
   assign out_free = !m_tx_valid || m_tx_ready;
 
   // A posted TLP that has not started by the flush is dropped, so its start beat is held
@@ -207,25 +294,33 @@ module ipn_tx_builder (
 
   assign preload_step = slot0_valid_reg && preload_needed && !preloaded_reg && row_ready &&
       !blocked_by_flush;
-  assign beat_step = slot0_valid_reg && (preloaded_reg || !preload_needed) && out_free &&
+  assign beat_ready = slot0_valid_reg && (preloaded_reg || !preload_needed) &&
       (!need_pop || row_ready) && !blocked_by_flush;
+  assign beat_step = beat_ready && out_free;
   assign sop_step = beat_step && (beat_reg == 3'd0);
   assign done0 = beat_step && (beat_reg == beats - 3'd1);
   assign drop0 = flush && slot0_valid_reg && s0_posted && !slot0_started_reg;
   assign drop1 = flush && slot1_valid_reg && s1_posted;
-  assign row_pop = preload_step || (beat_step && need_pop);
+  assign pop_step = preload_step || (beat_step && need_pop);
+  assign row_pop = pop_step && !s0_cbuf;
+  assign cbuf_pop = pop_step && s0_cbuf;
 
-  // Beat data: header first, then the rotated rows or the completion data
+  // Beat data: header first, then the rotated rows or the data carried in the command
+  wire [   `IPN_DATA_W-1:0] fifo_head;
   wire [2*`IPN_DATA_W-33:0] row_pair;
   wire [   `IPN_DATA_W-1:0] rotated;
+  wire [   `IPN_DATA_W-1:0] carried;
   wire [   `IPN_DATA_W-1:0] payload;
   wire [   `IPN_DATA_W-1:0] beat_data;
   wire [     `IPN_BV_W-1:0] beat_byte_valid;
 
   // Lane 15 of the newer row never lands in a beat, since the rotation is at most 15 DWs
-  assign row_pair = {row_head[`IPN_DATA_W-33:0], prev_row_reg};
-  assign rotated  = row_pair[32*rotate+:`IPN_DATA_W];
-  assign payload  = s0_posted ? rotated : {{(`IPN_DATA_W - 160) {1'b0}}, s0_data, 96'd0};
+  assign fifo_head = s0_cbuf ? cbuf_head : row_head;
+  assign row_pair = {fifo_head[`IPN_DATA_W-33:0], single_row ? fifo_head : prev_row_reg};
+  assign rotated = row_pair[32*rotate+:`IPN_DATA_W];
+  assign carried = s0_4dw ? {{(`IPN_DATA_W - 192) {1'b0}}, s0_data, 128'd0} :
+      {{(`IPN_DATA_W - 160) {1'b0}}, s0_data, 96'd0};
+  assign payload = s0_fetch ? rotated : carried;
 
   genvar lane;
   generate
@@ -246,20 +341,35 @@ module ipn_tx_builder (
   endgenerate
 
   // Retirement: the last piece retires once it has started and all its rows are read,
-  // so its rows are never reused while we still read them.
+  // so its rows are never reused while we still read them. TX ready is the latest input
+  // of the retirement, so it enters the last gates here rather than through the wide
+  // fanout of beat_step.
   wire retire_piece;
+  wire retire_ready;
+  wire start_ready;
   wire started_all;
   wire fetched_all;
 
   assign started_all = slot0_started_reg || sop_step;
   assign fetched_all = (slot0_fetched_reg == s0_rows) ||
       (read_slot0 && (slot0_fetched_reg + 3'd1 == s0_rows));
-  assign retire_piece = slot0_valid_reg && s0_posted && s0_last && !slot0_retired_reg &&
-      !slot0_poison_reg && !flush && started_all && fetched_all;
+  assign retire_ready = slot0_valid_reg && s0_posted && s0_last && !slot0_retired_reg &&
+      !slot0_poison_reg && !flush && fetched_all;
+  assign start_ready = beat_ready && (beat_reg == 3'd0);
+  assign retire_piece = retire_ready && (slot0_started_reg || (start_ready && out_free));
 
   assign head_retire = retire_piece || discard_req;
   assign head_discard = discard_req;
   assign bme_discard = discard_req;
+
+  // A returned completion is reported once its last row read has come back, so the
+  // read path may free the rows from the cycle of the pulse.
+  reg  rcpl_sent_reg;
+  wire sent_now;
+
+  assign sent_now = slot0_valid_reg && s0_return && !slot0_sent_reg &&
+      (slot0_fetched_reg == s0_rows);
+  assign rcpl_sent = rcpl_sent_reg;
 
   // Credits of dropped pieces go back to the arbiter
   assign refund_valid = drop0 || drop1;
@@ -267,11 +377,17 @@ module ipn_tx_builder (
   assign refund_pd = (drop0 ? {1'b0, s0_credits} : 6'd0) + (drop1 ? {1'b0, s1_credits} : 6'd0);
 
   // Slot movement
-  wire keep0;
-  wire keep1;
+  wire       keep0;
+  wire       keep1;
+  wire [2:0] read0;
+  wire [2:0] read1;
+  wire [2:0] read_new;
 
   assign keep0 = slot0_valid_reg && !done0 && !drop0;
   assign keep1 = slot1_valid_reg && !drop1;
+  assign read0 = {2'd0, read_slot0 || cbuf_read_slot0};
+  assign read1 = {2'd0, read_slot1 || cbuf_read_slot1};
+  assign read_new = {2'd0, read_cmd || cbuf_read_cmd};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -280,24 +396,26 @@ module ipn_tx_builder (
       slot0_started_reg <= 1'b0;
       slot0_poison_reg  <= 1'b0;
       slot0_retired_reg <= 1'b0;
+      slot0_sent_reg    <= 1'b0;
       slot1_valid_reg   <= 1'b0;
       slot1_fetched_reg <= 0;
       beat_reg          <= 0;
       preloaded_reg     <= 1'b0;
     end else if (keep0) begin
-      slot0_fetched_reg <= slot0_fetched_reg + {2'd0, read_slot0};
+      slot0_fetched_reg <= slot0_fetched_reg + read0;
       slot0_started_reg <= started_all;
       slot0_retired_reg <= slot0_retired_reg || retire_piece;
+      slot0_sent_reg    <= slot0_sent_reg || sent_now;
       if (flush && s0_posted) begin
         slot0_poison_reg <= 1'b1;
       end
       beat_reg      <= beat_reg + {2'd0, beat_step};
       preloaded_reg <= preloaded_reg || preload_step;
       if (keep1) begin
-        slot1_fetched_reg <= slot1_fetched_reg + {2'd0, read_slot1};
+        slot1_fetched_reg <= slot1_fetched_reg + read1;
       end else begin
         slot1_valid_reg   <= cmd_fire;
-        slot1_fetched_reg <= {2'd0, read_cmd};
+        slot1_fetched_reg <= read_new;
       end
     end else begin
       beat_reg          <= 0;
@@ -305,14 +423,15 @@ module ipn_tx_builder (
       slot0_started_reg <= 1'b0;
       slot0_poison_reg  <= 1'b0;
       slot0_retired_reg <= 1'b0;
+      slot0_sent_reg    <= 1'b0;
       if (keep1) begin
         slot0_valid_reg   <= 1'b1;
-        slot0_fetched_reg <= slot1_fetched_reg + {2'd0, read_slot1};
+        slot0_fetched_reg <= slot1_fetched_reg + read1;
         slot1_valid_reg   <= cmd_fire;
         slot1_fetched_reg <= 0;
       end else begin
         slot0_valid_reg   <= cmd_fire;
-        slot0_fetched_reg <= {2'd0, read_cmd};
+        slot0_fetched_reg <= read_new;
         slot1_valid_reg   <= 1'b0;
         slot1_fetched_reg <= 0;
       end
@@ -332,7 +451,15 @@ module ipn_tx_builder (
     end
   end
 
-  // Row FIFO
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rcpl_sent_reg <= 1'b0;
+    end else begin
+      rcpl_sent_reg <= sent_now;
+    end
+  end
+
+  // Posted row FIFO
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       row_count_reg    <= 0;
@@ -355,8 +482,33 @@ module ipn_tx_builder (
     if (row_push) begin
       row_fifo_reg[row_wr_ptr_reg] <= pay_rd_data;
     end
-    if (row_pop) begin
-      prev_row_reg <= row_head;
+  end
+
+  // Completion row FIFO
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cbuf_count_reg    <= 0;
+      cbuf_wr_ptr_reg   <= 0;
+      cbuf_rd_ptr_reg   <= 0;
+      cbuf_inflight_reg <= 1'b0;
+    end else begin
+      cbuf_inflight_reg <= cbuf_read_fire;
+      if (cbuf_inflight_reg) begin
+        cbuf_wr_ptr_reg <= cbuf_wr_ptr_reg + 2'd1;
+      end
+      if (cbuf_pop) begin
+        cbuf_rd_ptr_reg <= cbuf_rd_ptr_reg + 2'd1;
+      end
+      cbuf_count_reg <= cbuf_count_reg + {2'd0, cbuf_inflight_reg} - {2'd0, cbuf_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cbuf_inflight_reg) begin
+      cbuf_fifo_reg[cbuf_wr_ptr_reg] <= cbuf_rd_data;
+    end
+    if (pop_step) begin
+      prev_row_reg <= fifo_head;
     end
   end
 
@@ -380,7 +532,7 @@ module ipn_tx_builder (
       out_valid_reg  <= 1'b1;
       out_sop_reg    <= sop_step;
       out_eop_reg    <= done0;
-      out_poison_reg <= s0_posted && (slot0_poison_reg || flush);
+      out_poison_reg <= (s0_posted && (slot0_poison_reg || flush)) || s0_send_poisoned;
       out_posted_reg <= s0_posted;
     end else if (m_tx_ready) begin
       out_valid_reg <= 1'b0;

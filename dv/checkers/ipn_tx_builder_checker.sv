@@ -12,6 +12,17 @@ module ipn_tx_builder_checker (
     input wire                   row_inflight,
     input wire                   row_push,
     input wire                   row_pop,
+    input wire [            2:0] cbuf_count,
+    input wire                   cbuf_inflight,
+    input wire                   cbuf_pop,
+    input wire                   cbuf_ready,
+    input wire                   cmd_valid,
+    input wire                   cmd_ready,
+    input wire                   cmd_return,
+    input wire                   cmd_posted,
+    input wire [            6:0] cmd_length,
+    input wire                   cbuf_rd_en,
+    input wire                   rcpl_sent,
     input wire                   head_retire,
     input wire                   discard_req,
     input wire                   idle,
@@ -25,6 +36,18 @@ module ipn_tx_builder_checker (
 );
 
   reg in_packet_reg;
+
+  // Returned completions taken from the arbiter and not yet reported sent
+  reg [2:0] returns_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      returns_open_reg <= 3'd0;
+    end else begin
+      returns_open_reg <= returns_open_reg + {2'd0, cmd_valid && cmd_ready && cmd_return} -
+          {2'd0, rcpl_sent};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -43,6 +66,28 @@ module ipn_tx_builder_checker (
   assert property (@(posedge clk) disable iff (!rst_n) row_pop |-> (row_count != 0));
   a_row_fifo_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) row_push |-> (row_count < 4) || row_pop);
+
+  a_cbuf_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ({1'b0, cbuf_count} + {3'd0, cbuf_inflight}) <= 4);
+  a_cbuf_fifo_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cbuf_pop |-> cbuf_ready);
+
+  // Returned completions: each one taken is reported sent exactly once, in order, and
+  // the buffer is read only while some completion is open
+  a_return_not_posted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_return |-> !cmd_posted && cmd_length <= 7'd64);
+  a_sent_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rcpl_sent |-> returns_open_reg != 0);
+  a_sent_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !slot0_valid && !slot1_valid |-> returns_open_reg == {2'd0, rcpl_sent});
+  a_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) returns_open_reg <= 3'd3);
+  a_cbuf_read_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cbuf_rd_en |-> (returns_open_reg != 0) || (cmd_valid && cmd_ready && cmd_return));
 
   // Retirement
   a_no_retire_in_flush :
@@ -87,6 +132,17 @@ bind ipn_tx_builder ipn_tx_builder_checker u_checker (
     .row_inflight   (row_inflight_reg),
     .row_push       (row_push),
     .row_pop        (row_pop),
+    .cbuf_count     (cbuf_count_reg),
+    .cbuf_inflight  (cbuf_inflight_reg),
+    .cbuf_pop       (cbuf_pop),
+    .cbuf_ready     (cbuf_ready),
+    .cmd_valid      (cmd_valid),
+    .cmd_ready      (cmd_ready),
+    .cmd_return     (cmd_return),
+    .cmd_posted     (cmd_posted),
+    .cmd_length     (cmd_length),
+    .cbuf_rd_en     (cbuf_rd_en),
+    .rcpl_sent      (rcpl_sent),
     .head_retire    (head_retire),
     .discard_req    (discard_req),
     .idle           (idle),

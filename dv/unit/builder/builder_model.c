@@ -1,4 +1,5 @@
-/* Reference model of the egress TLP builder: posted pieces and local completions. */
+/* Reference model of the egress TLP builder: posted pieces, local and returned completions,
+   read pieces and MSI-X writes. */
 
 #include <stdint.h>
 #include <string.h>
@@ -9,6 +10,7 @@ extern "C" {
 
 #define MODEL_WRITES 1024
 #define MODEL_MAX_DWS 80
+#define MODEL_CBUF_DWS (512 * 16)
 
 typedef struct {
   uint64_t addr;
@@ -23,6 +25,7 @@ typedef struct {
 static model_write writes[MODEL_WRITES];
 static uint32_t tlp[MODEL_MAX_DWS];
 static int tlp_size;
+static uint32_t cbuf[MODEL_CBUF_DWS];
 
 static uint32_t requester_id(int bus, int device) {
   return ((uint32_t)(bus & 0xFF) << 8) | ((uint32_t)(device & 0x1F) << 3);
@@ -109,6 +112,66 @@ int bm_cpl(int status, int byte_count, int lower_addr, int requester, int tag, i
   if (length >= 2) {
     tlp[tlp_size++] = (uint32_t)data_hi;
   }
+  return tlp_size;
+}
+
+/* Completion buffer as the testbench filled it, one DW at a time in lane order */
+void bm_cbuf_write(int row, int lane, int value) {
+  cbuf[((row & 511) * 16 + (lane & 15)) % MODEL_CBUF_DWS] = (uint32_t)value;
+}
+
+/* Address DWs of a memory request: 3-DW form below 4 GB, 4-DW form above */
+static int request_address(uint64_t address) {
+  if ((address >> 32) != 0) {
+    tlp[2] = (uint32_t)(address >> 32);
+    tlp[3] = (uint32_t)address & ~3u;
+    return 4;
+  }
+  tlp[2] = (uint32_t)address & ~3u;
+  return 3;
+}
+
+/* A read piece: MRd without data, Length 0 meaning 1024 DWs is carried as is */
+int bm_mrd(int addr_hi, int addr_lo, int length, int first_be, int last_be, int tag, int tc,
+           int attr, int bus, int device) {
+  uint64_t address = ((uint64_t)(uint32_t)addr_hi << 32) | (uint32_t)addr_lo;
+  int header = (address >> 32) != 0 ? 4 : 3;
+
+  tlp[0] = header_dw0(header == 4 ? 1 : 0, 0, tc, attr, length);
+  tlp[1] = (requester_id(bus, device) << 16) | ((uint32_t)(tag & 0xFF) << 8) |
+           ((uint32_t)(last_be & 0xF) << 4) | (uint32_t)(first_be & 0xF);
+  tlp_size = request_address(address);
+  return tlp_size;
+}
+
+/* A returned completion: Cpl without data or CplD whose data starts at (row, lane) of the
+   completion buffer and runs on in lane order, wrapping at the end of the buffer */
+int bm_rcpl(int status, int byte_count, int lower_addr, int requester, int tag, int tc, int attr,
+            int length, int row, int lane, int bus, int device) {
+  int start = (row & 511) * 16 + (lane & 15);
+  int k;
+
+  tlp[0] = header_dw0(length ? 2 : 0, 0x0A, tc, attr, length);
+  tlp[1] = (requester_id(bus, device) << 16) | ((uint32_t)(status & 7) << 13) |
+           (uint32_t)(byte_count & 0xFFF);
+  tlp[2] = ((uint32_t)(requester & 0xFFFF) << 16) | ((uint32_t)(tag & 0xFF) << 8) |
+           (uint32_t)(lower_addr & 0x7F);
+  tlp_size = 3;
+  for (k = 0; k < length; k++) {
+    tlp[tlp_size++] = cbuf[(start + k) % MODEL_CBUF_DWS];
+  }
+  return tlp_size;
+}
+
+/* An MSI-X write: MWr of one DW, TC 0, no attributes, tag 0, BEs 0000 and 1111 */
+int bm_msix(int addr_hi, int addr_lo, int data, int bus, int device) {
+  uint64_t address = ((uint64_t)(uint32_t)addr_hi << 32) | (uint32_t)addr_lo;
+  int header = (address >> 32) != 0 ? 4 : 3;
+
+  tlp[0] = header_dw0(header == 4 ? 3 : 2, 0, 0, 0, 1);
+  tlp[1] = (requester_id(bus, device) << 16) | 0xFu;
+  tlp_size = request_address(address);
+  tlp[tlp_size++] = (uint32_t)data;
   return tlp_size;
 }
 

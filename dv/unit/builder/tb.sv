@@ -1,4 +1,4 @@
-// Egress unit testbench: posted queue, arbiter and builder of one port
+// Egress unit testbench: posted queue, arbiter and builder of one port with all five sources
 
 `include "ipn_defs.vh"
 
@@ -41,6 +41,44 @@ module tb;
     input int bus,
     input int device
   );
+  import "DPI-C" function void bm_cbuf_write(
+    input int row,
+    input int lane,
+    input int value
+  );
+  import "DPI-C" function int bm_mrd(
+    input int addr_hi,
+    input int addr_lo,
+    input int length,
+    input int first_be,
+    input int last_be,
+    input int tag,
+    input int tc,
+    input int attr,
+    input int bus,
+    input int device
+  );
+  import "DPI-C" function int bm_rcpl(
+    input int status,
+    input int byte_count,
+    input int lower_addr,
+    input int requester,
+    input int tag,
+    input int tc,
+    input int attr,
+    input int length,
+    input int row,
+    input int lane,
+    input int bus,
+    input int device
+  );
+  import "DPI-C" function int bm_msix(
+    input int addr_hi,
+    input int addr_lo,
+    input int data,
+    input int bus,
+    input int device
+  );
   import "DPI-C" function int bm_tlp_size();
   import "DPI-C" function int bm_tlp_dw(input int index);
   import "DPI-C" function int bm_data_credits(input int dws);
@@ -56,6 +94,17 @@ module tb;
   localparam int CPLS = 700;
   localparam int MIN_TLPS = 2000;
   localparam int MAX_CYCLES = 300000;
+  localparam int READS = 900;
+  localparam int RETURNS = 900;
+  localparam int MSIXS = 400;
+  localparam int BURST = 48;
+  localparam int CBUF_DWS = `IPN_CBUF_ROWS * 16;
+
+  // Kinds of TLP on the TX stream
+  localparam int KindPosted = 0;
+  localparam int KindMsix = 1;
+  localparam int KindRead = 2;
+  localparam int KindCpl = 3;
 
   // Clock and resets
   logic clk = 1'b0;
@@ -129,9 +178,48 @@ module tb;
   logic                            cpl_stamp_en = 1'b0;
   logic [          `IPN_SEQ_W-1:0] cpl_stamp = '0;
 
+  // Read pieces
+  logic                            piece_valid = 1'b0;
+  wire                             piece_ready;
+  logic [         `IPN_ADDR_W-1:0] piece_addr = '0;
+  logic [          `IPN_LEN_W-1:0] piece_length = '0;
+  logic [           `IPN_BE_W-1:0] piece_first_be = '0;
+  logic [           `IPN_BE_W-1:0] piece_last_be = '0;
+  logic [          `IPN_TAG_W-1:0] piece_tag = '0;
+  logic [           `IPN_TC_W-1:0] piece_tc = '0;
+  logic [         `IPN_ATTR_W-1:0] piece_attr = '0;
+
+  // Returned completions and the completion buffer
+  logic                            rcpl_valid = 1'b0;
+  wire                             rcpl_ready;
+  logic [   `IPN_CPL_STATUS_W-1:0] rcpl_status = '0;
+  logic [         `IPN_BCNT_W-1:0] rcpl_byte_count = '0;
+  logic [        `IPN_LADDR_W-1:0] rcpl_lower_addr = '0;
+  logic [          `IPN_RID_W-1:0] rcpl_requester_id = '0;
+  logic [          `IPN_TAG_W-1:0] rcpl_tag = '0;
+  logic [           `IPN_TC_W-1:0] rcpl_tc = '0;
+  logic [         `IPN_ATTR_W-1:0] rcpl_attr = '0;
+  logic [     `IPN_RCPL_LEN_W-1:0] rcpl_length = '0;
+  logic [     `IPN_CBUF_ROW_W-1:0] rcpl_row = '0;
+  logic [      `IPN_DW_LANE_W-1:0] rcpl_dw = '0;
+  logic                            rcpl_poison = 1'b0;
+  logic [`IPN_RCPL_DATA_CRED_W-1:0] rcpl_data_credits = '0;
+  wire                             rcpl_sent;
+  wire                             cbuf_rd_en;
+  wire  [     `IPN_CBUF_ROW_W-1:0] cbuf_rd_row;
+  logic [         `IPN_DATA_W-1:0] cbuf_rd_data;
+
+  // MSI-X writes
+  logic                            msix_valid = 1'b0;
+  wire                             msix_ready;
+  logic [         `IPN_ADDR_W-1:0] msix_addr = '0;
+  logic [                    31:0] msix_data = '0;
+
   // Partner and config shadow
   logic [     `IPN_HDR_CRED_W-1:0] ph_limit = '0;
   logic [    `IPN_DATA_CRED_W-1:0] pd_limit = '0;
+  logic [     `IPN_HDR_CRED_W-1:0] nph_limit = '0;
+  logic [    `IPN_DATA_CRED_W-1:0] npd_limit = '0;
   logic [     `IPN_HDR_CRED_W-1:0] cplh_limit = '0;
   logic [    `IPN_DATA_CRED_W-1:0] cpld_limit = '0;
   logic [   `IPN_CRED_CLASSES-1:0] infinite = '0;
@@ -151,6 +239,10 @@ module tb;
   wire  [                    63:0] cmd_data;
   wire                             cmd_last_piece;
   wire  [                     4:0] cmd_data_credits;
+  wire                             cmd_return;
+  wire                             cmd_poison;
+  wire  [     `IPN_CBUF_ROW_W-1:0] cmd_cbuf_row;
+  wire  [      `IPN_DW_LANE_W-1:0] cmd_cbuf_dw;
   wire                             discard_req;
   wire                             builder_idle;
   wire                             refund_valid;
@@ -246,8 +338,37 @@ module tb;
       .cpl_locked        (cpl_locked),
       .cpl_stamp_en      (cpl_stamp_en),
       .cpl_stamp         (cpl_stamp),
+      .piece_valid       (piece_valid),
+      .piece_ready       (piece_ready),
+      .piece_addr        (piece_addr),
+      .piece_length      (piece_length),
+      .piece_first_be    (piece_first_be),
+      .piece_last_be     (piece_last_be),
+      .piece_tag         (piece_tag),
+      .piece_tc          (piece_tc),
+      .piece_attr        (piece_attr),
+      .rcpl_valid        (rcpl_valid),
+      .rcpl_ready        (rcpl_ready),
+      .rcpl_status       (rcpl_status),
+      .rcpl_byte_count   (rcpl_byte_count),
+      .rcpl_lower_addr   (rcpl_lower_addr),
+      .rcpl_requester_id (rcpl_requester_id),
+      .rcpl_tag          (rcpl_tag),
+      .rcpl_tc           (rcpl_tc),
+      .rcpl_attr         (rcpl_attr),
+      .rcpl_length       (rcpl_length),
+      .rcpl_row          (rcpl_row),
+      .rcpl_dw           (rcpl_dw),
+      .rcpl_poison       (rcpl_poison),
+      .rcpl_data_credits (rcpl_data_credits),
+      .msix_valid        (msix_valid),
+      .msix_ready        (msix_ready),
+      .msix_addr         (msix_addr),
+      .msix_data         (msix_data),
       .partner_ph_limit  (ph_limit),
       .partner_pd_limit  (pd_limit),
+      .partner_nph_limit (nph_limit),
+      .partner_npd_limit (npd_limit),
       .partner_cplh_limit(cplh_limit),
       .partner_cpld_limit(cpld_limit),
       .partner_infinite  (infinite),
@@ -265,6 +386,10 @@ module tb;
       .cmd_data          (cmd_data),
       .cmd_last_piece    (cmd_last_piece),
       .cmd_data_credits  (cmd_data_credits),
+      .cmd_return        (cmd_return),
+      .cmd_poison        (cmd_poison),
+      .cmd_cbuf_row      (cmd_cbuf_row),
+      .cmd_cbuf_dw       (cmd_cbuf_dw),
       .discard_req       (discard_req),
       .builder_idle      (builder_idle),
       .refund_valid      (refund_valid),
@@ -286,6 +411,10 @@ module tb;
       .cmd_data        (cmd_data),
       .cmd_last_piece  (cmd_last_piece),
       .cmd_data_credits(cmd_data_credits),
+      .cmd_return      (cmd_return),
+      .cmd_poison      (cmd_poison),
+      .cmd_cbuf_row    (cmd_cbuf_row),
+      .cmd_cbuf_dw     (cmd_cbuf_dw),
       .discard_req     (discard_req),
       .idle            (builder_idle),
       .refund_valid    (refund_valid),
@@ -297,6 +426,10 @@ module tb;
       .head_retire     (head_retire),
       .head_discard    (head_discard),
       .bme_discard     (bme_discard),
+      .cbuf_rd_en      (cbuf_rd_en),
+      .cbuf_rd_row     (cbuf_rd_row),
+      .cbuf_rd_data    (cbuf_rd_data),
+      .rcpl_sent       (rcpl_sent),
       .m_tx_data       (tx_data),
       .m_tx_valid      (tx_valid),
       .m_tx_ready      (tx_ready),
@@ -305,6 +438,13 @@ module tb;
       .m_tx_byte_valid (tx_byte_valid),
       .m_tx_poison     (tx_poison)
   );
+
+  // Completion buffer, read one cycle after the request
+  logic [`IPN_DATA_W-1:0] cbuf_mem[`IPN_CBUF_ROWS];
+
+  always @(posedge clk) begin
+    if (cbuf_rd_en) cbuf_rd_data <= cbuf_mem[cbuf_rd_row];
+  end
 
   // Scoreboard state
   typedef struct {
@@ -357,7 +497,43 @@ module tb;
     logic [`IPN_DATA_W-1:0] data;
   } row_write_t;
 
+  typedef struct {
+    logic [63:0] addr;
+    int length;
+    int first_be;
+    int last_be;
+    int tag;
+    int tc;
+    int attr;
+    int taken_at;
+  } read_t;
+
+  // A returned completion from its draw until it is both reported sent and seen on the wire
+  typedef struct {
+    int status;
+    int byte_count;
+    int lower_addr;
+    int requester;
+    int tag;
+    int tc;
+    int attr;
+    int length;
+    int start;
+    int span;
+    bit poison;
+    bit sent;
+    bit checked;
+  } return_t;
+
+  typedef struct {
+    logic [63:0] addr;
+    int data;
+  } msix_t;
+
   write_t expected_writes[$];
+  read_t expected_reads[$];
+  return_t accepted_returns[$];
+  msix_t expected_msixs[$];
   cpl_t expected_cpls[$];
   int expected_doorbells[$];
   int retire_order[$];
@@ -372,6 +548,27 @@ module tb;
   int cpl_tlps = 0;
   int writes_made = 0;
   int cpls_made = 0;
+  int reads_made = 0;
+  int returns_made = 0;
+  int msixs_made = 0;
+  int read_tlps = 0;
+  int return_tlps = 0;
+  int msix_tlps = 0;
+  int poisoned_returns = 0;
+  int returns_sent = 0;
+  int cbuf_reads = 0;
+  int cbuf_next = 0;
+  int cbuf_used = 0;
+  int nph_used = 0;
+  int rx_kind = 0;
+  int burst_phase = 0;
+  int burst_left = 0;
+  int burst_seen = 0;
+  int burst_idle[3] = '{0, 0, 0};
+  int burst_cycles[3] = '{0, 0, 0};
+  bit burst_running = 1'b0;
+  int ready_cycles = 0;
+  int read_wait_max = 0;
   int next_id = 0;
   int rows_written = 0;
   int alloc_total = 0;
@@ -400,7 +597,8 @@ module tb;
   int pd_used = 0;
   int cplh_used = 0;
   int cpld_used = 0;
-  int credit_mode[4];
+  int credit_mode[5];
+  bit source_on[5] = '{1'b1, 1'b1, 1'b1, 1'b1, 1'b1};
   int flush_left = 0;
   int egress_reset_left = 0;
   int egress_timer = 1500;
@@ -504,6 +702,7 @@ module tb;
     record.delay = $urandom_range(4);
     pending_records.push_back(record);
     writes_made++;
+    if (burst_phase == 6 && burst_left > 0) burst_left--;
     next_id++;
   endtask
 
@@ -543,22 +742,182 @@ module tb;
     cpl_stamp = cpl.stamp[7:0];
   endtask
 
+  // Read pieces: 4-DW headers for about a third of them, Length 0 meaning 1024 DWs
+  function automatic read_t draw_read();
+    read_t read;
+    read.addr[63:32] = ($urandom_range(2) == 0) ? $urandom_range(1, 32'hFFFF_FFFF) : 32'd0;
+    read.addr[31:0] = ($urandom() & 32'hFFFF_FFFC);
+    read.length = ($urandom_range(3) == 0) ? 1 : $urandom_range(0, 1023);
+    if (read.length == 1) begin
+      read.first_be = $urandom_range(15);
+      read.last_be  = 0;
+    end else begin
+      read.first_be = $urandom_range(1, 15);
+      read.last_be  = $urandom_range(1, 15);
+    end
+    read.tag  = $urandom_range(255);
+    read.tc   = $urandom_range(7);
+    read.attr = $urandom_range(7);
+    return read;
+  endfunction
+
+  task automatic drive_read(input read_t read);
+    piece_valid = 1'b1;
+    piece_addr = read.addr;
+    piece_length = read.length[9:0];
+    piece_first_be = read.first_be[3:0];
+    piece_last_be = read.last_be[3:0];
+    piece_tag = read.tag[7:0];
+    piece_tc = read.tc[2:0];
+    piece_attr = read.attr[2:0];
+  endtask
+
+  // Returned completions. Their data is written into the buffer model and the C model
+  // when drawn, in a ring that wraps at the end of the buffer. A burst takes completions
+  // whose header and data fit one beat and one row. Returns 0 when the ring is full.
+  function automatic bit draw_return(output return_t cpl, input bit one_row);
+    int draw = $urandom_range(99);
+    int skip;
+    int row;
+    int lane;
+    int value;
+
+    cpl.length = one_row ? ((draw < 30) ? 0 : $urandom_range(1, 13)) :
+        (draw < 20) ? 0 : (draw < 60) ? $urandom_range(1, 13) :
+        (draw < 85) ? $urandom_range(14, 63) : 64;
+    cpl.status = (cpl.length != 0) ? `IPN_CPL_SC :
+        ($urandom_range(1) == 0) ? `IPN_CPL_UR : `IPN_CPL_CA;
+    cpl.byte_count = $urandom_range(4095);
+    cpl.lower_addr = $urandom_range(127);
+    cpl.requester = $urandom_range(65535);
+    cpl.tag = $urandom_range(255);
+    cpl.tc = $urandom_range(7);
+    cpl.attr = $urandom_range(7);
+    cpl.poison = (cpl.length != 0) && ($urandom_range(7) == 0);
+    cpl.sent = 1'b0;
+    cpl.checked = 1'b0;
+    if (cpl.length == 0) begin
+      cpl.start = $urandom_range(CBUF_DWS - 1);
+      cpl.span  = 0;
+      return 1'b1;
+    end
+    skip = ($urandom_range(2) == 0) ? $urandom_range(1, 40) : 0;
+    if (one_row) begin
+      lane = (cbuf_next + skip) % 16;
+      if (lane + cpl.length > 16) skip += 16 - lane;
+    end
+    if (cbuf_used + skip + cpl.length > CBUF_DWS) return 1'b0;
+    cpl.start = (cbuf_next + skip) % CBUF_DWS;
+    cpl.span = skip + cpl.length;
+    cbuf_next = (cpl.start + cpl.length) % CBUF_DWS;
+    cbuf_used += cpl.span;
+    for (int index = 0; index < cpl.length; index++) begin
+      row = ((cpl.start + index) % CBUF_DWS) / 16;
+      lane = (cpl.start + index) % 16;
+      value = $urandom();
+      cbuf_mem[row][32*lane+:32] = value;
+      bm_cbuf_write(row, lane, value);
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic drive_return(input return_t cpl);
+    int credits = bm_data_credits(cpl.length);
+    rcpl_valid = 1'b1;
+    rcpl_status = cpl.status[2:0];
+    rcpl_byte_count = cpl.byte_count[11:0];
+    rcpl_lower_addr = cpl.lower_addr[6:0];
+    rcpl_requester_id = cpl.requester[15:0];
+    rcpl_tag = cpl.tag[7:0];
+    rcpl_tc = cpl.tc[2:0];
+    rcpl_attr = cpl.attr[2:0];
+    rcpl_length = cpl.length[6:0];
+    rcpl_row = 9'(cpl.start / 16);
+    rcpl_dw = 4'(cpl.start % 16);
+    rcpl_poison = cpl.poison;
+    rcpl_data_credits = credits[4:0];
+  endtask
+
+  // The buffer space of a completion is freed once it was reported sent and checked
+  task automatic free_returns();
+    while (accepted_returns.size() != 0 && accepted_returns[0].sent &&
+           accepted_returns[0].checked) begin
+      cbuf_used -= accepted_returns[0].span;
+      void'(accepted_returns.pop_front());
+    end
+  endtask
+
+  // A report overwrites the completion's data in the buffer model (the C model keeps it),
+  // so a row read after the report shows up as a data mismatch
+  task automatic take_sent();
+    int index;
+    int row;
+    int lane;
+    returns_sent++;
+    for (index = 0; index < accepted_returns.size(); index++) begin
+      if (!accepted_returns[index].sent) break;
+    end
+    if (index == accepted_returns.size()) begin
+      fail("rcpl_sent without an accepted completion");
+      return;
+    end
+    accepted_returns[index].sent = 1'b1;
+    for (int dw = 0; dw < accepted_returns[index].length; dw++) begin
+      row  = ((accepted_returns[index].start + dw) % CBUF_DWS) / 16;
+      lane = (accepted_returns[index].start + dw) % 16;
+      cbuf_mem[row][32*lane+:32] = $urandom();
+    end
+    free_returns();
+  endtask
+
+  // Every row read must hold data of an accepted completion not yet reported sent
+  task automatic check_cbuf_read();
+    bit found = 1'b0;
+    int first;
+    int last;
+    cbuf_reads++;
+    foreach (accepted_returns[index]) begin
+      if (accepted_returns[index].sent || accepted_returns[index].length == 0) continue;
+      first = accepted_returns[index].start / 16;
+      last = (accepted_returns[index].start + accepted_returns[index].length - 1) / 16;
+      for (int row = first; row <= last; row++) begin
+        if ((row % `IPN_CBUF_ROWS) == cbuf_rd_row) found = 1'b1;
+      end
+    end
+    if (!found) fail($sformatf("buffer row %0d read outside every waiting completion", cbuf_rd_row));
+  endtask
+
+  function automatic msix_t draw_msix();
+    msix_t msix;
+    msix.addr[63:32] = ($urandom_range(2) == 0) ? $urandom_range(1, 32'hFFFF_FFFF) : 32'd0;
+    msix.addr[31:0] = ($urandom() & 32'hFFFF_FFFC);
+    msix.data = $urandom();
+    return msix;
+  endfunction
+
   // The id of each forwarded write follows its queue entry
   int id_of_seq[256];
 
-  // Partner credit release, per class: 0 generous, 1 throttled, 2 withheld
+  // Partner credit release, per class: 0 generous, 1 throttled, 2 withheld, 3 drip (a
+  // header credit only once every one is used, data credits one by one up to 20), so that
+  // sources sharing a class meet at the last credit
   task automatic release_credits();
     int room;
+    if (burst_phase >= 4) return;
     if (cycle % 2500 == 0) begin
-      for (int index = 0; index < 4; index++) begin
-        credit_mode[index] = stimulus_on ? $urandom_range(2) : 0;
+      for (int index = 0; index < 5; index++) begin
+        credit_mode[index] = stimulus_on ? $urandom_range(3) : 0;
       end
     end
     if (!stimulus_on) begin
-      for (int index = 0; index < 4; index++) begin
+      for (int index = 0; index < 5; index++) begin
         credit_mode[index] = 0;
       end
     end
+    // Non-posted headers trickle in slower than pieces come, so pieces wait on single credits
+    room = 32 - int'(12'(nph_limit - 12'(nph_used)));
+    if (room > 0 && (credit_mode[4] == 0 || (credit_mode[4] == 1 && $urandom_range(29) == 0)))
+      nph_limit = nph_limit + 12'(credit_mode[4] == 0 ? $urandom_range(1, room) : 1);
     room = 64 - int'(12'(ph_limit - 12'(ph_used)));
     if (room > 0 && (credit_mode[0] == 0 || (credit_mode[0] == 1 && $urandom_range(9) == 0)))
       ph_limit = ph_limit + 12'(credit_mode[0] == 0 ? $urandom_range(1, room) : 1);
@@ -572,6 +931,17 @@ module tb;
     room = 32 - int'(16'(cpld_limit - 16'(cpld_used)));
     if (room > 0 && (credit_mode[3] == 0 || (credit_mode[3] == 1 && $urandom_range(9) == 0)))
       cpld_limit = cpld_limit + 16'(credit_mode[3] == 0 ? $urandom_range(1, room) : 1);
+    if (credit_mode[0] == 3 && ph_limit == 12'(ph_used) && $urandom_range(3) == 0)
+      ph_limit = ph_limit + 12'd1;
+    if (credit_mode[1] == 3 && int'(16'(pd_limit - 16'(pd_used))) < 20 && $urandom_range(7) == 0)
+      pd_limit = pd_limit + 16'd1;
+    if (credit_mode[2] == 3 && cplh_limit == 12'(cplh_used) && $urandom_range(3) == 0)
+      cplh_limit = cplh_limit + 12'd1;
+    if (credit_mode[3] == 3 && int'(16'(cpld_limit - 16'(cpld_used))) < 20 &&
+        $urandom_range(7) == 0)
+      cpld_limit = cpld_limit + 16'd1;
+    if (credit_mode[4] == 3 && nph_limit == 12'(nph_used) && $urandom_range(3) == 0)
+      nph_limit = nph_limit + 12'd1;
   endtask
 
   // Checks of one received TLP
@@ -696,7 +1066,115 @@ module tb;
     tlps_checked++;
   endtask
 
-  // One accepted TX beat
+  // A TLP of one of the new sources, against the head of its expectation
+  task automatic check_read();
+    read_t read;
+    read_tlps++;
+    if (expected_reads.size() == 0) begin
+      fail("MRd without a piece");
+      return;
+    end
+    read = expected_reads.pop_front();
+    if (ready_cycles - read.taken_at > read_wait_max) read_wait_max = ready_cycles - read.taken_at;
+    void'(bm_mrd(read.addr[63:32], read.addr[31:0], read.length, read.first_be, read.last_be,
+                 read.tag, read.tc, read.attr, cfg_bus, cfg_device));
+    if (!match_model(0)) fail($sformatf("MRd differs from the model (DW0 %08x)", rx_dws[0]));
+    foreach (rx_poison[index]) if (rx_poison[index]) fail("MRd sent poisoned");
+    check_credit("NPH", nph_limit, nph_used, 1, 12, infinite[`IPN_CRED_NPH]);
+    check_credit("NPD", npd_limit, 0, 0, 16, infinite[`IPN_CRED_NPD]);
+    nph_used = (nph_used + 1) % 4096;
+    tlps_checked++;
+  endtask
+
+  function automatic bit model_msix(input msix_t msix);
+    void'(bm_msix(msix.addr[63:32], msix.addr[31:0], msix.data, cfg_bus, cfg_device));
+    return 1'b1;
+  endfunction
+
+  // An MWr start beat on the TX stream that is the next MSI-X write
+  function automatic bit beat_is_msix();
+    if (expected_msixs.size() == 0) return 1'b0;
+    void'(model_msix(expected_msixs[0]));
+    if (!tx_eop) return 1'b0;
+    for (int index = 0; index < bm_tlp_size(); index++) begin
+      if (tx_data[32*index+:32] != bm_tlp_dw(index)) return 1'b0;
+    end
+    return tx_byte_valid == 64'((65'd1 << (4 * bm_tlp_size())) - 1);
+  endfunction
+
+  task automatic check_msix();
+    msix_tlps++;
+    void'(expected_msixs.pop_front());
+    foreach (rx_poison[index]) if (rx_poison[index]) fail("MSI-X write sent poisoned");
+    check_credit("PH", ph_limit, ph_used, 1, 12, infinite[`IPN_CRED_PH]);
+    check_credit("PD", pd_limit, pd_used, 1, 16, infinite[`IPN_CRED_PD]);
+    ph_used = (ph_used + 1) % 4096;
+    pd_used = (pd_used + 1) % 65536;
+    tlps_checked++;
+  endtask
+
+  function automatic bit match_return(input int index);
+    return_t cpl = accepted_returns[index];
+    void'(bm_rcpl(cpl.status, cpl.byte_count, cpl.lower_addr, cpl.requester, cpl.tag, cpl.tc,
+                  cpl.attr, cpl.length, cpl.start / 16, cpl.start % 16, cfg_bus, cfg_device));
+    return match_model(0);
+  endfunction
+
+  // A completion is a local one when it matches the local head, else the returned head
+  task automatic check_any_cpl();
+    int index;
+    cpl_t cpl;
+    bit local_match = 1'b0;
+
+    if (expected_cpls.size() != 0) begin
+      cpl = expected_cpls[0];
+      void'(bm_cpl(cpl.status, cpl.byte_count, cpl.lower_addr, cpl.requester, cpl.tag, cpl.tc,
+                   cpl.attr, cpl.length, cpl.data_lo, cpl.data_hi, cpl.locked, cfg_bus,
+                   cfg_device));
+      local_match = match_model(0);
+    end
+    if (local_match) begin
+      check_cpl();
+      return;
+    end
+    for (index = 0; index < accepted_returns.size(); index++) begin
+      if (!accepted_returns[index].checked) break;
+    end
+    if (index == accepted_returns.size()) begin
+      fail($sformatf("completion matches neither source (DW0 %08x)", rx_dws[0]));
+      return;
+    end
+    return_tlps++;
+    if (!match_return(index)) begin
+      fail($sformatf("returned completion differs from the model (DW0 %08x, %0d DWs)", rx_dws[0],
+                     rx_dws.size()));
+      for (int dw = 0; dw < rx_dws.size() && dw < bm_tlp_size(); dw++) begin
+        if (rx_dws[dw] != bm_tlp_dw(dw)) begin
+          $display("  DW %0d: sent %08x, model %08x (data starts at row %0d lane %0d)", dw,
+                   rx_dws[dw], bm_tlp_dw(dw), accepted_returns[index].start / 16,
+                   accepted_returns[index].start % 16);
+        end
+      end
+    end
+    foreach (rx_poison[beat]) begin
+      if (rx_poison[beat] != accepted_returns[index].poison) begin
+        fail($sformatf("returned completion beat %0d poison %0d, expected %0d", beat,
+                       rx_poison[beat], accepted_returns[index].poison));
+      end
+    end
+    if (accepted_returns[index].poison) poisoned_returns++;
+    check_credit("CplH", cplh_limit, cplh_used, 1, 12, infinite[`IPN_CRED_CPLH]);
+    check_credit("CplD", cpld_limit, cpld_used, bm_data_credits(accepted_returns[index].length),
+                 16, infinite[`IPN_CRED_CPLD]);
+    cplh_used = (cplh_used + 1) % 4096;
+    cpld_used = (cpld_used + bm_data_credits(accepted_returns[index].length)) % 65536;
+    accepted_returns[index].checked = 1'b1;
+    free_returns();
+    tlps_checked++;
+  endtask
+
+  // One accepted TX beat. The kind is told on the start beat, and only posted-queue writes
+  // take part in the flush rules.
   task automatic take_beat();
     int lanes = 0;
     for (int lane = 0; lane < 16; lane++) begin
@@ -708,12 +1186,15 @@ module tb;
       rx_poison.delete();
       rx_active = 1'b1;
       rx_flushed = rx_flushed && sop_waiting;
+      rx_kind = tx_kind();
     end else if (!rx_active) begin
       fail("beat outside a TLP");
       return;
     end
-    if (tx_poison && !rx_flushed) fail("beat poisoned without a flush");
-    if (!tx_poison && rx_flushed) fail("beat after a flush not poisoned");
+    if (rx_kind == KindPosted) begin
+      if (tx_poison && !rx_flushed) fail("beat poisoned without a flush");
+      if (!tx_poison && rx_flushed) fail("beat after a flush not poisoned");
+    end
     for (int lane = 0; lane < lanes; lane++) begin
       rx_dws.push_back(tx_data[32*lane+:32]);
     end
@@ -724,24 +1205,37 @@ module tb;
     end
     if (tx_eop) begin
       rx_active = 1'b0;
-      if (rx_dws[0][28:24] == `IPN_TYPE_MEM) begin
-        check_posted();
-        posted_sop_cycles[0] = posted_sop_cycles[1];
-        posted_sop_cycles[1] = posted_sop_cycles[2];
-        posted_sop_cycles[2] = rx_sop_cycle;
-      end else begin
-        if (rx_flushed) fail("completion cut by a flush");
-        check_cpl();
-      end
+      if (burst_running) burst_seen++;
+      case (rx_kind)
+        KindPosted: begin
+          check_posted();
+          posted_sop_cycles[0] = posted_sop_cycles[1];
+          posted_sop_cycles[1] = posted_sop_cycles[2];
+          posted_sop_cycles[2] = rx_sop_cycle;
+        end
+        KindMsix: check_msix();
+        KindRead: check_read();
+        default: begin
+          if (rx_flushed) fail("completion cut by a flush");
+          check_any_cpl();
+        end
+      endcase
       rx_flushed = 1'b0;
     end
   endtask
 
+  // Kind of the TLP whose start beat is on the TX stream
+  function automatic int tx_kind();
+    if (tx_data[28:24] != `IPN_TYPE_MEM) return KindCpl;
+    if (!tx_data[30]) return KindRead;
+    return beat_is_msix() ? KindMsix : KindPosted;
+  endfunction
+
   // Reset flush of the ingress side: everything allocated is dropped
   task automatic apply_flush();
     bit tx_posted_busy;
-    tx_posted_busy = (rx_active && rx_dws.size() > 0 && rx_dws[0][28:24] == `IPN_TYPE_MEM) ||
-        (tx_valid && tx_sop && tx_data[28:24] == `IPN_TYPE_MEM);
+    tx_posted_busy = (rx_active && rx_kind == KindPosted) ||
+        (tx_valid && tx_sop && tx_kind() == KindPosted);
     if (tx_posted_busy && !rx_flushed) flush_hits++;
     if (tx_posted_busy) begin
       rx_flushed  = 1'b1;
@@ -756,7 +1250,9 @@ module tb;
 
   // Reset of the egress port. The TX stream and the local completer restart and the
   // partner advertises its credits anew. Records still to be written by the ingress side
-  // belong to dropped entries, so they are written but never expected at the head.
+  // belong to dropped entries, so they are written but never expected at the head. The
+  // arbiter takes new pieces, completions and MSI-X writes again in the first cycle after
+  // the reset, so their expectations are dropped only while the reset is on.
   task automatic apply_egress_reset();
     rx_active = 1'b0;
     rx_flushed = 1'b0;
@@ -772,11 +1268,26 @@ module tb;
     pd_used = 0;
     cplh_used = 0;
     cpld_used = 0;
+    nph_used = 0;
     ph_limit = '0;
     pd_limit = '0;
     cplh_limit = '0;
     cpld_limit = '0;
-    for (int index = 0; index < 4; index++) credit_mode[index] = 0;
+    nph_limit = '0;
+    for (int index = 0; index < 5; index++) credit_mode[index] = 0;
+    // The partner advertises again after the reset, so each class may change to infinite
+    if (!egress_rst_n) begin
+      for (int index = 0; index < `IPN_CRED_CLASSES; index++) begin
+        infinite[index] = ($urandom_range(4) == 0);
+      end
+    end
+    rx_kind = KindPosted;
+    if (!egress_rst_n) begin
+      expected_reads.delete();
+      expected_msixs.delete();
+      accepted_returns.delete();
+      cbuf_used = 0;
+    end
   endtask
 
   // Credit releases and discard reports against the entries allocated so far. A lump
@@ -842,7 +1353,24 @@ module tb;
     int mps_timer;
     int bme_timer;
     record_t record;
+    read_t next_read;
+    bit read_pending;
+    int read_gap;
+    return_t next_return;
+    bit return_pending;
+    int return_gap;
+    msix_t next_msix;
+    bit msix_pending;
+    int msix_gap;
+    int burst_total;
 
+    read_pending = 1'b0;
+    read_gap = 0;
+    return_pending = 1'b0;
+    return_gap = 0;
+    msix_pending = 1'b0;
+    msix_gap = 0;
+    burst_total = 0;
     cpl_pending = 1'b0;
     cpl_gap = 0;
     ready_mode = 0;
@@ -857,8 +1385,7 @@ module tb;
     for (int index = 0; index < `IPN_CRED_CLASSES; index++) begin
       infinite[index] = ($urandom_range(4) == 0);
     end
-    infinite[`IPN_CRED_NPH] = 1'b0;
-    infinite[`IPN_CRED_NPD] = 1'b0;
+    npd_limit = 16'(`IPN_INIT_NPD);
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -898,12 +1425,23 @@ module tb;
       if (!stimulus_on) ready_mode = 0;
       tx_ready = (ready_mode == 0) ? ($urandom_range(9) != 0) :
           (ready_mode == 1) ? $urandom_range(1) : ($urandom_range(4) == 0);
+      if (burst_phase != 0) tx_ready = 1'b1;
+
+      // Edge phases: completions of both sources, read pieces, then posted and MSI-X
+      // writes, each waiting for one credit at a time, so a stale check of the last grant
+      // would overdraw
+      if (burst_phase == 4) begin
+        if (cplh_limit == 12'(cplh_used)) cplh_limit = cplh_limit + 12'd1;
+        if (int'(16'(cpld_limit - 16'(cpld_used))) < 4) cpld_limit = cpld_limit + 16'd1;
+      end
+      if (burst_phase == 5 && nph_limit == 12'(nph_used)) nph_limit = nph_limit + 12'd1;
+      if (burst_phase == 6 && int'(16'(pd_limit - 16'(pd_used))) < 16) pd_limit = pd_limit + 16'd1;
 
       // Flush, mostly while a posted TLP is on the wire
       if (flush_left == 0 && egress_reset_left == 0 && egress_rst_n && stimulus_on &&
           flush_count < 40 &&
           ($urandom_range(2999) == 0 ||
-           (rx_active && rx_dws[0][28:24] == `IPN_TYPE_MEM && $urandom_range(199) == 0))) begin
+           (rx_active && rx_kind == KindPosted && $urandom_range(199) == 0))) begin
         flush_left = $urandom_range(1, 4);
         flush_count++;
       end
@@ -952,9 +1490,20 @@ module tb;
 
       // Local completions
       if (!egress_rst_n) cpl_pending = 1'b0;
-      if (!cpl_pending && egress_rst_n && stimulus_on && cpls_made < CPLS) begin
-        if (cpl_gap == 0) begin
+      // Sources are switched on and off in windows, so every pair of them meets alone
+      if (cycle % 3000 == 1) begin
+        for (int index = 0; index < 5; index++) source_on[index] = $urandom_range(2) != 0;
+      end
+
+      if (!cpl_pending && egress_rst_n && (burst_phase == 0 ?
+          stimulus_on && source_on[1] && cpls_made < CPLS :
+          burst_running && burst_left > 0 && burst_phase == 4)) begin
+        if (cpl_gap == 0 || burst_phase != 0) begin
           next_cpl = draw_cpl();
+          if (burst_phase != 0) begin
+            next_cpl.stamp_en = 1'b0;
+            burst_left--;
+          end
           cpl_pending = 1'b1;
           cpls_made++;
         end else begin
@@ -964,8 +1513,69 @@ module tb;
       if (cpl_pending) drive_cpl(next_cpl);
       else cpl_valid = 1'b0;
 
+      // Read pieces, returned completions and MSI-X writes. A burst offers them back to
+      // back, one per cycle.
+      if (!egress_rst_n) begin
+        read_pending   = 1'b0;
+        return_pending = 1'b0;
+        msix_pending   = 1'b0;
+      end
+      if (!read_pending && egress_rst_n && (burst_phase == 0 ? stimulus_on && source_on[2] && reads_made < READS :
+                                            burst_running && burst_left > 0 &&
+                                            (burst_phase == 1 || burst_phase == 3 ||
+                                             burst_phase == 5))) begin
+        if (read_gap == 0 || burst_phase != 0) begin
+          next_read = draw_read();
+          read_pending = 1'b1;
+          reads_made++;
+          if (burst_phase != 0) burst_left--;
+        end else begin
+          read_gap--;
+        end
+      end
+      if (read_pending) drive_read(next_read);
+      else piece_valid = 1'b0;
+
+      if (!return_pending && egress_rst_n &&
+          (burst_phase == 0 ? stimulus_on && source_on[3] && returns_made < RETURNS :
+           burst_running && burst_left > 0 &&
+           (burst_phase == 2 || burst_phase == 3 || burst_phase == 4))) begin
+        if (return_gap == 0 || burst_phase != 0) begin
+          if (draw_return(next_return, burst_phase != 0)) begin
+            return_pending = 1'b1;
+            returns_made++;
+            if (burst_phase != 0) burst_left--;
+          end
+        end else begin
+          return_gap--;
+        end
+      end
+      if (return_pending) drive_return(next_return);
+      else rcpl_valid = 1'b0;
+
+      if (!msix_pending && egress_rst_n &&
+          (burst_phase == 0 ? stimulus_on && source_on[4] && msixs_made < MSIXS :
+           burst_running && burst_left > 0 && (burst_phase == 3 || burst_phase == 6) &&
+           $urandom_range(3) == 0)) begin
+        if (msix_gap == 0 || burst_phase != 0) begin
+          next_msix = draw_msix();
+          msix_pending = 1'b1;
+          msixs_made++;
+          if (burst_phase != 0) burst_left--;
+        end else begin
+          msix_gap--;
+        end
+      end
+      msix_valid = msix_pending;
+      if (msix_pending) begin
+        msix_addr = next_msix.addr;
+        msix_data = next_msix.data;
+      end
+
       // New ingress writes
-      if (flush_left == 0 && stimulus_on && writes_made < WRITES && $urandom_range(2) != 0 &&
+      if (flush_left == 0 && ((stimulus_on && source_on[0] && writes_made < WRITES) ||
+                              (burst_running && burst_phase == 6 && burst_left > 0)) &&
+          $urandom_range(2) != 0 &&
           pending_rows.size() < 12) begin
         make_record();
       end else begin
@@ -996,6 +1606,25 @@ module tb;
         cpl_pending = 1'b0;
         cpl_gap = $urandom_range(0, 30);
       end
+      if (piece_valid && piece_ready) begin
+        if (!bme_history[cycle-1]) fail("piece issued while Bus Master Enable was clear");
+        next_read.taken_at = ready_cycles;
+        expected_reads.push_back(next_read);
+        read_pending = 1'b0;
+        read_gap = ($urandom_range(1) == 0) ? 0 : $urandom_range(0, 25);
+      end
+      if (rcpl_valid && rcpl_ready) begin
+        accepted_returns.push_back(next_return);
+        return_pending = 1'b0;
+        return_gap = ($urandom_range(3) == 0) ? 0 : $urandom_range(0, 25);
+      end
+      if (msix_valid && msix_ready) begin
+        expected_msixs.push_back(next_msix);
+        msix_pending = 1'b0;
+        msix_gap = $urandom_range(0, 60);
+      end
+      if (rcpl_sent) take_sent();
+      if (cbuf_rd_en) check_cbuf_read();
 
       // Queue outputs. The queue takes no retirement while it drops.
       if (head_retire && egress_rst_n && !egress_tail) begin
@@ -1033,6 +1662,14 @@ module tb;
       check_release();
 
       if (tx_valid && tx_ready) take_beat();
+      if (tx_ready) ready_cycles++;
+      if (burst_running && burst_phase <= 3 && (burst_seen > 0 || (tx_valid && tx_sop))) begin
+        burst_cycles[burst_phase-1]++;
+        if (!tx_valid) burst_idle[burst_phase-1]++;
+      end
+      if (burst_running && burst_left == 0 && (burst_seen == burst_total || burst_phase == 6)) begin
+        burst_running = 1'b0;
+      end
       if (flush_left > 0) begin
         apply_flush();
         flush_left--;
@@ -1042,13 +1679,48 @@ module tb;
       dropping_last = !ingress_rst_n || !egress_rst_n || egress_tail;
       ingress_alive_last = ingress_rst_n;
 
-      // Stop the stimulus, then wait for everything to drain
-      if (writes_made >= WRITES && cpls_made >= CPLS) stimulus_on = 1'b0;
+      // Stop the stimulus, wait for everything to drain, then run the three bursts (read
+      // pieces, returned completions of one beat, and a mix with MSI-X writes) and the three
+      // edge phases
+      if (writes_made >= WRITES && cpls_made >= CPLS && reads_made >= READS &&
+          returns_made >= RETURNS && msixs_made >= MSIXS) begin
+        stimulus_on = 1'b0;
+      end
       if (!stimulus_on && !cpl_pending && pending_rows.size() == 0 &&
           pending_records.size() == 0 && !head_valid && arrival_count == retire_count &&
-          !tx_valid && !rx_active && builder_idle && expected_cpls.size() == 0) begin
-        repeat (4) @(negedge clk);
-        break;
+          !tx_valid && !rx_active && builder_idle && expected_cpls.size() == 0 &&
+          !read_pending && !return_pending && !msix_pending && expected_reads.size() == 0 &&
+          accepted_returns.size() == 0 && expected_msixs.size() == 0 && !burst_running) begin
+        if (burst_phase == 6) begin
+          repeat (4) @(negedge clk);
+          break;
+        end
+        repeat (8) @(negedge clk);
+        burst_phase++;
+        burst_running = 1'b1;
+        burst_total = BURST;
+        burst_left = BURST;
+        burst_seen = 0;
+        ph_limit = ph_used + 12'd200;
+        pd_limit = pd_used + 16'd2000;
+        nph_limit = nph_used + 12'd200;
+        cplh_limit = cplh_used + 12'd200;
+        cpld_limit = cpld_used + 16'd2000;
+        if (burst_phase == 4) begin
+          infinite[`IPN_CRED_CPLH] = 1'b0;
+          infinite[`IPN_CRED_CPLD] = 1'b0;
+          cplh_limit = cplh_used;
+          cpld_limit = cpld_used;
+        end
+        if (burst_phase == 5) begin
+          infinite[`IPN_CRED_NPH] = 1'b0;
+          nph_limit = nph_used;
+        end
+        if (burst_phase == 6) begin
+          infinite[`IPN_CRED_PH] = 1'b0;
+          infinite[`IPN_CRED_PD] = 1'b0;
+          pd_limit = pd_used;
+        end
       end
     end
 
@@ -1084,6 +1756,23 @@ module tb;
       fail($sformatf("only %0d TLPs checked, %0d needed", tlps_checked, MIN_TLPS));
     end
     if (flush_hits == 0) fail("no flush hit a TLP on the wire");
+    if (read_tlps < READS / 2 || return_tlps < RETURNS / 2 || msix_tlps < MSIXS / 2) begin
+      fail($sformatf("too few new-source TLPs checked: %0d MRd, %0d returned, %0d MSI-X",
+                     read_tlps, return_tlps, msix_tlps));
+    end
+    if (poisoned_returns == 0) fail("no poisoned returned completion was checked");
+    // A taken piece waits at most for a five-beat TLP ahead of it in the builder, that
+    // TLP's preload cycle, and the output register
+    if (read_wait_max > 8) begin
+      fail($sformatf("an MRd started %0d TX-ready cycles after its piece, 8 at most",
+                     read_wait_max));
+    end
+    for (int phase = 0; phase < 3; phase++) begin
+      if (burst_cycles[phase] < BURST || burst_idle[phase] != 0) begin
+        fail($sformatf("burst %0d took %0d cycles with %0d idle for %0d TLPs", phase + 1,
+                       burst_cycles[phase], burst_idle[phase], BURST));
+      end
+    end
     if (bme_discards == 0) fail("no write was discarded by Bus Master Enable");
 
     $display("tlps %0d (posted %0d, completions %0d, flushed %0d), flushes %0d hitting %0d",
@@ -1092,6 +1781,13 @@ module tb;
              bme_discards, doorbells_seen, mixed_mps_writes, cycle);
     $display("egress resets %0d (%0d with traffic), %0d allocations dropped, %0d lumps of %0d",
              egress_resets, egress_hits, egress_drop_allocs, lumps, dropped_records);
+    $display("MRd %0d, returned %0d (poisoned %0d, reported sent %0d, rows read %0d), MSI-X %0d",
+             read_tlps, return_tlps, poisoned_returns, returns_sent, cbuf_reads, msix_tlps);
+    $display("an MRd started at most %0d TX-ready cycles after its piece was taken",
+             read_wait_max);
+    $display("bursts of %0d TLPs: %0d, %0d and %0d cycles, %0d, %0d and %0d idle", BURST,
+             burst_cycles[0], burst_cycles[1], burst_cycles[2], burst_idle[0], burst_idle[1],
+             burst_idle[2]);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
