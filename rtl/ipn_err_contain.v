@@ -1,13 +1,15 @@
-// Error requests, per-port counters and the containment state.
-// Every translator event and completion record with an error type is queued on its
-// own port in a 16-deep FIFO that takes two entries per cycle, so neither source ever
-// waits. The counters follow the counter block of the register map and only the
-// global reset clears them. A containing error from either port holds containment
-// until software writes the exit.
+// Error requests, per-port counters, the containment state and the feed of the audit log.
+// A port's events come from its translator, its parser's completion records and the read
+// paths, possibly all in one cycle. Each goes into the port's 16-deep error request queue,
+// which takes them all in a fixed order, and those of arriving TLPs also into a small
+// merge queue that hands the audit log one record per cycle. Timeouts, discards,
+// containment entry and commits share a slow queue that waits for a free slot of the log.
 
 `include "ipn_defs.vh"
 
-module ipn_err_contain (
+module ipn_err_contain #(
+    parameter integer READ_PATH_EN = 1
+) (
     input wire clk,
     input wire rst_n,
     input wire host_rst_n,
@@ -20,12 +22,14 @@ module ipn_err_contain (
     input wire                       host_ev_posted,
     input wire                       host_ev_forwarded,
     input wire [     `IPN_HDR_W-1:0] host_ev_header,
+    input wire                       host_ev_epoch,
     input wire                       secure_ev_valid,
     input wire [`IPN_ERR_TYPE_W-1:0] secure_ev_err_type,
     input wire [  `IPN_REASON_W-1:0] secure_ev_reason,
     input wire                       secure_ev_posted,
     input wire                       secure_ev_forwarded,
     input wire [     `IPN_HDR_W-1:0] secure_ev_header,
+    input wire                       secure_ev_epoch,
 
     // completion records
     input wire                  host_cpl_valid,
@@ -34,6 +38,31 @@ module ipn_err_contain (
     input wire                  secure_cpl_valid,
     input wire [`IPN_HDR_W-1:0] secure_cpl_header,
     input wire                  secure_cpl_malformed,
+
+    // read path events of the reads issued on the port (cpl, timeout) and of the port's
+    // own reads (abort)
+    input wire                       host_ev_cpl_valid,
+    input wire [`IPN_ERR_TYPE_W-1:0] host_ev_cpl_err_type,
+    input wire [  `IPN_REASON_W-1:0] host_ev_cpl_reason,
+    input wire [     `IPN_HDR_W-1:0] host_ev_cpl_header,
+    input wire                       host_ev_cpl_epoch,
+    input wire                       host_ev_timeout_valid,
+    input wire [     `IPN_HDR_W-1:0] host_ev_timeout_header,
+    input wire                       host_ev_timeout_epoch,
+    input wire                       host_ev_abort_valid,
+    input wire [     `IPN_HDR_W-1:0] host_ev_abort_header,
+    input wire                       host_ev_abort_epoch,
+    input wire                       secure_ev_cpl_valid,
+    input wire [`IPN_ERR_TYPE_W-1:0] secure_ev_cpl_err_type,
+    input wire [  `IPN_REASON_W-1:0] secure_ev_cpl_reason,
+    input wire [     `IPN_HDR_W-1:0] secure_ev_cpl_header,
+    input wire                       secure_ev_cpl_epoch,
+    input wire                       secure_ev_timeout_valid,
+    input wire [     `IPN_HDR_W-1:0] secure_ev_timeout_header,
+    input wire                       secure_ev_timeout_epoch,
+    input wire                       secure_ev_abort_valid,
+    input wire [     `IPN_HDR_W-1:0] secure_ev_abort_header,
+    input wire                       secure_ev_abort_epoch,
 
     // posted queue discards
     input wire       h2s_discard_valid,
@@ -46,6 +75,7 @@ module ipn_err_contain (
     input wire       secure_bme_discard,
 
     // management
+    input wire                      live_epoch,
     input wire [              31:0] contain_mask,
     input wire                      contain_exit,
     input wire [`IPN_CNT_COUNT-1:0] host_counter_clear,
@@ -61,6 +91,31 @@ module ipn_err_contain (
     output wire [`IPN_ERR_TYPE_W-1:0] m_secure_err_type,
     output wire [     `IPN_HDR_W-1:0] m_secure_err_header,
 
+    // audit log records
+    output wire                       host_rec_valid,
+    output wire [     `IPN_HDR_W-1:0] host_rec_header,
+    output wire [  `IPN_REASON_W-1:0] host_rec_reason,
+    output wire [`IPN_ERR_TYPE_W-1:0] host_rec_err_type,
+    output wire                       host_rec_epoch,
+    output wire                       host_rec_posted,
+    output wire                       secure_rec_valid,
+    output wire [     `IPN_HDR_W-1:0] secure_rec_header,
+    output wire [  `IPN_REASON_W-1:0] secure_rec_reason,
+    output wire [`IPN_ERR_TYPE_W-1:0] secure_rec_err_type,
+    output wire                       secure_rec_epoch,
+    output wire                       secure_rec_posted,
+    output wire                       slow_rec_valid,
+    input  wire                       slow_rec_ready,
+    output wire [     `IPN_HDR_W-1:0] slow_rec_header,
+    output wire [  `IPN_REASON_W-1:0] slow_rec_reason,
+    output wire [`IPN_ERR_TYPE_W-1:0] slow_rec_err_type,
+    output wire                       slow_rec_port,
+    output wire                       slow_rec_epoch,
+    output wire                       slow_rec_posted,
+    output wire [                3:0] rec_lost_count,
+    input  wire                       log_written,
+    input  wire                       log_drop_event,
+
     // status
     output wire                                 containment,
     output wire [          `IPN_ERR_TYPE_W-1:0] contain_cause,
@@ -73,59 +128,87 @@ module ipn_err_contain (
 
   localparam integer Ports = 2;
   localparam integer TypeWidth = `IPN_ERR_TYPE_W;
+  localparam integer ReasonWidth = `IPN_REASON_W;
   localparam integer HeaderWidth = `IPN_HDR_W;
-  localparam integer EntryWidth = TypeWidth + HeaderWidth;
-  localparam integer FifoDepth = 16;
-  localparam integer PtrWidth = 4;
-  localparam integer CountWidth = `IPN_CNT_W;
-  localparam integer CountersPerPort = `IPN_CNT_COUNT;
   localparam integer StepWidth = 8;
   localparam reg [31:0] AlwaysContain = 32'd1 << `IPN_ERR_RECEIVER_OVERFLOW;
 
-  function automatic [StepWidth-1:0] hit_count;
-    input event_hit;
-    input record_hit;
+  // Error request sources of a port, in the order their requests are queued
+  localparam integer Sources = 5;
+  localparam integer SourceTranslator = 0;
+  localparam integer SourceRecord = 1;
+  localparam integer SourceReadCpl = 2;
+  localparam integer SourceTimeout = 3;
+  localparam integer SourceAbort = 4;
+  localparam integer RequestWidth = TypeWidth + HeaderWidth;
+  localparam integer RequestDepth = 16;
+
+  // Audit records: {posted, epoch, error type, reason, header}, and the slow ones with the
+  // port on top
+  localparam integer RecordWidth = 2 + TypeWidth + ReasonWidth + HeaderWidth;
+  localparam integer SlowWidth = RecordWidth + 1;
+  localparam integer Arrivals = 3;
+  localparam integer ArrivalDepth = 8;
+  localparam integer SlowInputs = 6;
+  localparam integer SlowDepth = 8;
+
+  function automatic [RecordWidth-1:0] record;
+    input posted;
+    input epoch;
+    input [TypeWidth-1:0] error_type;
+    input [ReasonWidth-1:0] reason;
+    input [HeaderWidth-1:0] header;
     begin
-      hit_count = {{(StepWidth - 1) {1'b0}}, event_hit} + {{(StepWidth - 1) {1'b0}}, record_hit};
+      record = {posted, epoch, error_type, reason, header};
     end
   endfunction
 
-  function automatic dropped_posted;
-    input [`IPN_REASON_W-1:0] reason;
+  function automatic [2:0] ones;
+    input [SlowInputs-1:0] bits;
+    integer i;
     begin
-      case (reason)
-        `IPN_REASON_ONEWAY_RECEIVER_BAR0,
-        `IPN_REASON_DEST_UNAVAILABLE,
-        `IPN_REASON_ONEWAY_OR_CONTAINED,
-        `IPN_REASON_POLICY,
-        `IPN_REASON_SECURE_RANGE:
-        dropped_posted = 1'b1;
-        default: dropped_posted = 1'b0;
-      endcase
+      ones = 3'd0;
+      for (i = 0; i < SlowInputs; i = i + 1) begin
+        ones = ones + {2'd0, bits[i]};
+      end
     end
   endfunction
 
   // Port views, index 0 host and 1 secure
-  wire [                           Ports-1:0] port_rst_n;
-  wire [                           Ports-1:0] ev_valid;
-  wire [                 Ports*TypeWidth-1:0] ev_err_type;
-  wire [             Ports*`IPN_REASON_W-1:0] ev_reason;
-  wire [                           Ports-1:0] ev_posted;
-  wire [                           Ports-1:0] ev_forwarded;
-  wire [               Ports*HeaderWidth-1:0] ev_header;
-  wire [                           Ports-1:0] cpl_valid;
-  wire [               Ports*HeaderWidth-1:0] cpl_header;
-  wire [                           Ports-1:0] cpl_malformed;
-  wire [                           Ports-1:0] bme_discard;
-  wire [           Ports*CountersPerPort-1:0] counter_clear;
-  wire [                           Ports-1:0] err_ready;
-  wire [                           Ports-1:0] err_valid;
-  wire [                 Ports*TypeWidth-1:0] err_type;
-  wire [               Ports*HeaderWidth-1:0] err_header;
-  wire [Ports*CountersPerPort*CountWidth-1:0] counters;
-  wire [                           Ports-1:0] request_queued;
-  wire [                 Ports*TypeWidth-1:0] record_types;
-  wire [                        Ports*32-1:0] drop_counts;
+  wire [                          Ports-1:0] port_rst_n;
+  wire [                          Ports-1:0] ev_valid;
+  wire [                Ports*TypeWidth-1:0] ev_err_type;
+  wire [              Ports*ReasonWidth-1:0] ev_reason;
+  wire [                          Ports-1:0] ev_posted;
+  wire [                          Ports-1:0] ev_forwarded;
+  wire [              Ports*HeaderWidth-1:0] ev_header;
+  wire [                          Ports-1:0] ev_epoch;
+  wire [                          Ports-1:0] cpl_valid;
+  wire [              Ports*HeaderWidth-1:0] cpl_header;
+  wire [                          Ports-1:0] cpl_malformed;
+  wire [                          Ports-1:0] read_cpl_valid;
+  wire [                Ports*TypeWidth-1:0] read_cpl_err_type;
+  wire [              Ports*ReasonWidth-1:0] read_cpl_reason;
+  wire [              Ports*HeaderWidth-1:0] read_cpl_header;
+  wire [                          Ports-1:0] read_cpl_epoch;
+  wire [                          Ports-1:0] timeout_valid;
+  wire [              Ports*HeaderWidth-1:0] timeout_header;
+  wire [                          Ports-1:0] abort_valid;
+  wire [              Ports*HeaderWidth-1:0] abort_header;
+  wire [                          Ports-1:0] bme_discard;
+  wire [           Ports*`IPN_CNT_COUNT-1:0] counter_clear;
+  wire [                          Ports-1:0] err_ready;
+  wire [                          Ports-1:0] err_valid;
+  wire [                Ports*TypeWidth-1:0] err_type;
+  wire [              Ports*HeaderWidth-1:0] err_header;
+  wire [Ports*`IPN_CNT_COUNT*`IPN_CNT_W-1:0] counters;
+  wire [                          Ports-1:0] request_queued;
+  wire [                  Ports*Sources-1:0] request_valid;
+  wire [        Ports*Sources*TypeWidth-1:0] request_type;
+  wire [                       Ports*32-1:0] drop_counts;
+  wire [                          Ports-1:0] rec_valid;
+  wire [              Ports*RecordWidth-1:0] rec_data;
+  wire [                        Ports*2-1:0] arrival_lost;
 
   assign port_rst_n          = {secure_rst_n, host_rst_n};
   assign ev_valid            = {secure_ev_valid, host_ev_valid};
@@ -134,9 +217,19 @@ module ipn_err_contain (
   assign ev_posted           = {secure_ev_posted, host_ev_posted};
   assign ev_forwarded        = {secure_ev_forwarded, host_ev_forwarded};
   assign ev_header           = {secure_ev_header, host_ev_header};
+  assign ev_epoch            = {secure_ev_epoch, host_ev_epoch};
   assign cpl_valid           = {secure_cpl_valid, host_cpl_valid};
   assign cpl_header          = {secure_cpl_header, host_cpl_header};
   assign cpl_malformed       = {secure_cpl_malformed, host_cpl_malformed};
+  assign read_cpl_valid      = {secure_ev_cpl_valid, host_ev_cpl_valid};
+  assign read_cpl_err_type   = {secure_ev_cpl_err_type, host_ev_cpl_err_type};
+  assign read_cpl_reason     = {secure_ev_cpl_reason, host_ev_cpl_reason};
+  assign read_cpl_header     = {secure_ev_cpl_header, host_ev_cpl_header};
+  assign read_cpl_epoch      = {secure_ev_cpl_epoch, host_ev_cpl_epoch};
+  assign timeout_valid       = {secure_ev_timeout_valid, host_ev_timeout_valid};
+  assign timeout_header      = {secure_ev_timeout_header, host_ev_timeout_header};
+  assign abort_valid         = {secure_ev_abort_valid, host_ev_abort_valid};
+  assign abort_header        = {secure_ev_abort_header, host_ev_abort_header};
   assign bme_discard         = {secure_bme_discard, host_bme_discard};
   assign counter_clear       = {secure_counter_clear, host_counter_clear};
   assign err_ready           = {m_secure_err_ready, m_host_err_ready};
@@ -147,8 +240,13 @@ module ipn_err_contain (
   assign m_secure_err_valid  = err_valid[1];
   assign m_secure_err_type   = err_type[TypeWidth+:TypeWidth];
   assign m_secure_err_header = err_header[HeaderWidth+:HeaderWidth];
-  assign host_counters       = counters[0+:CountersPerPort*CountWidth];
-  assign secure_counters     = counters[CountersPerPort*CountWidth+:CountersPerPort*CountWidth];
+  assign host_counters       = counters[0+:`IPN_CNT_COUNT*`IPN_CNT_W];
+  assign secure_counters     = counters[`IPN_CNT_COUNT*`IPN_CNT_W+:`IPN_CNT_COUNT*`IPN_CNT_W];
+  assign host_drop_count     = drop_counts[0+:32];
+  assign secure_drop_count   = drop_counts[32+:32];
+
+  // The abort's own epoch is not logged, because an abort writes no audit record.
+  wire unused_abort_epoch = ^{host_ev_abort_epoch, secure_ev_abort_epoch};
 
   // Reset discards, credited to the port whose reset caused them
   wire [StepWidth-1:0] h2s_discarded;
@@ -162,6 +260,9 @@ module ipn_err_contain (
       (s2h_discard_cause_egress ? s2h_discarded : {StepWidth{1'b0}});
   assign secure_reset_discard = (h2s_discard_cause_egress ? h2s_discarded : {StepWidth{1'b0}}) +
       (s2h_discard_cause_egress ? {StepWidth{1'b0}} : s2h_discarded);
+
+  wire [Ports*StepWidth-1:0] reset_discard;
+  assign reset_discard = {secure_reset_discard, host_reset_discard};
 
   // One-way overflow drops
   // A drop is reported by the sender's translator as an overflow without an error type
@@ -177,225 +278,209 @@ module ipn_err_contain (
   wire [Ports-1:0] overflow_drop;
   assign overflow_drop = {secure_overflow_drop, host_overflow_drop};
 
-  wire [Ports*StepWidth-1:0] reset_discard;
-  assign reset_discard = {secure_reset_discard, host_reset_discard};
-
   genvar port;
-  genvar index;
   generate
     for (port = 0; port < Ports; port = port + 1) begin : g_port
-      wire [           TypeWidth-1:0] event_type;
-      wire [           TypeWidth-1:0] record_type;
-      wire                            event_valid;
-      wire                            record_valid;
-      wire                            event_request;
-      wire [              PtrWidth:0] space;
-      wire                            push_event;
-      wire                            push_record;
+      wire [TypeWidth-1:0] event_type;
+      wire [TypeWidth-1:0] record_type;
+      wire                 record_error;
+
+      assign event_type   = ev_err_type[port*TypeWidth+:TypeWidth];
+
+      // Without a read path every completion that is not malformed is unexpected. With
+      // one, the read path reports it.
+      assign record_type  = cpl_malformed[port] ? `IPN_ERR_MALFORMED : `IPN_ERR_UNEXPECTED_CPL;
+      assign record_error = cpl_malformed[port] || (READ_PATH_EN == 0);
+
+      // Error requests
+      wire [             Sources-1:0] source_valid;
+      wire [   Sources*TypeWidth-1:0] source_type;
+      wire [Sources*RequestWidth-1:0] source_entry;
+      wire [             Sources-1:0] source_taken;
+      wire [        RequestWidth-1:0] head;
       wire                            pop;
-      wire [              PtrWidth:0] fill_next;
-      wire [            PtrWidth-1:0] record_slot;
-      wire [          EntryWidth-1:0] head;
+      wire [                     4:0] request_fill;
+      wire                            request_waiting;
 
-      reg  [FifoDepth*EntryWidth-1:0] fifo_reg;
-      reg  [            PtrWidth-1:0] write_ptr_reg;
-      reg  [            PtrWidth-1:0] read_ptr_reg;
-      reg  [              PtrWidth:0] fill_reg;
+      assign source_valid[SourceTranslator] = ev_valid[port] && (event_type != `IPN_ERR_NONE);
+      assign source_valid[SourceRecord] = cpl_valid[port] && record_error;
+      assign source_valid[SourceReadCpl] = read_cpl_valid[port];
+      assign source_valid[SourceTimeout] = timeout_valid[port];
+      assign source_valid[SourceAbort] = abort_valid[port];
+      assign source_type = {
+        `IPN_ERR_COMPLETER_ABORT,
+        `IPN_ERR_CPL_TIMEOUT,
+        read_cpl_err_type[port*TypeWidth+:TypeWidth],
+        record_type,
+        event_type
+      };
+      assign source_entry = {
+        `IPN_ERR_COMPLETER_ABORT,
+        abort_header[port*HeaderWidth+:HeaderWidth],
+        `IPN_ERR_CPL_TIMEOUT,
+        timeout_header[port*HeaderWidth+:HeaderWidth],
+        read_cpl_err_type[port*TypeWidth+:TypeWidth],
+        read_cpl_header[port*HeaderWidth+:HeaderWidth],
+        record_type,
+        cpl_header[port*HeaderWidth+:HeaderWidth],
+        event_type,
+        ev_header[port*HeaderWidth+:HeaderWidth]
+      };
+      assign request_valid[port*Sources+:Sources] = source_valid;
+      assign request_type[port*Sources*TypeWidth+:Sources*TypeWidth] = source_type;
 
-      assign event_valid = ev_valid[port];
-      assign record_valid = cpl_valid[port];
-      assign event_type = ev_err_type[port*TypeWidth+:TypeWidth];
-      assign record_type = cpl_malformed[port] ? `IPN_ERR_MALFORMED : `IPN_ERR_UNEXPECTED_CPL;
-      assign record_types[port*TypeWidth+:TypeWidth] = record_type;
-
-      // Error request FIFO
-      // The translator entry goes ahead of a completion entry of the same cycle. With one
-      // slot left the completion entry is the one not sent.
-      assign event_request = event_valid && (event_type != `IPN_ERR_NONE);
-      assign space = FifoDepth[PtrWidth:0] - fill_reg;
-      assign push_event = port_rst_n[port] && event_request && (space != 0);
-      assign push_record = port_rst_n[port] && record_valid &&
-          (space > {{PtrWidth{1'b0}}, push_event});
       assign pop = err_valid[port] && err_ready[port];
-      assign record_slot = write_ptr_reg + {{(PtrWidth - 1) {1'b0}}, push_event};
-      assign fill_next = fill_reg + {{PtrWidth{1'b0}}, push_event} +
-          {{PtrWidth{1'b0}}, push_record} - {{PtrWidth{1'b0}}, pop};
 
-      always @(posedge clk) begin
-        if (!port_rst_n[port]) begin
-          write_ptr_reg <= {PtrWidth{1'b0}};
-          read_ptr_reg  <= {PtrWidth{1'b0}};
-          fill_reg      <= {(PtrWidth + 1) {1'b0}};
-        end else begin
-          write_ptr_reg <= record_slot + {{(PtrWidth - 1) {1'b0}}, push_record};
-          read_ptr_reg  <= read_ptr_reg + {{(PtrWidth - 1) {1'b0}}, pop};
-          fill_reg      <= fill_next;
-        end
-      end
+      // A port in reset takes no requests and loses those it holds.
+      ipn_event_queue #(
+          .INPUTS(Sources),
+          .DEPTH (RequestDepth),
+          .WIDTH (RequestWidth)
+      ) u_requests (
+          .clk       (clk),
+          .rst_n     (port_rst_n[port]),
+          .push_valid(source_valid & {Sources{port_rst_n[port]}}),
+          .push_data (source_entry),
+          .push_taken(source_taken),
+          .pop       (pop),
+          .head_valid(request_waiting),
+          .head_data (head),
+          .fill      (request_fill)
+      );
 
-      always @(posedge clk) begin
-        if (push_event) begin
-          fifo_reg[write_ptr_reg*EntryWidth+:EntryWidth] <= {
-            event_type, ev_header[port*HeaderWidth+:HeaderWidth]
-          };
-        end
-        if (push_record) begin
-          fifo_reg[record_slot*EntryWidth+:EntryWidth] <= {
-            record_type, cpl_header[port*HeaderWidth+:HeaderWidth]
-          };
-        end
-      end
-
-      assign head = fifo_reg[read_ptr_reg*EntryWidth+:EntryWidth];
-      assign err_valid[port] = port_rst_n[port] && (fill_reg != 0);
+      assign err_valid[port] = port_rst_n[port] && request_waiting;
       assign err_type[port*TypeWidth+:TypeWidth] = head[HeaderWidth+:TypeWidth];
       assign err_header[port*HeaderWidth+:HeaderWidth] = head[0+:HeaderWidth];
-      assign request_queued[port] = push_event || push_record;
+      assign request_queued[port] = |source_taken;
 
-      // Counter increments
-      wire [CountersPerPort*StepWidth-1:0] increment;
-      wire [                         31:0] event_hits;
-      wire [                         31:0] record_hits;
+      // Arrival records
+      // Every arriving TLP causes one of these at most, and a port's TLPs arrive one per
+      // cycle at most, so a few entries cover the difference in latency of the sources.
+      wire [            Arrivals-1:0] arrival_valid;
+      wire [Arrivals*RecordWidth-1:0] arrival_record;
+      wire [            Arrivals-1:0] arrival_taken;
+      wire [                     3:0] arrival_fill;
+      wire [         ReasonWidth-1:0] record_reason;
 
-      assign event_hits  = event_request ? (32'd1 << event_type) : 32'd0;
-      assign record_hits = record_valid ? (32'd1 << record_type) : 32'd0;
-
-      // Error codes that no counter tracks
-      wire unused_hits = ^{event_hits, record_hits};
-
-      assign increment[`IPN_CNT_RX_TLP*StepWidth+:StepWidth] = hit_count(event_valid, record_valid);
-      assign increment[`IPN_CNT_FWD_POSTED*StepWidth+:StepWidth] = {
-        {(StepWidth - 1) {1'b0}}, event_valid && ev_posted[port] && ev_forwarded[port]
+      assign record_reason = cpl_malformed[port] ? `IPN_REASON_MALFORMED :
+          `IPN_REASON_UNEXPECTED_CPL;
+      assign arrival_valid = {
+        read_cpl_valid[port],
+        cpl_valid[port] && record_error,
+        ev_valid[port] && (ev_reason[port*ReasonWidth+:ReasonWidth] != `IPN_REASON_NONE)
       };
-      assign increment[`IPN_CNT_FWD_NP*StepWidth+:StepWidth] = {
-        {(StepWidth - 1) {1'b0}}, event_valid && !ev_posted[port] && ev_forwarded[port]
-      };
-      assign increment[`IPN_CNT_DROP_POSTED*StepWidth+:StepWidth] = {
-        {(StepWidth - 1) {1'b0}},
-        event_valid && ev_posted[port] && dropped_posted(
-            ev_reason[port*`IPN_REASON_W+:`IPN_REASON_W]
+      assign arrival_record = {
+        record(
+            1'b0,
+            read_cpl_epoch[port],
+            read_cpl_err_type[port*TypeWidth+:TypeWidth],
+            read_cpl_reason[port*ReasonWidth+:ReasonWidth],
+            read_cpl_header[port*HeaderWidth+:HeaderWidth]
+        ),
+        record(1'b0, 1'b0, record_type, record_reason, cpl_header[port*HeaderWidth+:HeaderWidth]),
+        record(
+            ev_posted[port],
+            ev_epoch[port],
+            event_type,
+            ev_reason[port*ReasonWidth+:ReasonWidth],
+            ev_header[port*HeaderWidth+:HeaderWidth]
         )
       };
-      // A poisoned non-posted request is reported as poisoned but answered UR
-      wire poisoned_request = event_hits[`IPN_ERR_POISONED] && !ev_posted[port];
 
-      assign increment[`IPN_CNT_UR*StepWidth+:StepWidth] = hit_count(
-          event_hits[`IPN_ERR_UNSUPPORTED] || poisoned_request, record_hits[`IPN_ERR_UNSUPPORTED]
+      ipn_event_queue #(
+          .INPUTS(Arrivals),
+          .DEPTH (ArrivalDepth),
+          .WIDTH (RecordWidth)
+      ) u_arrivals (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .push_valid(arrival_valid),
+          .push_data (arrival_record),
+          .push_taken(arrival_taken),
+          .pop       (1'b1),
+          .head_valid(rec_valid[port]),
+          .head_data (rec_data[port*RecordWidth+:RecordWidth]),
+          .fill      (arrival_fill)
       );
-      assign increment[`IPN_CNT_CA*StepWidth+:StepWidth] = hit_count(
-          event_hits[`IPN_ERR_COMPLETER_ABORT], record_hits[`IPN_ERR_COMPLETER_ABORT]
-      );
-      assign increment[`IPN_CNT_MALFORMED*StepWidth+:StepWidth] = hit_count(
-          event_hits[`IPN_ERR_MALFORMED], record_hits[`IPN_ERR_MALFORMED]
-      );
-      assign increment[`IPN_CNT_POISONED*StepWidth+:StepWidth] = hit_count(
-          event_hits[`IPN_ERR_POISONED], record_hits[`IPN_ERR_POISONED]
-      );
-      assign increment[`IPN_CNT_UNEXPECTED_CPL*StepWidth+:StepWidth] = hit_count(
-          event_hits[`IPN_ERR_UNEXPECTED_CPL], record_hits[`IPN_ERR_UNEXPECTED_CPL]
-      );
-      assign increment[`IPN_CNT_CPL_TIMEOUT*StepWidth+:StepWidth] = hit_count(
-          event_hits[`IPN_ERR_CPL_TIMEOUT], record_hits[`IPN_ERR_CPL_TIMEOUT]
-      );
-      assign increment[`IPN_CNT_OVERFLOW*StepWidth+:StepWidth] = hit_count(
-          event_hits[`IPN_ERR_RECEIVER_OVERFLOW], record_hits[`IPN_ERR_RECEIVER_OVERFLOW]
-      );
-      assign increment[`IPN_CNT_OVERFLOW_DROP*StepWidth+:StepWidth] = {
-        {(StepWidth - 1) {1'b0}}, overflow_drop[port]
-      };
-      assign increment[`IPN_CNT_RESET_DISCARD*StepWidth+:StepWidth] =
-          reset_discard[port*StepWidth+:StepWidth];
-      assign increment[`IPN_CNT_BME_DISCARD*StepWidth+:StepWidth] = {
-        {(StepWidth - 1) {1'b0}}, bme_discard[port]
-      };
-      assign increment[`IPN_CNT_ERR_SENT*StepWidth+:StepWidth] = {{(StepWidth - 1) {1'b0}}, pop};
+
+      assign arrival_lost[port*2+:2] = {1'b0, arrival_valid[0] && !arrival_taken[0]} +
+          {1'b0, arrival_valid[1] && !arrival_taken[1]} +
+          {1'b0, arrival_valid[2] && !arrival_taken[2]};
+
+      // The fill levels are watched by the checker only
+      wire unused_fill = ^{request_fill, arrival_fill};
 
       // Counters
-      // Increments are registered first, because the events arrive late in their cycle
-      // from the parsers, translators and egress. A clear only drops the old value, so
-      // an increment landing in the same cycle survives it.
-      reg [CountersPerPort*StepWidth-1:0] increment_reg;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          increment_reg <= {(CountersPerPort * StepWidth) {1'b0}};
-        end else begin
-          increment_reg <= increment;
-        end
-      end
-
-      for (index = 0; index < CountersPerPort; index = index + 1) begin : g_counter
-        reg  [CountWidth-1:0] value_reg;
-        wire [ StepWidth-1:0] step = increment_reg[index*StepWidth+:StepWidth];
-        wire                  clear = counter_clear[port*CountersPerPort+index];
-
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            value_reg <= {CountWidth{1'b0}};
-          end else if (clear) begin
-            // The clear comes late from the AXI address decode, so it selects after the adder
-            value_reg <= {{(CountWidth - StepWidth) {1'b0}}, step};
-          end else if (step != 0) begin
-            value_reg <= value_reg + {{(CountWidth - StepWidth) {1'b0}}, step};
-          end
-        end
-
-        assign counters[(port*CountersPerPort+index)*CountWidth+:CountWidth] = value_reg;
-      end
-
-      // BAR0 DROP_COUNT
-      reg [31:0] drop_count_reg;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          drop_count_reg <= 32'd0;
-        end else if (overflow_drop[port]) begin
-          drop_count_reg <= drop_count_reg + 32'd1;
-        end
-      end
-
-      assign drop_counts[port*32+:32] = drop_count_reg;
+      ipn_err_counters u_counters (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .ev_valid        (ev_valid[port]),
+          .ev_err_type     (event_type),
+          .ev_reason       (ev_reason[port*ReasonWidth+:ReasonWidth]),
+          .ev_posted       (ev_posted[port]),
+          .ev_forwarded    (ev_forwarded[port]),
+          .cpl_valid       (cpl_valid[port]),
+          .cpl_error       (record_error),
+          .cpl_err_type    (record_type),
+          .ev_cpl_valid    (read_cpl_valid[port]),
+          .ev_cpl_err_type (read_cpl_err_type[port*TypeWidth+:TypeWidth]),
+          .ev_timeout_valid(timeout_valid[port]),
+          .ev_abort_valid  (abort_valid[port]),
+          .overflow_drop   (overflow_drop[port]),
+          .reset_discard   (reset_discard[port*StepWidth+:StepWidth]),
+          .bme_discard     (bme_discard[port]),
+          .err_sent        (pop),
+          .counter_clear   (counter_clear[port*`IPN_CNT_COUNT+:`IPN_CNT_COUNT]),
+          .counters        (counters[port*`IPN_CNT_COUNT*`IPN_CNT_W+:`IPN_CNT_COUNT*`IPN_CNT_W]),
+          .drop_count      (drop_counts[port*32+:32])
+      );
     end
   endgenerate
 
-  assign host_drop_count   = drop_counts[0+:32];
-  assign secure_drop_count = drop_counts[32+:32];
+  assign host_rec_valid      = rec_valid[0];
+  assign host_rec_header     = rec_data[0+:HeaderWidth];
+  assign host_rec_reason     = rec_data[HeaderWidth+:ReasonWidth];
+  assign host_rec_err_type   = rec_data[HeaderWidth+ReasonWidth+:TypeWidth];
+  assign host_rec_epoch      = rec_data[RecordWidth-2];
+  assign host_rec_posted     = rec_data[RecordWidth-1];
+  assign secure_rec_valid    = rec_valid[1];
+  assign secure_rec_header   = rec_data[RecordWidth+:HeaderWidth];
+  assign secure_rec_reason   = rec_data[RecordWidth+HeaderWidth+:ReasonWidth];
+  assign secure_rec_err_type = rec_data[RecordWidth+HeaderWidth+ReasonWidth+:TypeWidth];
+  assign secure_rec_epoch    = rec_data[2*RecordWidth-2];
+  assign secure_rec_posted   = rec_data[2*RecordWidth-1];
 
   // Containment
-  wire [31:0] mask;
-  wire [TypeWidth-1:0] host_record_type;
-  wire [TypeWidth-1:0] secure_record_type;
-  wire host_event_contains;
-  wire host_record_contains;
-  wire secure_event_contains;
-  wire secure_record_contains;
-  wire enter;
-  reg [TypeWidth-1:0] enter_type;
-  reg containment_reg;
-  reg [TypeWidth-1:0] contain_cause_reg;
+  // The first containing source in queue order, host before secure, names the cause.
+  wire    [             31:0] mask;
+  wire    [Ports*Sources-1:0] contains;
+  wire                        enter;
+  reg     [    TypeWidth-1:0] enter_type;
+  reg                         enter_port;
+  reg                         containment_reg;
+  reg     [    TypeWidth-1:0] contain_cause_reg;
+  integer                     source;
 
   assign mask = contain_mask | AlwaysContain;
-  assign host_record_type = record_types[0+:TypeWidth];
-  assign secure_record_type = record_types[TypeWidth+:TypeWidth];
-  assign host_event_contains = host_ev_valid && (host_ev_err_type != `IPN_ERR_NONE) &&
-      mask[host_ev_err_type];
-  assign host_record_contains = host_cpl_valid && mask[host_record_type];
-  assign secure_event_contains = secure_ev_valid && (secure_ev_err_type != `IPN_ERR_NONE) &&
-      mask[secure_ev_err_type];
-  assign secure_record_contains = secure_cpl_valid && mask[secure_record_type];
-  assign enter = host_event_contains || host_record_contains || secure_event_contains ||
-      secure_record_contains;
 
-  // Cause priority when several arrive together
+  genvar index;
+  generate
+    for (index = 0; index < Ports * Sources; index = index + 1) begin : g_contains
+      assign contains[index] = request_valid[index] &&
+          mask[request_type[index*TypeWidth+:TypeWidth]];
+    end
+  endgenerate
+
+  assign enter = |contains;
+
   always @* begin
-    if (host_event_contains) begin
-      enter_type = host_ev_err_type;
-    end else if (host_record_contains) begin
-      enter_type = host_record_type;
-    end else if (secure_event_contains) begin
-      enter_type = secure_ev_err_type;
-    end else begin
-      enter_type = secure_record_type;
+    enter_type = {TypeWidth{1'b0}};
+    enter_port = 1'b0;
+    for (source = Ports * Sources - 1; source >= 0; source = source - 1) begin
+      if (contains[source]) begin
+        enter_type = request_type[source*TypeWidth+:TypeWidth];
+        enter_port = (source >= Sources);
+      end
     end
   end
 
@@ -417,6 +502,143 @@ module ipn_err_contain (
   assign containment   = containment_reg;
   assign contain_cause = contain_cause_reg;
 
+  // Slow records
+  // Timeouts, discards, containment entry and commits may wait for a write slot of the
+  // log. A discard record stands for all the records of its port discarded in that cycle
+  // and carries their number in header bits 7:0. A commit is seen as the live epoch
+  // changing, and its record carries the new epoch.
+  reg  epoch_seen_reg;
+  wire commit_record;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_seen_reg <= 1'b0;
+    end else begin
+      epoch_seen_reg <= live_epoch;
+    end
+  end
+
+  assign commit_record = (live_epoch != epoch_seen_reg);
+
+  wire [               Ports-1:0] discard_record;
+  wire [   Ports*HeaderWidth-1:0] discard_header;
+  wire [          SlowInputs-1:0] slow_valid;
+  wire [SlowInputs*SlowWidth-1:0] slow_entry;
+  wire [          SlowInputs-1:0] slow_taken;
+  wire [           SlowWidth-1:0] slow_head;
+  wire [                     3:0] slow_fill;
+  wire                            contain_record;
+
+  // Discard records are built a cycle late from registered counts.
+  reg  [     Ports*StepWidth-1:0] discard_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      discard_count_reg <= {(Ports * StepWidth) {1'b0}};
+    end else begin
+      discard_count_reg <= {
+        secure_reset_discard + {{(StepWidth - 1) {1'b0}}, secure_bme_discard},
+        host_reset_discard + {{(StepWidth - 1) {1'b0}}, host_bme_discard}
+      };
+    end
+  end
+
+  assign discard_record = {
+    discard_count_reg[StepWidth+:StepWidth] != 0, discard_count_reg[0+:StepWidth] != 0
+  };
+  assign discard_header = {
+    {(HeaderWidth - StepWidth) {1'b0}},
+    discard_count_reg[StepWidth+:StepWidth],
+    {(HeaderWidth - StepWidth) {1'b0}},
+    discard_count_reg[0+:StepWidth]
+  };
+
+  // The entry record is also written a cycle late, from the registered cause, to keep
+  // the containment decision off the queue's write path.
+  reg contain_record_reg;
+  reg contain_port_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      contain_record_reg <= 1'b0;
+      contain_port_reg   <= 1'b0;
+    end else begin
+      contain_record_reg <= !containment_reg && enter;
+      contain_port_reg   <= enter_port;
+    end
+  end
+
+  assign contain_record = contain_record_reg;
+
+  assign slow_valid = {commit_record, contain_record, discard_record, timeout_valid};
+  assign slow_entry = {
+    `IPN_SIDE_HOST,
+    record(1'b0, live_epoch, `IPN_ERR_NONE, `IPN_REASON_NONE, {HeaderWidth{1'b0}}),
+    contain_port_reg,
+    record(1'b0, 1'b0, contain_cause_reg, `IPN_REASON_ONEWAY_OR_CONTAINED, {HeaderWidth{1'b0}}),
+    `IPN_SIDE_SECURE,
+    record(
+        1'b1, 1'b0, `IPN_ERR_NONE, `IPN_REASON_DISCARD, discard_header[HeaderWidth+:HeaderWidth]
+    ),
+    `IPN_SIDE_HOST,
+    record(1'b1, 1'b0, `IPN_ERR_NONE, `IPN_REASON_DISCARD, discard_header[0+:HeaderWidth]),
+    `IPN_SIDE_SECURE,
+    record(
+        1'b0,
+        secure_ev_timeout_epoch,
+        `IPN_ERR_CPL_TIMEOUT,
+        `IPN_REASON_DISCARD,
+        secure_ev_timeout_header
+    ),
+    `IPN_SIDE_HOST,
+    record(
+        1'b0,
+        host_ev_timeout_epoch,
+        `IPN_ERR_CPL_TIMEOUT,
+        `IPN_REASON_DISCARD,
+        host_ev_timeout_header
+    )
+  };
+
+  ipn_event_queue #(
+      .INPUTS(SlowInputs),
+      .DEPTH (SlowDepth),
+      .WIDTH (SlowWidth)
+  ) u_slow (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(slow_valid),
+      .push_data (slow_entry),
+      .push_taken(slow_taken),
+      .pop       (slow_rec_ready),
+      .head_valid(slow_rec_valid),
+      .head_data (slow_head),
+      .fill      (slow_fill)
+  );
+
+  assign slow_rec_header   = slow_head[0+:HeaderWidth];
+  assign slow_rec_reason   = slow_head[HeaderWidth+:ReasonWidth];
+  assign slow_rec_err_type = slow_head[HeaderWidth+ReasonWidth+:TypeWidth];
+  assign slow_rec_epoch    = slow_head[RecordWidth-2];
+  assign slow_rec_posted   = slow_head[RecordWidth-1];
+  assign slow_rec_port     = slow_head[RecordWidth];
+
+  wire unused_slow_fill = ^slow_fill;
+
+  // Records lost for want of room, reported a cycle later
+  reg [3:0] rec_lost_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_lost_reg <= 4'd0;
+    end else begin
+      rec_lost_reg <= {2'd0, arrival_lost[0+:2]} + {2'd0, arrival_lost[2+:2]} +
+          {1'b0, ones(slow_valid & ~slow_taken)};
+    end
+  end
+
+  assign rec_lost_count = rec_lost_reg;
+
   // Interrupt events
   reg [7:0] irq_events_reg;
 
@@ -426,6 +648,8 @@ module ipn_err_contain (
     end else begin
       irq_events_reg <= 8'd0;
       irq_events_reg[`IPN_IRQ_CONTAINMENT] <= !containment_reg && enter;
+      irq_events_reg[`IPN_IRQ_LOG_NOT_EMPTY] <= log_written;
+      irq_events_reg[`IPN_IRQ_LOG_DROPPED] <= log_drop_event;
       irq_events_reg[`IPN_IRQ_OVERFLOW_DROP] <= |overflow_drop;
       irq_events_reg[`IPN_IRQ_ERR_HOST] <= request_queued[0];
       irq_events_reg[`IPN_IRQ_ERR_SECURE] <= request_queued[1];

@@ -1,5 +1,7 @@
 +incdir+rtl
 rtl/ipn_ctrl_regs.v
+rtl/ipn_event_queue.v
+rtl/ipn_err_counters.v
 rtl/ipn_err_contain.v
 dv/checkers/ipn_ctrl_regs_checker.sv
 dv/checkers/ipn_err_contain_checker.sv
