@@ -5,8 +5,27 @@ rtl/ipn_rx_credit.v
 rtl/ipn_xlate.v
 rtl/ipn_posted_queue.v
 rtl/ipn_local_cpl.v
+rtl/ipn_tx_header.v
+rtl/ipn_tx_return_queue.v
 rtl/ipn_tx_arbiter.v
 rtl/ipn_tx_builder.v
 rtl/ipn_ctrl_regs.v
+rtl/ipn_event_queue.v
+rtl/ipn_err_counters.v
 rtl/ipn_err_contain.v
+rtl/ipn_audit_log.v
+rtl/ipn_tag_fifo.v
+rtl/ipn_tag_pool.v
+rtl/ipn_cbuf.v
+rtl/ipn_cpl_intake.v
+rtl/ipn_cpl_timeout.v
+rtl/ipn_tracker.v
+rtl/ipn_cpl_return.v
+rtl/ipn_np_queue.v
+rtl/ipn_splitter.v
+rtl/ipn_read_path.v
+rtl/ipn_doorbell.v
+rtl/ipn_scratchpad.v
+rtl/ipn_port.v
+rtl/ipn_dir.v
 rtl/ipn_top.v

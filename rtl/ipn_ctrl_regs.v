@@ -61,6 +61,10 @@ module ipn_ctrl_regs #(
     output wire [31:0] pacer_credits,
     output wire [15:0] pacer_interval,
 
+    // microsecond time
+    output wire        us_tick,
+    output wire [31:0] time_us,
+
     // containment and counters
     output wire [                         31:0] contain_mask,
     output wire                                 contain_exit,
@@ -409,6 +413,7 @@ module ipn_ctrl_regs #(
   // Microsecond time
   reg  [ 9:0] prescale_reg;
   reg  [31:0] time_us_reg;
+  reg         us_tick_reg;
   wire        tick;
 
   assign tick = (prescale_reg == 10'd0);
@@ -417,7 +422,9 @@ module ipn_ctrl_regs #(
     if (!rst_n) begin
       prescale_reg <= `IPN_TICK_DIV_RESET - 10'd1;
       time_us_reg  <= 32'd0;
+      us_tick_reg  <= 1'b0;
     end else begin
+      us_tick_reg <= tick;
       // A new divider restarts the current microsecond, so the rate changes at once.
       if (tick_div_write) begin
         prescale_reg <= (write_data[9:0] == 10'd0) ? 10'd0 : write_data[9:0] - 10'd1;
@@ -431,6 +438,9 @@ module ipn_ctrl_regs #(
       end
     end
   end
+
+  assign us_tick = us_tick_reg;
+  assign time_us = time_us_reg;
 
   // ------------------------------------------------------------------
   // Shadow set and live banks

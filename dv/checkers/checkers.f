@@ -7,3 +7,11 @@ dv/checkers/ipn_tx_arbiter_checker.sv
 dv/checkers/ipn_tx_builder_checker.sv
 dv/checkers/ipn_ctrl_regs_checker.sv
 dv/checkers/ipn_err_contain_checker.sv
+dv/checkers/ipn_np_queue_checker.sv
+dv/checkers/ipn_splitter_checker.sv
+dv/checkers/ipn_tracker_checker.sv
+dv/checkers/ipn_cpl_return_checker.sv
+dv/checkers/ipn_read_path_checker.sv
+dv/checkers/ipn_doorbell_checker.sv
+dv/checkers/ipn_scratchpad_checker.sv
+dv/checkers/ipn_audit_log_checker.sv
