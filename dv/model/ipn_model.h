@@ -70,8 +70,12 @@ int ipn_model_error_count(void);
  * expects the design to contain, independent of the build parameters given to
  * ipn_model_init (which only set the BUILD register). Each argument is 1 when the unit is
  * built. Until this is called the model expects none of the three (lookup-table window,
- * doorbells/scratchpads/MSI-X, read path). */
+ * doorbells/scratchpads/MSI-X, read path). The read path is modelled; asking for the
+ * doorbell unit counts as a model error. */
 void ipn_model_set_features(int lut_window, int doorbell, int read_path);
+
+/* Forwarded reads whose outcome has not yet left the bridge (0 without the read path). */
+int ipn_model_open_reads(void);
 
 #ifdef __cplusplus
 }

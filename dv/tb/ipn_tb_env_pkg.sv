@@ -8,6 +8,8 @@ package ipn_tb_env_pkg;
   localparam int REG_COMMIT = 'h0010;
   localparam int REG_COMMIT_STATUS = 'h0014;
   localparam int REG_LOCK = 'h0018;
+  localparam int REG_CPL_TIMEOUT = 'h0020;
+  localparam int REG_TICK_DIV = 'h0024;
   localparam int REG_CONTAIN_STATUS = 'h0030;
   localparam int REG_CONTAIN_MASK = 'h0034;
   localparam int REG_IRQ_ENABLE = 'h0044;
@@ -38,6 +40,7 @@ package ipn_tb_env_pkg;
     virtual ipn_mgmt_if mgmt;
     ipn_rx_driver rx[2];
     ipn_tx_sink sink[2];
+    ipn_memory memory[2];
     ipn_monitor monitor;
     ipn_axil_sequencer axil;
 
@@ -71,6 +74,12 @@ package ipn_tb_env_pkg;
     longint min_reads;
     bit finished;
 
+    // Readers behind each port
+    int reader_tag[2];
+    longint reads_sent[2];
+    longint reads_base[2];
+    bit read_unit;
+
     function new(virtual ipn_port_if host, virtual ipn_port_if secure, virtual ipn_mgmt_if mgmt);
       vif[0] = host;
       vif[1] = secure;
@@ -80,6 +89,8 @@ package ipn_tb_env_pkg;
       for (int p = 0; p < 2; p++) begin
         rx[p] = new(vif[p], p);
         sink[p] = new(vif[p], p);
+        memory[p] = new(vif[p], p, rx[p], monitor.ports[p]);
+        monitor.ports[p].reader_rid = reader_rid(p);
       end
       watchdog_cycles = 200000;
       min_reads = 33;
@@ -119,6 +130,7 @@ package ipn_tb_env_pkg;
       vif[port].cfg_bus_master_en <= cfg_bme[port];
       vif[port].cfg_msix_en <= cfg_msix_en[port];
       vif[port].cfg_msix_mask <= cfg_msix_mask[port];
+      memory[port].mps = cfg_mps[port] == 0 ? 128 : 256;
     endfunction
 
     function automatic bit in_bar(bit [63:0] addr, bit [63:0] base, int size_exp);
@@ -339,6 +351,77 @@ package ipn_tb_env_pkg;
       rx[port].push(tlp);
     endfunction
 
+
+    // Readers
+
+    static function automatic int reader_rid(int port);
+      return port == 0 ? 'hA100 : 'hB208;
+    endfunction
+
+    function automatic ipn_tlp reader_read(int port, bit [63:0] offset, int length,
+                                           bit [3:0] first_be, bit [3:0] last_be);
+      ipn_tlp tlp = mem_read(port, bar2_base[port] + offset, length, first_be,
+                             length == 1 ? 4'h0 : last_be);
+      tlp.rid = 16'(reader_rid(port));
+      tlp.tag = 8'(reader_tag[port]);
+      reader_tag[port]++;
+      return tlp;
+    endfunction
+
+    function automatic longint reads_open(int port);
+      return reads_sent[port] - (monitor.ports[port].reader_done - reads_base[port]);
+    endfunction
+
+    // Issues a read through the direct window once fewer than limit reads are open
+    task automatic read(int port, bit [63:0] offset, int length, bit [3:0] first_be,
+                        bit [3:0] last_be, int limit = 200);
+      while (reads_open(port) >= limit) @(negedge mgmt.clk);
+      send(port, reader_read(port, offset, length, first_be, last_be));
+      reads_sent[port]++;
+    endtask
+
+    task automatic random_read(int port, int max_dws = 1024, int limit = 200);
+      bit [63:0] offset = window_offset(port);
+      int room = (4096 - int'(offset[11:0])) / 4;
+      int length = pick_length(room < max_dws ? room : max_dws);
+      bit [3:0] first_be;
+      bit [3:0] last_be;
+      random_be(length, first_be, last_be);
+      read(port, offset, length, first_be, last_be, limit);
+    endtask
+
+    // Reads issued before a reset of their port never finish
+    function automatic void forget_reads(int port);
+      reads_sent[port] = 0;
+      reads_base[port] = monitor.ports[port].reader_done;
+    endfunction
+
+    // Waits until every forwarded read has its outcome
+    task automatic wait_reads(int limit);
+      int waited = 0;
+      while ((ipn_model_open_reads() != 0 || memory[0].replies.size() != 0 ||
+              memory[1].replies.size() != 0 || reads_open(0) > 0 || reads_open(1) > 0) &&
+             waited < limit) begin
+        @(negedge mgmt.clk);
+        waited++;
+      end
+    endtask
+
+    task automatic set_timeout(int microseconds, int tick_div);
+      axil.write_reg(REG_TICK_DIV, tick_div);
+      axil.write_reg(REG_CPL_TIMEOUT, microseconds);
+    endtask
+
+    function automatic void set_mrrs(int port, int code);
+      cfg_mrrs[port] = code;
+      drive_cfg(port);
+    endfunction
+
+    function automatic void set_mps(int port, int code);
+      cfg_mps[port] = code;
+      drive_cfg(port);
+    endfunction
+
     // Test body helpers
 
     task automatic start_components();
@@ -349,6 +432,8 @@ package ipn_tb_env_pkg;
         rx[1].run();
         sink[0].run();
         sink[1].run();
+        memory[0].run();
+        memory[1].run();
       join_none
     endtask
 
@@ -391,8 +476,16 @@ package ipn_tb_env_pkg;
         sink[p].withhold = '{0, 0, 0};
         sink[p].slow_divider = 1;
       end
+      for (int p = 0; p < 2; p++) memory[p].hold = 0;
       wait_all_idle();
-      wait_quiet(400);
+      wait_reads(20000);
+      wait_quiet_from_now(400);
+    endtask
+
+    // A quiet spell that began while credits were still withheld does not count
+    task automatic wait_quiet_from_now(int count);
+      longint start = tb_cycle;
+      while (monitor.quiet_cycles < count || tb_cycle - start < count) @(negedge mgmt.clk);
     endtask
 
     task automatic finish_test();
@@ -444,13 +537,19 @@ package ipn_tb_env_pkg;
       int lut_en = 1;
       int doorbell_en = 1;
       int read_path_en = 1;
+      int tx_ready;
       if (!$value$plusargs("test=%s", test_name)) test_name = "posted_basic";
       if (!$value$plusargs("layout=%d", layout)) layout = 0;
       verbose = $test$plusargs("verbose");
       void'($value$plusargs("lut=%d", lut_en));
       void'($value$plusargs("doorbell=%d", doorbell_en));
-      void'($value$plusargs("read_path=%d", read_path_en));
+      read_path_en = build_read_path;
+      read_unit = 1;
+      void'($value$plusargs("read_unit=%d", read_unit));
       ipn_model_init(lut_en, doorbell_en, read_path_en);
+      ipn_model_set_features(0, 0, read_unit);
+      if ($value$plusargs("tx_ready=%d", tx_ready))
+        for (int p = 0; p < 2; p++) sink[p].ready_percent = tx_ready;
       mgmt.rst_n = 1'b0;
       axil.idle();
       for (int p = 0; p < 2; p++) begin
@@ -496,6 +595,27 @@ package ipn_tb_env_pkg;
         "random": test_random();
         "perf_throughput": test_perf_throughput();
         "perf_latency": test_perf_latency();
+        "read_basic": test_read_basic();
+        "read_outstanding": test_read_outstanding();
+        "read_completer": test_read_completer();
+        "read_timeout_tie": test_read_timeout_tie();
+        "read_tag_reuse": test_read_tag_reuse();
+        "read_mps_shrink": test_read_mps_shrink();
+        "read_reset_host": test_read_reset(PORT_HOST);
+        "read_reset_secure": test_read_reset(PORT_SECURE);
+        "read_containment": test_read_containment();
+        "read_bus_master": test_read_bus_master();
+        "dr8": test_dr8();
+        "dr9": test_dr9();
+        "dr11": test_dr11();
+        "dr12": test_dr12();
+        "model_orphan_retire": test_model_orphan_retire();
+        "model_rcb_64": test_model_rcb_64();
+        "model_tag_reuse_no_quarantine": test_model_tag_reuse();
+        "model_commit_posted_hold": test_model_commit_posted_hold();
+        "model_oneway_weak_drain": test_model_oneway_weak_drain();
+        "perf_read": test_perf_read();
+        "no_read": test_no_read();
         default: begin
           $display("unknown test %s", test_name);
           $display("TEST FAILED");
@@ -1308,6 +1428,547 @@ package ipn_tb_env_pkg;
       end
       $display("PERF latency_cycles max=%0d target=32", worst);
       min_tx = 400;
+    endtask
+
+    // Reads both ways at once: MRRS 128 to 4096 on the egress side, requester MPS 128 and 256
+    task automatic test_read_basic();
+      bring_up(layout);
+      for (int p = 0; p < 2; p++) sink[p].ready_percent = 40 + 30 * p;
+      for (int phase = 0; phase < 6; phase++) begin
+        for (int p = 0; p < 2; p++) begin
+          set_mrrs(p, (phase + p) % 6);
+          set_mps(p, phase % 2);
+          memory[p].split_mode = (phase + p) % 4;
+          memory[p].delay_max = 10 + 40 * (phase % 3);
+        end
+        cycles(20);
+        fork
+          for (int i = 0; i < 50; i++) begin
+            random_read(0, 1024, 64);
+            if (i % 5 == 0) send(0, window_write(0));
+          end
+          for (int i = 0; i < 50; i++) begin
+            random_read(1, 1024, 64);
+            if (i % 5 == 0) send(1, window_write(1));
+          end
+        join
+        wait_all_idle();
+        wait_reads(20000);
+      end
+
+      // Every length of the first 64 DWs, 4 KB reads, 32- and 64-bit targets
+      for (int p = 0; p < 2; p++) set_mrrs(p, 5);
+      for (int length = 1; length <= 64; length++)
+        for (int p = 0; p < 2; p++) begin
+          bit [3:0] first_be;
+          bit [3:0] last_be;
+          random_be(length, first_be, last_be);
+          read(p, 64'h3000 + 64'(4 * (length % 7)), length, first_be, last_be, 64);
+        end
+      for (int i = 0; i < 8; i++)
+        for (int p = 0; p < 2; p++) read(p, 64'(4096 * (i + 8)), 1024, 4'hF, 4'hF, 64);
+      min_tx = 2 * 6 * 50 + 2 * 72;
+      min_err = 0;
+    endtask
+
+    // 128 pieces live per direction: the memories hold every answer until the bridge stops
+    task automatic test_read_outstanding();
+      int peak[2];
+      bring_up(layout);
+      for (int p = 0; p < 2; p++) begin
+        set_mrrs(p, 0);
+        memory[p].hold = 1;
+      end
+      cycles(20);
+      fork
+        for (int i = 0; i < 160; i++) read(0, 64'(64 * i), 1 + i % 8, 4'hF, 4'hF, 250);
+        for (int i = 0; i < 160; i++) read(1, 64'(64 * i), 1 + i % 8, 4'hF, 4'hF, 250);
+      join
+      for (int waited = 0; waited < 6000; waited++) begin
+        if (memory[0].waiting >= 128 && memory[1].waiting >= 128) break;
+        @(negedge mgmt.clk);
+      end
+      cycles(500);
+      for (int p = 0; p < 2; p++) peak[p] = memory[p].peak_waiting;
+      $display("READS live pieces held by the bridge: issued on host %0d, issued on secure %0d", peak[0],
+               peak[1]);
+      for (int p = 0; p < 2; p++)
+        if (peak[p] != 128)
+          tb_fail($sformatf("%s: %0d pieces live, expected the bridge to fill all 128", port_name(p),
+                            peak[p]));
+      for (int p = 0; p < 2; p++) memory[p].hold = 0;
+      wait_reads(20000);
+      min_tx = 2 * 160 + 2 * 160;
+    endtask
+
+    // Completers that poison, refuse, forget, answer late, twice, for others or too much
+    task automatic test_read_completer();
+      bring_up(layout);
+      set_timeout(50, 10);
+      for (int p = 0; p < 2; p++) begin
+        set_mrrs(p, 0);
+        memory[p].stale_delay = 2500;
+        sink[p].ready_percent = 60;
+      end
+      for (int phase = 0; phase < 9; phase++) begin
+        for (int p = 0; p < 2; p++) begin
+          memory[p].poison_percent = phase == 0 || phase == 8 ? 30 : 0;
+          memory[p].ur_percent = phase == 1 || phase == 8 ? 25 : 0;
+          memory[p].ca_percent = phase == 1 || phase == 8 ? 15 : 0;
+          memory[p].silent_percent = phase == 2 || phase == 8 ? 15 : 0;
+          memory[p].stale_percent = phase == 3 || phase == 8 ? 15 : 0;
+          memory[p].duplicate_percent = phase == 4 || phase == 8 ? 25 : 0;
+          memory[p].foreign_percent = phase == 5 || phase == 8 ? 25 : 0;
+          memory[p].overrun_percent = phase == 6 || phase == 8 ? 25 : 0;
+          memory[p].split_mode = phase % 4;
+        end
+        fork
+          for (int i = 0; i < 40; i++) random_read(0, 128, 32);
+          for (int i = 0; i < 40; i++) random_read(1, 128, 32);
+        join
+        wait_all_idle();
+        wait_reads(20000);
+        cycles(3000);
+      end
+      min_tx = 2 * 9 * 40;
+      min_err = 50;
+    endtask
+
+    // The last completion of a piece in the cycle its timeout fires: answers swept across it
+    task automatic test_read_timeout_tie();
+      int failed_before;
+      bring_up(layout);
+      set_timeout(50, 1);
+      for (int p = 0; p < 2; p++) rx[p].paced = 0;
+      for (int delay = 30; delay <= 70; delay++)
+        for (int p = 0; p < 2; p++) begin
+          memory[1-p].fixed_delay = delay;
+          memory[1-p].gap_max = 0;
+          memory[1-p].split_mode = 3;
+          failed_before = int'(monitor.ports[p].reader_failed);
+          read(p, 64'h100 * delay, 1 + delay % 4, 4'hF, 4'hF, 1);
+          while (reads_open(p) != 0) @(negedge mgmt.clk);
+          wait_reads(2000);
+          cycles(100);
+          if (verbose)
+            $display("TIE %s delay %0d: %s", port_name(p), delay,
+                     monitor.ports[p].reader_failed != failed_before ? "timed out" : "completed");
+        end
+      $display("TIE reads ended by the timeout: host %0d, secure %0d of %0d each",
+               monitor.ports[0].reader_failed, monitor.ports[1].reader_failed, 41);
+      min_tx = 2 * 41 * 2;
+    endtask
+
+    // Completions reusing tags freed by timeout, with reads issued through the quarantine
+    task automatic test_read_tag_reuse();
+      bring_up(layout);
+      set_timeout(50, 20);
+      for (int p = 0; p < 2; p++) begin
+        set_mrrs(p, 0);
+        memory[p].stale_every = 4;
+        memory[p].stale_phase = 1;
+        memory[p].stale_delay = 2400;
+      end
+      for (int round = 0; round < 3; round++) begin
+        fork
+          for (int i = 0; i < 200; i++) random_read(0, 48, 120);
+          for (int i = 0; i < 200; i++) random_read(1, 48, 120);
+        join
+        wait_all_idle();
+        wait_reads(20000);
+        cycles(3000);
+      end
+      min_tx = 2 * 600;
+      min_err = 20;
+    endtask
+
+    // The requester's MPS shrinks and grows while its completions are returned
+    task automatic test_read_mps_shrink();
+      bring_up(layout);
+      set_mrrs(1, 5);
+      set_mps(0, 1);
+      sink[0].ready_percent = 15;
+      for (int round = 0; round < 4; round++) begin
+        longint payload_start = monitor.ports[0].reader_payload_bytes;
+        for (int i = 0; i < 12; i++) read(0, 64'(4096 * (i + 12 * round)) + 64'(64 * (i % 3)), 1024 - 16 * (i % 3),
+                                         4'hF, 4'hF, 64);
+        for (int waited = 0; waited < 20000; waited++) begin
+          if (monitor.ports[0].reader_payload_bytes >= payload_start + 4096) break;
+          @(negedge mgmt.clk);
+        end
+        set_mps(0, round % 2 == 0 ? 0 : 1);
+        cycles($urandom_range(400, 50));
+        set_mps(0, round % 2 == 0 ? 1 : 0);
+        cycles($urandom_range(400, 50));
+        set_mps(0, round % 2);
+        wait_all_idle();
+        wait_reads(40000);
+      end
+      sink[0].ready_percent = 100;
+      min_tx = 48;
+    endtask
+
+    // Port reset with reads outstanding both ways in mid-traffic, then an access in the first
+    // cycle after it
+    task automatic test_read_reset(int port);
+      int other = 1 - port;
+      bring_up(layout);
+      set_timeout(50, 20);
+      for (int p = 0; p < 2; p++) set_mrrs(p, 1);
+      for (int round = 0; round < 4; round++) begin
+        for (int p = 0; p < 2; p++) memory[p].delay_max = 40 + 100 * (round % 2);
+        fork
+          for (int i = 0; i < 40; i++) begin
+            random_read(0, 256, 64);
+            if (i % 4 == 0) send(0, window_write(0));
+          end
+          for (int i = 0; i < 40; i++) begin
+            random_read(1, 256, 64);
+            if (i % 4 == 0) send(1, window_write(1));
+          end
+        join
+        cycles($urandom_range(200, 10));
+        @(negedge mgmt.clk);
+        vif[port].rst_n <= 1'b0;
+        cycles($urandom_range(30, 2));
+        rx[port].pending.delete();
+        forget_reads(port);
+        send(port, reader_read(port, 64'h200, 4, 4'hF, 4'hF));
+        reads_sent[port]++;
+        send(port, bar0_read(port, 'hC, 1));
+        send(other, reader_read(other, 64'h400, 2, 4'hF, 4'hF));
+        reads_sent[other]++;
+        vif[port].rst_n <= 1'b1;
+        cycles(1);
+        wait_all_idle();
+        wait_reads(20000);
+        cycles(1200);
+      end
+      min_tx = 200;
+    endtask
+
+    // Containment with reads live, completions arriving in it, then leaving it. The timeout is
+    // short because the tags of pieces ended by containment stay in quarantine for one period.
+    task automatic test_read_containment();
+      ipn_tlp tlp;
+      bring_up(layout);
+      set_timeout(50, 20);
+      for (int p = 0; p < 2; p++) set_mrrs(p, 0);
+      for (int round = 0; round < 3; round++) begin
+        int port = round % 2;
+        for (int p = 0; p < 2; p++) begin
+          memory[p].delay_min = 300;
+          memory[p].delay_max = 600;
+        end
+        fork
+          for (int i = 0; i < 24; i++) random_read(0, 256, 64);
+          for (int i = 0; i < 24; i++) random_read(1, 256, 64);
+        join
+        wait_all_idle();
+        cycles(150);
+        tlp = mem_write(port, bar2_base[port] + 64'h100, 4, 4'hF, 4'hF);
+        tlp.extra_dws = 2;
+        send(port, tlp);
+        wait_all_idle();
+        wait_reads(20000);
+        cycles(1500);
+        leave_containment();
+        for (int p = 0; p < 2; p++) begin
+          memory[p].delay_min = 4;
+          memory[p].delay_max = 40;
+        end
+        fork
+          for (int i = 0; i < 16; i++) random_read(0, 256, 64);
+          for (int i = 0; i < 16; i++) random_read(1, 256, 64);
+        join
+        wait_all_idle();
+        wait_reads(20000);
+      end
+      min_tx = 3 * 2 * 40;
+      min_err = 3;
+    endtask
+
+    // DR8: back-to-back one-beat completions at unaligned addresses at full rate
+    task automatic test_dr8();
+      bring_up(layout);
+      for (int p = 0; p < 2; p++) begin
+        rx[p].paced = 0;
+        memory[p].split_mode = 3;
+        memory[p].fixed_delay = 0;
+        memory[p].gap_max = 0;
+        memory[p].interleave = 0;
+        set_mrrs(p, 0);
+      end
+      fork
+        for (int i = 0; i < 400; i++) read(0, 64'(128 * i + 4 * (1 + i % 15)), 13 - i % 3, 4'hF, 4'hF, 128);
+        for (int i = 0; i < 400; i++) read(1, 64'(128 * i + 4 * (1 + i % 15)), 13 - i % 3, 4'hF, 4'hF, 128);
+      join
+      min_tx = 2 * 800;
+    endtask
+
+    // DR9: one completion in and one retirement out per cycle in both trackers
+    task automatic test_dr9();
+      bring_up(layout);
+      for (int p = 0; p < 2; p++) begin
+        rx[p].paced = 0;
+        memory[p].split_mode = 3;
+        memory[p].delay_min = 0;
+        memory[p].delay_max = 8;
+        memory[p].gap_max = 0;
+        set_mrrs(p, 0);
+      end
+      fork
+        for (int i = 0; i < 600; i++) read(0, 64'(4 * i), 1, 4'($urandom_range(15)), 4'h0, 128);
+        for (int i = 0; i < 600; i++) read(1, 64'(4 * i), 1, 4'($urandom_range(15)), 4'h0, 128);
+      join
+      min_tx = 2 * 1200;
+    endtask
+
+    // DR11: memories split at 64 bytes, returns must end at 128-byte boundaries or the end
+    task automatic test_dr11();
+      bring_up(layout);
+      for (int p = 0; p < 2; p++) begin
+        memory[p].split_mode = 0;
+        memory[p].gap_max = 60;
+        set_mrrs(p, 2);
+      end
+      fork
+        for (int i = 0; i < 120; i++) random_read(0, 512, 64);
+        for (int i = 0; i < 120; i++) random_read(1, 512, 64);
+      join
+      min_tx = 2 * 240;
+    endtask
+
+    // DR12: 16-piece reads answered UR on their first piece
+    task automatic test_dr12();
+      bring_up(layout);
+      for (int p = 0; p < 2; p++) begin
+        set_mrrs(p, 0);
+        memory[p].ur_align = 2048;
+        memory[p].delay_max = 200;
+      end
+      fork
+        for (int i = 0; i < 40; i++) read(0, 64'(2048 * i), 512, 4'hF, 4'hF, 8);
+        for (int i = 0; i < 40; i++) read(1, 64'(2048 * i), 512, 4'hF, 4'hF, 8);
+      join
+      wait_all_idle();
+      wait_reads(20000);
+      for (int p = 0; p < 2; p++)
+        if (monitor.ports[p].reader_failed != 40)
+          tb_fail($sformatf("%s requester got %0d failed reads, expected 40 UR", port_name(p),
+                            monitor.ports[p].reader_failed));
+      min_tx = 2 * 40 * 2;
+    endtask
+
+    // Case model_orphan_retire: UR on the first piece, a good second piece, a commit between
+    task automatic test_model_orphan_retire();
+      int status;
+      bring_up(layout);
+      set_mrrs(0, 0);
+      memory[0].ur_align = 256;
+      memory[0].delay_min = 100;
+      memory[0].delay_max = 200;
+      for (int round = 0; round < 8; round++) begin
+        send(1, window_write(1));
+        read(1, 64'h10000 + 64'(256 * round), 64, 4'hF, 4'hF);
+        cycles(30);
+        program_window(1);
+        commit(status);
+        wait_all_idle();
+        wait_reads(5000);
+      end
+      if (monitor.ports[1].reader_failed != 8)
+        tb_fail($sformatf("secure requester got %0d failed reads, expected 8 UR",
+                          monitor.ports[1].reader_failed));
+      min_tx = 8 * 4;
+    endtask
+
+    // Case model_rcb_64: 128 bytes answered in two 64-byte completions, the second late
+    task automatic test_model_rcb_64();
+      bring_up(layout);
+      for (int p = 0; p < 2; p++) begin
+        memory[p].split_mode = 0;
+        memory[p].gap_max = 0;
+        memory[p].interleave = 0;
+      end
+      for (int i = 0; i < 16; i++) begin
+        int p = i % 2;
+        memory[1-p].fixed_delay = 5;
+        memory[1-p].gap_max = 80 + i;
+        read(p, 64'h8000 + 64'(128 * i), 32, 4'hF, 4'hF, 1);
+        while (reads_open(p) != 0) @(negedge mgmt.clk);
+      end
+      min_tx = 16 * 2;
+    endtask
+
+    // Case model_tag_reuse_no_quarantine: a late completion on a tag freed by timeout
+    task automatic test_model_tag_reuse();
+      bring_up(layout);
+      set_timeout(50, 20);
+      for (int round = 0; round < 4; round++) begin
+        int p = round % 2;
+        set_mrrs(1 - p, 0);
+        memory[1-p].stale_every = 2;
+        memory[1-p].stale_phase = (memory[1-p].pieces + 1) % 2;
+        memory[1-p].stale_delay = 2400;
+        read(p, 64'h6040, 48, 4'hF, 4'hF);
+        cycles(200);
+        memory[1-p].stale_every = 0;
+        while (reads_open(p) != 0) @(negedge mgmt.clk);
+        read(p, 64'h6040, 16, 4'hF, 4'hF);
+        for (int i = 0; i < 60; i++) read(p, 64'h7000 + 64'(64 * i), 1, 4'hF, 4'h0);
+        wait_all_idle();
+        wait_reads(20000);
+        cycles(3000);
+      end
+      min_tx = 4 * 62;
+      min_err = 4;
+    endtask
+
+    // Case model_commit_posted_hold: the completer's completions wait behind its own posted
+    // write during a commit drain
+    task automatic test_model_commit_posted_hold();
+      int status;
+      bring_up(layout);
+      set_timeout(2000, 20);
+      set_mrrs(0, 0);
+      for (int round = 0; round < 2; round++) begin
+        sink[1].withhold[CLASS_P] = 1;
+        send(0, bar0_read(0, 'hC, 1));
+        posted_stream(0, 80, 256);
+        cycles(400);
+        read(1, 64'h20000 + 64'(512 * round), 64, 4'hF, 4'hF);
+        cycles(200);
+        fork
+          begin
+            program_window(0);
+            program_window(1);
+            commit(status);
+          end
+          begin
+            cycles(600);
+            sink[1].withhold[CLASS_P] = 0;
+          end
+        join
+        wait_all_idle();
+        wait_reads(60000);
+      end
+      if (monitor.ports[1].reader_failed != 0)
+        tb_fail($sformatf("secure requester got %0d failed reads during the drain",
+                          monitor.ports[1].reader_failed));
+      min_tx = 160;
+    endtask
+
+    // Read payload throughput with 128 reads outstanding per direction
+    task automatic test_perf_read();
+      real rate[2];
+      watchdog_cycles = 600000;
+      bring_up(2);
+      for (int p = 0; p < 2; p++) begin
+        set_mrrs(p, 2);
+        memory[p].split_mode = 3;
+        memory[p].fixed_delay = 40;
+        memory[p].gap_max = 0;
+        memory[p].interleave = 0;
+      end
+      cycles(20);
+      fork
+        for (int i = 0; i < 3000; i++) read(0, 64'(512 * (i % 2048)), 128, 4'hF, 4'hF, 128);
+        for (int i = 0; i < 3000; i++) read(1, 64'(512 * (i % 2048)), 128, 4'hF, 4'hF, 128);
+      join
+      wait_all_idle();
+      wait_reads(100000);
+      for (int p = 0; p < 2; p++) begin
+        ipn_port_monitor out = monitor.ports[p];
+        real seconds = real'(out.reader_last_cycle - out.reader_first_cycle + 1) * 2.353e-9;
+        rate[p] = out.reader_first_cycle < 0 ? 0.0 : real'(out.reader_payload_bytes) / seconds / 1.0e9;
+      end
+      $display("PERF read_throughput_gbps host_reads=%0.2f secure_reads=%0.2f outstanding=128", rate[0],
+               rate[1]);
+      min_tx = 2 * 3000;
+    endtask
+
+    // Posted-only build: every forwarded read gets UR and every completion is unexpected
+    task automatic test_no_read();
+      int data;
+      bring_up(layout);
+      axil.read(REG_BUILD, data);
+      if (data[2] != 1'(build_read_path)) tb_fail("BUILD does not show the read path setting");
+      for (int i = 0; i < 100; i++)
+        for (int p = 0; p < 2; p++) begin
+          random_read(p, 1024, 256);
+          send(p, window_write(p));
+          if (i % 10 == 0)
+            send(p, memory[p].completion(16'($urandom()), 8'(i), 0, 8, 0, 64'h1000, 2, 3'h0, 3'h0));
+        end
+      min_tx = 2 * 200;
+      min_err = 2 * 110;
+    endtask
+
+    // Case model_oneway_weak_drain: entry into one-way mode, host sending, while the data of a
+    // host read has arrived but cannot be returned because host TX is not ready
+    task automatic test_model_oneway_weak_drain();
+      int status;
+      longint flip_seen;
+      bring_up(layout);
+      set_mrrs(1, 0);
+      for (int round = 0; round < 2; round++) begin
+        longint answered = memory[1].completions;
+        send(0, window_write(0));
+        read(0, 64'h30000 + 64'(256 * round), 64, 4'hF, 4'hF);
+        while (memory[1].completions < answered + 2) @(negedge mgmt.clk);
+        sink[0].ready_percent = 0;
+        cycles(100);
+        axil.write_reg(REG_MODE, 1);
+        fork
+          commit(status);
+          begin
+            cycles(1500);
+            sink[0].ready_percent = 100;
+          end
+        join
+        flip_seen = tb_cycle;
+        if (monitor.ports[0].reader_last_cycle < 0 || monitor.ports[0].reader_last_cycle >= flip_seen)
+          tb_fail($sformatf("one-way entry finished at cycle %0d, host got its read data at %0d",
+                            flip_seen, monitor.ports[0].reader_last_cycle));
+        while (reads_open(0) != 0) @(negedge mgmt.clk);
+        cycles(200);
+        axil.write_reg(REG_MODE, 0);
+        commit(status);
+        cycles(500);
+      end
+      if (monitor.ports[0].reader_failed != 0)
+        tb_fail($sformatf("host requester got %0d failed reads", monitor.ports[0].reader_failed));
+      min_tx = 2 * 4;
+    endtask
+
+    // Reads waiting for partner credits when the egress port's Bus Master Enable is cleared:
+    // the issued pieces complete, the rest of each read ends with CA, and reads work again once
+    // the enable is set
+    task automatic test_read_bus_master();
+      bring_up(layout);
+      for (int round = 0; round < 4; round++) begin
+        int p = round % 2;
+        int y = 1 - p;
+        set_mrrs(y, 0);
+        sink[y].withhold[CLASS_NP] = 1;
+        for (int i = 0; i < 12; i++) random_read(p, 256, 64);
+        cycles(300);
+        cfg_bme[y] = 0;
+        drive_cfg(y);
+        cycles(100);
+        sink[y].withhold[CLASS_NP] = 0;
+        wait_all_idle();
+        wait_reads(20000);
+        cycles(200);
+        cfg_bme[y] = 1;
+        drive_cfg(y);
+        cycles(20);
+        for (int i = 0; i < 8; i++) random_read(p, 256, 64);
+        wait_all_idle();
+        wait_reads(20000);
+      end
+      min_tx = 4 * 20;
     endtask
   endclass
 

@@ -16,6 +16,11 @@ package ipn_tb_pkg;
     input int doorbell_en,
     input int read_path_en
   );
+  import "DPI-C" function void ipn_model_set_features(
+    input int lut_window,
+    input int doorbell,
+    input int read_path
+  );
   import "DPI-C" function void ipn_model_global_reset(input longint cycle);
   import "DPI-C" function void ipn_model_port_reset(
     input int port,
@@ -85,6 +90,10 @@ package ipn_tb_pkg;
   );
   import "DPI-C" function int ipn_model_final_check(input longint cycle);
   import "DPI-C" function int ipn_model_error_count();
+  import "DPI-C" function int ipn_model_open_reads();
+
+  // READ_PATH_EN of the design under test, set by the testbench top
+  int build_read_path = 1;
 
   // Shared state
   longint tb_cycle;
@@ -158,6 +167,8 @@ package ipn_tb_pkg;
     bit [7:0] msg_code;
     bit [31:0] dw1_override;
     bit use_dw1_override;
+    bit [31:0] dw2_override;
+    bit use_dw2_override;
     bit [31:0] payload[$];
     int extra_dws;
     bit [2:0] bar_hit;
@@ -182,7 +193,9 @@ package ipn_tb_pkg;
       if (use_dw1_override) dws.push_back(dw1_override);
       else if (typ[4:3] == 2'b10) dws.push_back({rid, tag, msg_code});
       else dws.push_back({rid, tag, last_be, first_be});
-      if (fmt[0]) begin
+      if (use_dw2_override) begin
+        dws.push_back(dw2_override);
+      end else if (fmt[0]) begin
         dws.push_back(addr[63:32]);
         dws.push_back({addr[31:2], 2'b00});
       end else begin
@@ -367,9 +380,24 @@ package ipn_tb_pkg;
           gap_left--;
         end else if (idle_percent != 0 && $urandom_range(99) < idle_percent) begin
         end else begin
+          int index = 0;
           next.words(dws);
+
+          // A completion may pass non-posted requests that wait for credit, never a posted one
+          if (!credits_allow(next, dws)) begin
+            for (int i = 1; i < pending.size(); i++) begin
+              int cls = tlp_class({pending[i].fmt, pending[i].typ, 24'h0});
+              if (cls == CLASS_P) break;
+              if (cls == CLASS_CPL) begin
+                index = i;
+                next = pending[i];
+                next.words(dws);
+                break;
+              end
+            end
+          end
           if ((!paced || budget > 0) && credits_allow(next, dws)) begin
-            void'(pending.pop_front());
+            pending.delete(index);
             gap_left = 0;
             current = next;
             consume(dws);
@@ -545,6 +573,7 @@ package ipn_tb_pkg;
     endtask
   endclass
 
+
   // Expected AXI responses, in acceptance order
   class ipn_axi_expect;
     int addr;
@@ -581,16 +610,50 @@ package ipn_tb_pkg;
     longint last_tx_start_cycle;
     int mismatches;
 
+    // Read pieces the bridge issued, for the memory model behind the port
+    bit [127:0] issued_reads[$];
+    longint read_pieces;
+
+    // Completions returned to this port's reader
+    int reader_rid;
+    longint reader_done;
+    longint reader_failed;
+    longint reader_payload_bytes;
+    longint reader_first_cycle;
+    longint reader_last_cycle;
+
     function new(virtual ipn_port_if vif, int port);
       this.vif = vif;
       this.port = port;
       first_tx_start = -1;
+      reader_rid = -1;
+      reader_first_cycle = -1;
+    endfunction
+
+    function automatic void note_tx(longint cycle, int count, ref int unsigned words[MAX_DW]);
+      bit [31:0] dw0 = words[0];
+      if (dw0[31:30] == 2'b00 && dw0[28:24] == 5'b00000) begin
+        issued_reads.push_back({count > 3 ? words[3] : 32'h0, words[2], words[1], words[0]});
+        read_pieces++;
+      end
+      if (dw0[28:24] == 5'b01010 && reader_rid >= 0 && words[2][31:16] == 16'(reader_rid)) begin
+        int length = dw0[30] ? (dw0[9:0] == 0 ? 1024 : int'(dw0[9:0])) : 0;
+        int byte_count = words[1][11:0] == 0 ? 4096 : int'(words[1][11:0]);
+        if (reader_first_cycle < 0) reader_first_cycle = cycle;
+        reader_last_cycle = cycle;
+        reader_payload_bytes += 4 * length;
+        if (words[1][15:13] != 0) reader_failed++;
+        if (words[1][15:13] != 0 || 4 * length - int'(words[2][1:0]) >= byte_count) reader_done++;
+      end
     endfunction
 
     function automatic void send_rx(longint cycle);
       int unsigned words[MAX_DW];
       int count = rx_words.size() > MAX_DW ? MAX_DW : rx_words.size();
       for (int i = 0; i < count; i++) words[i] = rx_words[i];
+      if (verbose)
+        $display("%0d: %s RX %08h %08h %08h %08h poison %0d", cycle, port_name(port), words[0],
+                 words[1], words[2], count > 3 ? words[3] : 0, rx_poisoned);
       ipn_model_rx_tlp(port, rx_start, cycle, words, count, rx_bar, rx_poisoned);
       rx_tlps++;
       rx_open = 0;
@@ -677,6 +740,10 @@ package ipn_tb_pkg;
       if (!vif.tx_eop) return;
       count = tx_words.size() > MAX_DW ? MAX_DW : tx_words.size();
       for (int i = 0; i < count; i++) words[i] = tx_words[i];
+      note_tx(cycle, count, words);
+      if (verbose)
+        $display("%0d: %s TX %08h %08h %08h %08h poison %0d", cycle, port_name(port), words[0],
+                 words[1], words[2], count > 3 ? words[3] : 0, tx_poisoned);
       if (ipn_model_tx_tlp(port, tx_start, cycle, words, count, tx_poisoned) != 0) begin
         mismatches++;
         tb_fail($sformatf("%s TX TLP %08h %08h from cycle %0d does not match the model",
@@ -706,6 +773,254 @@ package ipn_tb_pkg;
 
     function automatic bit tx_busy();
       return vif.tx_valid || vif.err_valid || tx_open;
+    endfunction
+  endclass
+
+  // A scheduled completion of the memory model
+  class ipn_mem_reply;
+    longint due;
+    int tag;
+    ipn_tlp tlp;
+  endclass
+
+  // Memory behind a port: answers the read pieces the bridge issues there. The knobs make it
+  // split, delay, interleave, poison, refuse or forget completions, or send ones the bridge must
+  // take as unexpected. What the bridge must do with each is decided by the reference model.
+  class ipn_memory;
+    virtual ipn_port_if vif;
+    int port;
+    ipn_rx_driver rx;
+    ipn_port_monitor monitor;
+
+    int mps;
+    int completer_id;
+    int split_mode;
+    int delay_min;
+    int delay_max;
+    int gap_max;
+    int poison_percent;
+    int ur_percent;
+    int ca_percent;
+    int silent_percent;
+    int stale_percent;
+    int stale_delay;
+    int duplicate_percent;
+    int foreign_percent;
+    int overrun_percent;
+    int stale_every;
+    int stale_phase;
+    int ur_align;
+    bit hold;
+    bit interleave;
+    int fixed_delay;
+
+    ipn_mem_reply replies[$];
+    int outstanding[int];
+    longint pieces;
+    longint completions;
+    longint injected;
+    int waiting;
+    int peak_waiting;
+
+    function new(virtual ipn_port_if vif, int port, ipn_rx_driver rx, ipn_port_monitor monitor);
+      this.vif = vif;
+      this.port = port;
+      this.rx = rx;
+      this.monitor = monitor;
+      mps = 256;
+      completer_id = port == 0 ? 16'h0A10 : 16'h0B20;
+      split_mode = 0;
+      delay_min = 4;
+      delay_max = 40;
+      gap_max = 3;
+      interleave = 1;
+      fixed_delay = -1;
+      stale_delay = 4000;
+    endfunction
+
+    static function automatic bit [31:0] word_at(int port, bit [63:0] addr);
+      bit [63:0] mix = (addr >> 2) * 64'h9E37_79B9_7F4A_7C15 + 64'(port + 1) * 64'hC2B2_AE3D_27D4_EB4F;
+      return mix[63:32] ^ mix[31:0];
+    endfunction
+
+    function automatic int piece_bytes(int length, bit [3:0] first_be, bit [3:0] last_be,
+                                       output int lead);
+      int trail = 0;
+      lead = 0;
+      if (length == 1) begin
+        int first = 0;
+        int last = 3;
+        if (first_be == 0) return 1;
+        while (!first_be[first]) first++;
+        while (!first_be[last]) last--;
+        lead = first;
+        return last - first + 1;
+      end
+      while (lead < 4 && !first_be[lead]) lead++;
+      while (trail < 4 && !last_be[3-trail]) trail++;
+      return 4 * length - lead - trail;
+    endfunction
+
+    function automatic ipn_tlp completion(bit [15:0] rid, bit [7:0] tag, int status,
+                                          int byte_count, int lower, bit [63:0] first_addr,
+                                          int dws, bit [2:0] tc, bit [2:0] attr);
+      ipn_tlp tlp = new();
+      tlp.fmt = dws > 0 ? 3'b010 : 3'b000;
+      tlp.typ = 5'b01010;
+      tlp.tc = tc;
+      tlp.attr = attr;
+      tlp.length = 10'(dws);
+      tlp.use_dw1_override = 1;
+      tlp.dw1_override = {16'(completer_id), 3'(status), 1'b0, 12'(byte_count)};
+      tlp.use_dw2_override = 1;
+      tlp.dw2_override = {rid, tag, 1'b0, 7'(lower)};
+      for (int i = 0; i < dws; i++) tlp.payload.push_back(word_at(port, first_addr + 64'(4 * i)));
+      tlp.bar_hit = 3'b000;
+      return tlp;
+    endfunction
+
+    // Completions of one piece, cut at 64-byte boundaries and at most MPS long
+    function automatic void answer(bit [127:0] header);
+      bit [31:0] dw0 = header[31:0];
+      bit [31:0] dw1 = header[63:32];
+      bit four = dw0[29];
+      bit [63:0] addr = four ? {header[95:64], header[127:98], 2'b00} : {32'h0, header[95:66], 2'b00};
+      int length = dw0[9:0] == 0 ? 1024 : int'(dw0[9:0]);
+      bit [15:0] rid = dw1[31:16];
+      bit [7:0] tag = dw1[15:8];
+      bit [2:0] tc = dw0[22:20];
+      bit [2:0] attr = {dw0[18], dw0[13:12]};
+      int lead;
+      int remaining = piece_bytes(length, dw1[3:0], dw1[7:4], lead);
+      int done_dws = 0;
+      longint due;
+      int roll = $urandom_range(99);
+
+      pieces++;
+      due = fixed_delay >= 0 ? tb_cycle + fixed_delay : tb_cycle + $urandom_range(delay_max, delay_min);
+      outstanding[int'(tag)] = 1;
+
+      if (ur_align > 0 && addr % 64'(ur_align) == 0) begin
+        schedule(due, tag, completion(rid, tag, 1, remaining, int'(addr[6:0]) + lead, addr, 0, tc,
+                                      attr));
+        return;
+      end
+      if (stale_every > 0 && pieces % stale_every == stale_phase) due += stale_delay;
+      if (roll < silent_percent) return;
+      roll -= silent_percent;
+      if (roll < ur_percent + ca_percent) begin
+        int status = roll < ur_percent ? 1 : 4;
+        schedule(due, tag, completion(rid, tag, status, remaining, int'(addr[6:0]) + lead, addr, 0,
+                                      tc, attr));
+        return;
+      end
+      roll -= ur_percent + ca_percent;
+      if (roll < stale_percent) due += stale_delay;
+
+      while (done_dws < length) begin
+        bit [63:0] here = addr + 64'(4 * done_dws);
+        int room = (mps - int'(here % 64'(mps))) / 4;
+        int take = length - done_dws;
+        int cut;
+        ipn_tlp tlp;
+        if (take > room) take = room;
+        case (split_mode)
+          0: cut = (64 - int'(here[5:0])) / 4;
+          1: cut = (64 - int'(here[5:0])) / 4 + 16 * $urandom_range(3);
+          2: cut = (128 - int'(here[6:0])) / 4;
+          default: cut = take;
+        endcase
+        if (cut < take) take = cut;
+        tlp = completion(rid, tag, 0, remaining, done_dws == 0 ? int'(here[6:0]) + lead : int'(here[6:0]),
+                         here, take, tc, attr);
+        if ($urandom_range(99) < poison_percent) begin
+          if ($urandom_range(1)) tlp.ep = 1;
+          else tlp.poison_sideband = 1;
+        end
+        // One DW too many, kept within MPS so that it is not malformed
+        if (done_dws + take == length && 4 * (take + 1) <= mps &&
+            $urandom_range(99) < overrun_percent) begin
+          ipn_tlp over = completion(rid, tag, 0, remaining, int'(tlp.dw2_override[6:0]), here,
+                                    take + 1, tc, attr);
+          injected++;
+          schedule(due, tag, over);
+          due += 1;
+        end
+        schedule(due, tag, tlp);
+        if ($urandom_range(99) < duplicate_percent) begin
+          injected++;
+          schedule(due + 1, tag, completion(rid, tag, 0, remaining, int'(tlp.dw2_override[6:0]),
+                                            here, take, tc, attr));
+        end
+        remaining -= 4 * take - (done_dws == 0 ? lead : 0);
+        done_dws += take;
+        due += $urandom_range(gap_max);
+      end
+      if ($urandom_range(99) < foreign_percent) begin
+        ipn_tlp foreign;
+        bit [7:0] other_tag = tag;
+        bit [15:0] other_rid = rid;
+        if ($urandom_range(1)) other_rid = rid ^ 16'h0100;
+        else while (outstanding.exists(int'(other_tag))) other_tag = 8'($urandom());
+        foreign = completion(other_rid, other_tag, 0, 4 * length, int'(addr[6:0]), addr,
+                             length < 8 ? length : 8, tc, attr);
+        foreign.length = 10'(foreign.payload.size());
+        injected++;
+        schedule(due, -1, foreign);
+      end
+    endfunction
+
+    function automatic void schedule(longint due, int tag, ipn_tlp tlp);
+      ipn_mem_reply reply = new();
+      reply.due = due;
+      reply.tag = tag;
+      reply.tlp = tlp;
+      replies.push_back(reply);
+    endfunction
+
+    task automatic run();
+      forever begin
+        @(negedge vif.clk);
+        step();
+      end
+    endtask
+
+    function automatic void step();
+      int ready[$];
+      if (!vif.glob_rst_n || !vif.rst_n) begin
+        replies.delete();
+        outstanding.delete();
+        monitor.issued_reads.delete();
+        return;
+      end
+      while (monitor.issued_reads.size() != 0) answer(monitor.issued_reads.pop_front());
+      waiting = outstanding.size();
+      if (waiting > peak_waiting) peak_waiting = waiting;
+      if (hold) return;
+
+      // Due replies, the oldest of each tag first
+      begin
+        bit seen[int];
+        foreach (replies[i]) begin
+          int tag = replies[i].tag;
+          bit first = tag < 0 || !seen.exists(tag);
+          if (tag >= 0) seen[tag] = 1;
+          if (first && replies[i].due <= tb_cycle) ready.push_back(i);
+        end
+      end
+      if (ready.size() == 0) return;
+      begin
+        int pick = interleave ? ready[$urandom_range(ready.size() - 1)] : ready[0];
+        ipn_mem_reply reply = replies[pick];
+        replies.delete(pick);
+        rx.push(reply.tlp);
+        completions++;
+        if (reply.tag >= 0) begin
+          bit last = 1;
+          foreach (replies[i]) if (replies[i].tag == reply.tag) last = 0;
+          if (last) outstanding.delete(reply.tag);
+        end
+      end
     endfunction
   endclass
 

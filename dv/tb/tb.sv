@@ -1,5 +1,10 @@
 // Top-level testbench of ipn_top
 
+// The posted-only build defines this as 0 in its file list
+`ifndef IPN_TB_READ_PATH_EN
+`define IPN_TB_READ_PATH_EN 1
+`endif
+
 module tb;
   import ipn_tb_pkg::*;
   import ipn_tb_env_pkg::*;
@@ -19,7 +24,9 @@ module tb;
   assign host_if.glob_rst_n   = mgmt.rst_n;
   assign secure_if.glob_rst_n = mgmt.rst_n;
 
-  ipn_top dut (
+  ipn_top #(
+      .READ_PATH_EN(`IPN_TB_READ_PATH_EN)
+  ) dut (
       .clk(clk),
       .rst_n(mgmt.rst_n),
       .host_rst_n(host_if.rst_n),
@@ -156,6 +163,7 @@ module tb;
   ipn_env env;
 
   initial begin
+    build_read_path = `IPN_TB_READ_PATH_EN;
     env = new(host_if, secure_if, mgmt);
     env.run();
   end

@@ -1,0 +1,2 @@
++define+IPN_TB_READ_PATH_EN=0
+-f dv/tb/tb.f
