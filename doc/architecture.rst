@@ -24,6 +24,21 @@ This document explains how the design works. The exact behaviour at the ports an
 registers is in the interface specification, and the review of the plan is in the design
 review table.
 
+Hierarchy
+---------
+
+``ipn_top`` instantiates two ``ipn_port`` blocks (host and secure) and two ``ipn_dir``
+blocks (H to S and S to H), and keeps only the units that both sides share: the control
+registers, the error unit, the scratchpads and the audit log. A port holds everything
+that belongs to one endpoint: parser, translator, local completer, receive credits,
+doorbells and the egress arbiter and builder. A direction holds the posted queue and the
+read path between its ingress port (X) and its egress port (Y). Seen from a port, the
+direction its own TLPs travel in is outbound and the other one inbound, so the host
+port's outbound signals connect to the ingress side of H to S and its inbound signals to
+the egress side of S to H. Completions received on a port go to the inbound direction,
+because they answer reads that direction issued, and completions returned to a port come
+from its outbound direction.
+
 Ingress
 -------
 
@@ -112,6 +127,38 @@ A 256-byte write with a 4-DW header is 68 DWs, or 5 beats. At 425 MHz that gives
 21.8 GB/s of payload per port, against the 14.4 GB/s target and the 15.75 GB/s of a
 Gen4 x8 link.
 
+The arbiter of a port has five sources: the posted queue head, the local completer, the
+read pieces issued on the port, the completions returned for the port's own reads and the
+port's MSI-X writes. The headers of the last three are formed by ``ipn_tx_header`` from
+the fields the producers hold. Every credit check starts from registered sums and
+limits, so no input reaches the grant through an adder. Two classes have two sources
+each (PH and PD for posted writes and MSI-X, CPLH and CPLD for local and returned
+completions). For the completions we compute each check a cycle ahead for every outcome
+of the current grant (nothing issued, the local completion issued, the returned head
+issued) and pick the right one with the registered outcome, so both sources can issue in
+consecutive cycles.
+MSI-X writes are rare, so they simply wait a cycle after a posted issue, and a posted
+candidate rests for two cycles after an MSI-X write.
+
+A piece is taken in the cycle it is granted, because the tracker starts its timer at
+issue. Returned completions and MSI-X writes are accepted into small queues in front of
+the arbiter (three entries and one), so their ready never waits for the grant. An accepted
+completion keeps its buffer rows until ``rcpl_sent``. A reset of the port drops the
+completions it has accepted and not yet reported, so the read path reclaims their rows
+with its own reset of that side. The producers check Bus Master Enable before they offer,
+but a piece or an MSI-X write offered before it fell may still wait for credits, so the
+arbiter also issues neither while Bus Master Enable is clear.
+
+The builder fetches completion data from the completion buffer into its own four-row
+FIFO, apart from the posted rows, because a flush of the posted queue must leave
+completion data alone. ``rcpl_sent`` is pulsed one cycle after the last row of a
+completion has come back from the buffer, in the order the completions were accepted.
+A one-beat TLP costs one cycle. An MRd, a Cpl or an MSI-X write carries all it sends in
+the command, and a CplD whose data lies in one buffer row takes that row in the cycle it
+arrives. A one-beat CplD whose data crosses into a second row takes two cycles, one per
+buffer read. For example, every 4-byte read gets back a CplD of one DW, and a stream of
+them leaves at one TLP per cycle.
+
 Read path
 ---------
 
@@ -144,6 +191,89 @@ and granules until their own completions arrive or time out, and their data is
 discarded quietly. Without this, a 16-piece read answered UR on its first piece would
 free 15 pieces whose URs then arrive as unexpected completions. A tag whose piece ended
 without all its data waits in a quarantine for one timeout period before reuse.
+
+Non-posted queue and splitter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ipn_np_queue`` keeps the translated reads of one direction in arrival order, each with
+its stamp, window and epoch. An entry is 120 bits, so the 32 entries stay in flops behind
+``ipn_ram_1r1w``. The oldest entry is read ahead into the RAM's output register, which is
+the head the splitter sees, and only entries written in an earlier cycle are read, so a
+read never meets its own write. The queue has no full signal. The 32 non-posted header
+credits bound what the requester can send, and a read keeps its credit until it leaves
+the splitter. A reset of the requester port (X) empties the queue at once.
+
+``ipn_splitter`` sits at the egress of the completer port (Y). It has a single stage that
+holds the piece on offer together with the position in its request that follows the
+piece. While the piece is not on offer it is cut again every cycle from its own start, so
+the MRRS that counts is the one of two or three cycles before the offer. Once offered, the
+piece is held until the arbiter takes it, whatever MRRS does meanwhile. The one exception
+is Bus Master Enable: when it clears, the offer is withdrawn at once, because the piece
+may wait at the arbiter for credits and the port must not send a request once the bit is
+clear. The arbiter reads ``piece_valid`` in the cycle it grants. A second copy of
+the cutting logic prepares the next piece, either from the rest of the request or from
+the queue head, so the arbiter can take one piece per cycle, also across requests.
+
+A piece runs from its start to the next multiple of MRRS or to the end of the request,
+whichever comes first. For example, a 600-byte read at 0x1040 with an MRRS of 256 bytes
+leaves as 192 bytes at 0x1040, 256 bytes at 0x1100 and 152 bytes at 0x1200. MRRS
+encodings 6 and 7 are reserved and we treat them as 4096 bytes. A piece is offered only
+when its request's stamp is clear of the posted queue of X toward Y, the tracker shows a
+free tag, a free ring slot and enough free granules, Y is out of reset, its Bus Master
+Enable is set and containment is low. The stamp is checked once, when the request reaches
+the stage, and stays clear from then on, because the 8-bit counts could wrap past it
+later. The piece takes the tag the tracker shows (``alloc_tag``), and the ring entry is
+written in the cycle the arbiter takes the piece.
+
+These values go with every ring entry:
+
+=====================  ===================================================================
+Field                  Value
+=====================  ===================================================================
+``alloc_bytes``        byte count of the piece's MRd (a zero-length read counts 1), 0 for
+                       a dead entry
+``alloc_remaining``    bytes of the request from the piece's first byte to its last
+                       enabled byte
+``alloc_granules``     ceil(((addr mod 256) + 4 * DWs) / 256), 0 for a dead entry
+``alloc_last``         last piece, a dead entry, or a piece taken after its request ended
+``alloc_serial``       taken when the request reaches the stage, one more per request
+=====================  ===================================================================
+
+A request ends in the splitter in three ways. Its last piece is issued. The tracker names
+it on ``end_valid``, and then no further piece of it is offered. Or Y is in reset, its Bus
+Master Enable is clear or containment is high when a piece is due, and the splitter
+writes one dead entry that stands for the rest of the request. A dead entry carries the
+byte address of the first byte not issued, the remaining length and byte enables as an
+MRd for the rest would have them, and needs only a free ring slot. It does not wait for
+the stamp, because the CA it turns into carries none. A reset of Y or containment ends
+every read present at that time, also those still queued, so we count the reads present
+in every cycle of it and end that many afterwards, even after a single-cycle reset. In each
+of these cases the splitter releases one non-posted header credit to X in the next cycle.
+A reset of X drops the queue and the stage without a ring entry or a credit release, and
+the tracker orphans the pieces that were already issued.
+
+The tracker must keep three promises for this to work. Its free counts and the tag it
+shows change only through our ring entries and its own frees, so a piece on offer keeps
+its room. It names on ``end_valid`` only requests that have issued a piece. And it sends only
+the first outcome of a request, because a piece already on offer is still issued after
+its request ended, and a dead entry can come in the cycle of ``end_valid``.
+
+Doorbells, scratchpads and MSI-X
+--------------------------------
+
+Each side has an ``ipn_doorbell`` that holds its doorbell status and mask, its 32-entry
+MSI-X table and PBA, all in flops, and that serves the side's BAR0 reads one cycle after
+the local completer asks. A ring written on the other side rides the posted queue as a
+marker and reaches the unit when it retires, so its MSI-X write cannot pass the data
+written before it. Every unmasked ring bit, and every unmask of a bit whose status is set,
+owes one message to the vector of that bit. We keep one owed bit per vector and hand the
+lowest vector that may go to the egress, one message at a time. The PBA is simply the owed
+vectors that are masked or blocked, so a vector that is unmasked again goes out once and
+drops out of the PBA in the same step. A new message is picked only while the channel is
+empty, which keeps the arbiter's ready off the pick logic and costs one idle cycle
+between messages. The 16 scratchpads sit in ``ipn_scratchpad``, shared by both sides and
+reset only by ``rst_n``. A byte that both sides write in one cycle takes the secure
+side's value.
 
 Control plane and commit
 ------------------------
@@ -189,13 +319,32 @@ queued, so the sender gets its full credit back.
 Errors, containment and audit
 -----------------------------
 
-``ipn_err_contain`` turns the events of the translators, completion intakes and queues
-into error requests on the port whose own TLP caused them, keeps per-port counters and
-holds the containment state. Each arriving TLP causes at most one event, so a port's
-events form a stream of at most one per cycle. An error whose type is enabled in the
-containment mask (receiver overflow always) enters containment: new requests are refused
-by rule 7, live reads end with CA, arriving completions are dropped, and queued traffic
-drains. The audit log keeps 256 records and writes two per cycle, one per port.
+``ipn_err_contain`` turns the events of the translators, parsers and read paths into error
+requests on the port whose own TLP caused them, keeps per-port counters and holds the
+containment state. An error whose type is enabled in the containment mask (receiver
+overflow always) enters containment: new requests are refused by rule 7, live reads end
+with CA, arriving completions are dropped, and queued traffic drains.
+
+A port can see up to five events in one cycle: a translator decision, a malformed
+completion from its parser, an unexpected or poisoned completion and a timeout from the
+read path issued on it, and a bridge-generated CA from the read path returning to it. We
+put them all into the port's 16-deep request queue in that fixed order, so nothing waits
+and requests leave in event order. The queue is a small multi-write FIFO in flops
+(``ipn_event_queue``), and the counters sit in ``ipn_err_counters``.
+
+Each arriving TLP causes at most one audit record, so a port's records arrive at one per
+cycle on average. Its sources have different latencies, though (the translator is four
+stages behind the parser), so two or three records of one port can fall into one cycle.
+An 8-entry merge queue per port absorbs that and hands the log one record per cycle.
+Timeouts, discards, containment entry and commits are rare, so they share one slow queue
+whose head waits until a write slot of the log is free.
+
+``ipn_audit_log`` keeps 256 records in two RAM banks of 128, even and odd slots, so the
+two records of a cycle always go to different banks. The oldest record is held in a
+register, because ``LOG_DATA`` can be read in any cycle. Every cycle we also read the
+record behind it from the RAM, or catch it from the write port when it is being written,
+so a pop can refill the head at once. When the log is full new records are dropped and
+counted, and so are records that found their merge or slow queue full.
 
 Resets
 ------
@@ -222,7 +371,7 @@ Array                      Count  Size                Mapping
 =========================  =====  ==================  ==========================
 Posted payload             2      256 x 512           16 x fakeregfile 128x64
 Posted header queue        2      64 x about 100      macros
-Non-posted queue           2      32 x about 160      macros
+Non-posted queue           2      32 x 120            flops
 Completion buffer          4      256 x 512           macros
 Tracker static fields      2      128 x about 96      macros
 Segment tables             6      128 x 64            macros

@@ -26,8 +26,9 @@ README.
      - Only non-posted requests are held during the drain. Posted writes use the old set
        until the flip, which is atomic per TLP.
      - Message model (``make model``, hold-posted variant shows the deadlock). Top-level
-       commit with reads outstanding in both directions: planned (read path and drain
-       not built).
+       ``top_model_commit_posted_hold_1`` (the model's counterexample replayed: reads
+       outstanding while posted credits are withheld). A commit with reads outstanding in
+       both directions: planned with the commit tests.
    * - DR2
      - A host port reset with a full H-to-S posted queue. The controller restarts its
        credits while the buffer is still full, so the first write after the reset is a
@@ -89,13 +90,15 @@ README.
      - high
      - The completion buffer has even and odd row banks, and intake assembles whole
        rows.
-     - Planned: tracker unit test and top-level back-to-back unaligned completions
-       (read path not built).
+     - Top-level ``top_dr8_1`` (back-to-back one-beat completions at unaligned addresses
+       at full rate). Read path unit tests ``read_path_split_*`` and
+       ``read_path_buffer_*``.
    * - DR9
      - Intake, return engine and timeout all read the tracker's static RAM each cycle.
      - medium
      - Intake and timeout fields are in flops, and the RAM serves the return engine only.
-     - Planned: tracker unit test at one completion and one retirement per cycle.
+     - Top-level ``top_dr9_1`` (one completion and one retirement per cycle). Read path
+       unit tests ``read_path_soak_*``.
    * - DR10
      - Arrival events of two ports plus timeouts reach two to four per cycle, and a log
        that writes one record per cycle loses events while it still has room.
@@ -110,8 +113,9 @@ README.
        completion boundary is 128 bytes.
      - medium
      - Partial completions end only at 128-byte boundaries or the end of the request.
-     - Planned: scoreboard RCB check with a memory model that splits at 64 bytes (read
-       path not built). Tracker pipeline model (``make model``).
+     - Top-level ``top_dr11_1`` and ``top_model_rcb_64_1`` (the scoreboard checks the
+       128-byte boundary on every returned completion, the memory model splits at 64
+       bytes). Tracker pipeline model (``make model``).
    * - DR12
      - A 16-piece read whose first piece returns UR. The other pieces retired before
        their own URs arrived, which were then unexpected and their tags quarantined,
@@ -119,8 +123,9 @@ README.
      - medium
      - Pieces of an ended request become orphans that keep tag and granules until their
        own completion or timeout, with data discarded and nothing logged.
-     - Message and tracker pipeline models (``make model``). Planned: top-level
-       multi-piece reads answered UR on the first piece (read path not built).
+     - Message and tracker pipeline models (``make model``). Top-level ``top_dr12_1`` and
+       ``top_model_orphan_retire_1`` (multi-piece reads answered UR or CA on the first
+       piece, no unexpected completion and no stall).
    * - R1
      - One-way entry counted a read as drained once its data had arrived. A completion
        for the future sender could still sit behind an orphan at the ring head, so the

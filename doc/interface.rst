@@ -136,8 +136,10 @@ Parameter          Default  Meaning when 0
 =================  =======  ============================================================
 ``LUT_WINDOW_EN``  1        No lookup-table window. BAR4 requests are outside every
                             window and the segment registers read as zero
-``DOORBELL_EN``    1        No doorbells, scratchpads or MSI-X. Those BAR0 offsets read
-                            as zero and ignore writes
+``DOORBELL_EN``    1        No doorbells, scratchpads or MSI-X. ``DB_STATUS``,
+                            ``DB_MASK``, ``DB_RING``, the scratchpads, the MSI-X table
+                            and the PBA read as zero and ignore writes, and no MSI-X
+                            write is sent. ``DROP_COUNT`` and rule 2 stay
 ``READ_PATH_EN``   1        No non-posted queues, trackers or completion buffers. Every
                             non-posted request that would be forwarded gets UR, every
                             received completion is unexpected (also in containment),
@@ -304,8 +306,9 @@ their direction (32 requests, the non-posted header credits the bridge advertise
 the rest of this section X is the port the read arrived on and Y the port it is issued
 on.
 
-Splitting and issue. At Y a read is cut at multiples of Y's Max Read Request Size,
-sampled as each piece is issued, so every piece is naturally aligned. Each piece is an
+Splitting and issue. At Y a read is cut at multiples of Y's Max Read Request Size
+(encodings 5 to 7 count as 4096 bytes), sampled for each piece a few cycles before it is
+offered to Y's egress, so every piece is naturally aligned. Each piece is an
 MRd with a 3-DW header below 4 GB and a 4-DW header otherwise, Y's own requester ID
 (bus, device, function 0), a tag from a pool of 256, and the TC and attributes of the
 original request. The first piece carries the request's First DW BE and the last piece
@@ -348,24 +351,29 @@ Outcomes. Every forwarded read ends with exactly one outcome, sent to X in issue
 * all its data;
 * the completer's UR or CA, passed on with the same status;
 * CA from the bridge, after a completion timeout, containment, a reset of Y, or Y's Bus
-  Master Enable found clear when a piece was due.
+  Master Enable found clear when a piece was due. It is counted and reported when X's
+  egress takes the completion.
 
-When a read ends early, the data of its pieces before the failure is returned first, then
-one completion without data carries the status, the byte count still to come and the
-lower address of the first byte not returned. A CA that the bridge generates is counted
+A read ends early at the first failure of any of its pieces in time. The requester then
+receives a prefix of the read's data, never more than had arrived in order when the read
+ended, and then one completion without data that carries the status, the byte count
+still to come and the lower address of the first byte not returned. A CA that the bridge generates is counted
 in X's ``CA`` and reported as Completer Abort on X with the header of that completion. A
 status passed on from the completer is neither counted nor reported again.
 
-Once a read has ended, no further piece of it is issued, and its pieces still in flight
-become orphans. An orphan keeps its tag and granules until its own completions arrive or
-it times out, and its data is discarded without any record or error request. A completion
+Once a read has ended, no further piece of it is offered, and its pieces still waiting
+for data become orphans, including pieces issued before the one that failed. A piece
+that was already offered to Y's egress may still be issued once and is an orphan too. An orphan keeps its tag and granules until its own completions arrive or
+it times out, and its data is discarded without any record or error request, poisoned or not. A completion
 with UR or CA status ends its piece and frees its tag at once. A tag whose piece timed
 out or was ended by containment or a reset waits in a quarantine for one timeout period
 before reuse, and a completion carrying it is unexpected.
 
 Timeout. A piece's timer starts when it is issued. The timeout is programmed in
 microseconds from 50 to 50,000 (``CPL_TIMEOUT``) and counted with ``TIME_US``, so a piece
-times out between ``CPL_TIMEOUT`` - 1 and ``CPL_TIMEOUT`` microseconds after issue. It is
+times out between ``CPL_TIMEOUT`` - 1 and ``CPL_TIMEOUT`` microseconds after issue. The
+pieces are checked one at a time in issue order, so when many fall due together the last
+of them is reported up to 300 cycles later. It is
 checked on the oldest piece that has not received all its data. A timeout is counted in
 Y's ``CPL_TIMEOUT``, logged (reason 15) and reported as Completion Timeout on Y with the
 header of the piece, also for an orphan. When the last completion of a piece and its
@@ -374,8 +382,11 @@ timeout fall in the same cycle, the completion wins and the piece is complete.
 Resets and containment. A reset of X discards the reads of X still queued (their credits
 are not released, because X restarts from its initial credits) and turns every issued
 piece of X's reads into an orphan, so nothing from a read that arrived before the reset
-is returned to X. A reset of Y, or containment, ends every queued read toward Y and
-every live piece with CA from the bridge. Completions arriving in containment find no
+is returned to X. A piece that Y's egress had already taken may still leave Y up to 8
+cycles (with ``m_*_tx_ready`` high) after X's reset starts. When Y's Bus Master Enable
+clears, a piece already offered is withdrawn and its read ends with CA. A reset of Y, or containment, ends every queued read toward Y and
+every piece still waiting for data with CA from the bridge. Data that had arrived in order
+before is still returned, and the CA covers the rest of the read. Completions arriving in containment find no
 live piece and are unexpected.
 
 Local completions
@@ -528,6 +539,14 @@ Offset    Name                  Access  Reset   Fields
 The ``IRQ_STATUS`` bit of an event is set in the cycle after the event. Writing 1 clears a
 bit, and an event in the same cycle as the clear leaves the bit set.
 
+``LOG_DATA0..7`` and ``LOG_STATUS`` show the log as it is at the end of the cycle before
+the read is accepted, so a read accepted in the cycle after a ``LOG_POP`` write already
+sees the next record. A ``LOG_POP`` write to an empty log does nothing.
+
+``IRQ_STATUS`` bit 3 is set when a record is stored and bit 4 when a record is dropped
+or lost. Both bits are set two cycles after the record reaches the log, as the error
+request bits 6 and 7 are set two cycles after the request is queued.
+
 Counters. Port H's counters start at 0x0200 and port S's at 0x0280, one word each, in
 this order. Each counts events caused by TLPs that arrived on its port, except
 ``RESET_DISCARD`` and ``BME_DISCARD``, which count records discarded because of that
@@ -594,34 +613,61 @@ segment size are ignored), word +0x4 bits 63:32. They read as zero when
 BAR0 map
 --------
 
-Each port's BAR0 is 16 KB and the register offset is address bits 13:0. Offsets not
-listed read as zero and ignore writes. Reads have no side effects. Writes honour the
-byte enables.
+Each port's BAR0 is 16 KB and the register offset is address bits 13:0. An access is
+one DW at any DW offset or two DWs at an 8-byte aligned offset (the size rule of
+`Requests and their decode`_), and a two-DW access reads or writes both DWs it
+covers, whatever registers they are. Offsets not listed read as zero and ignore
+writes. Reads have no side effects. Writes honour the byte enables.
 
 ========  ===================  ======  ========  ============================================
 Offset    Name                 Access  Reset     Meaning
 ========  ===================  ======  ========  ============================================
 0x0000    ``DB_STATUS``        RW1C    0         Doorbell bits rung by the other side
-0x0004    ``DB_MASK``          RW      all ones  Bit set: the doorbell raises no MSI-X
+0x0004    ``DB_MASK``          RW      all ones  Bit set: the doorbell raises no MSI-X event
 0x0008    ``DB_RING``          WO      \-        Bits written as 1 are set in the other
-                                                 side's ``DB_STATUS``
+                                                 side's ``DB_STATUS``. Reads as zero
 0x000C    ``DROP_COUNT``       RO      0         One-way overflow drops counted on this side
                                                  as the receiver (present in every build)
 0x0100    ``SCRATCH0..15``     RW      0         16 scratchpads, shared by both sides
-0x2000    MSI-X table          RW      \-        32 entries of 16 bytes: address low,
-                                                 address high, data, vector control (bit 0
-                                                 mask, reset 1)
-0x3000    MSI-X PBA            RO      0         Pending bits of the 32 vectors
+0x2000    MSI-X table          RW      \*        32 entries of 16 bytes: +0x0 message address
+                                                 bits 31:2 (bits 1:0 read as zero), +0x4
+                                                 address bits 63:32, +0x8 message data, +0xC
+                                                 vector control (bit 0 mask). Reset: address
+                                                 and data zero, mask 1
+0x3000    MSI-X PBA            RO      0         8 bytes. Bit n of the DW at 0x3000 is the
+                                                 pending bit of vector n, and the DW at
+                                                 0x3004 reads as zero
 ========  ===================  ======  ========  ============================================
 
-A doorbell ring travels to the other side as a marker in the posted queue and sets the
-bits when it reaches the head, so the MSI-X write it causes never passes data written
-before the ring. Scratchpad and MSI-X table writes take effect in order with the writer's
-own posted stream. Doorbell bit n raises vector n when it is set and unmasked. An MSI-X
-write is a posted MWr of one DW to the entry's address with its data. It is sent only
-while the port's MSI-X Enable and Bus Master Enable are set, the Function Mask is clear
-and the vector is unmasked. Otherwise the vector's PBA bit is set, and the message is sent
-and the bit cleared once all four conditions hold.
+The controller's MSI-X capability must point at BAR0 with table offset 0x2000, table
+size 32 and PBA offset 0x3000. Reserved bits of vector control read as zero.
+
+A doorbell ring travels to the other side as a marker in the posted queue and sets
+the bits when it reaches the head, so the MSI-X write it causes never passes data
+written before the ring. Scratchpad and MSI-X table writes take effect in order with
+the writer's own posted stream. A port that is the sender of live one-way mode takes
+no ring.
+
+Doorbell bit n belongs to MSI-X vector n. The vector gets an event when a ring carries
+bit n as 1 while ``DB_MASK`` bit n is clear, also when ``DB_STATUS`` bit n is already
+set, or when a write changes ``DB_MASK`` bit n from 1 to 0 while ``DB_STATUS`` bit n is
+set. A ring is decided by the mask as it was before a mask write in the same cycle,
+and an unmask by the status after a ring or clear in the same cycle, so a ring that
+meets the unmask of its own bit raises one event and is never lost.
+
+An event sends the MSI-X write if the vector is unmasked, the port's MSI-X Enable and
+Bus Master Enable are set, the Function Mask is clear and the port is not the sender
+of live one-way mode. Otherwise it sets the vector's PBA bit. A pending vector sends
+once, and its PBA bit clears, as soon as all these conditions hold. Events of a vector
+whose message has not yet been handed to the egress are merged into that message. For
+example, three rings of a masked vector followed by its unmask give one MSI-X write.
+
+An MSI-X write is a posted MWr of one DW to the entry's address with its data, First
+DW BE 1111, the port's requester ID, TC 0 and attributes 0. Each port sends one at a
+time, lowest vector first among the vectors that may go. The conditions and the entry
+are read when the message is handed to the egress, and a message already handed over
+is sent even if they change. A message that waits behind an earlier one goes to the
+PBA if its vector or the port is masked before it is handed over.
 
 Control plane and commit
 ------------------------
@@ -635,16 +681,22 @@ translation and is decided by that copy. Writing ``COMMIT`` starts a commit:
    non-posted traffic has a target range overlapping an enabled shadow secure range, or
    when the shadow secure ranges differ from the live ones. A refused commit changes
    nothing and sets ``COMMIT_STATUS`` bit 1.
-2. Hold and drain. New non-posted requests to the affected windows (those whose shadow
-   registers were written since the last commit, or all windows for a mode or
-   secure-range change) wait at the input of translation. Posted writes are never held
-   here, because a held posted write stops the partner's posted credits and the partner
-   may not send the awaited completions past its own posted writes. The commit waits
-   until every read through an affected window has received all its data or ended.
-   Meanwhile the segment shadow is copied into the inactive live table.
-3. Flip. The live copy and the epoch change in one cycle between two TLPs, and held
-   requests resume under the new copy. A commit goes live within 2,000 cycles after its
-   last affected read drains.
+2. Hold and drain. New non-posted requests to the affected windows wait at the input of
+   translation. A window is affected when one of its own shadow registers (``DWIN_*`` or
+   ``LWIN_CTRL`` and the side's segments) was written since the last commit that went
+   live, and every window is affected when ``MODE`` or a secure range was written. A
+   request waits when it hits an affected window's BAR, and once one request of a port
+   waits, every later non-posted request of that port waits behind it, so they keep
+   their order. Malformed requests never wait. Posted writes are never held here,
+   because a held posted write stops the partner's posted credits and the partner may not
+   send the awaited completions past its own posted writes. The commit waits until every
+   read through an affected window has received all its data or ended. Meanwhile the
+   segment shadow is copied into the inactive live table.
+3. Flip. The live copy and the epoch change in one cycle between two TLPs. Waiting
+   requests are then decided under the new copy, in their order, in cycles in which the
+   port has no newly received TLP to decide, so posted writes received meanwhile may be
+   decided first. A commit goes live within 2,000 cycles after its last affected read
+   drains.
 
 Completions route home through their tracker entry and never consult the window set, so
 a remap never misroutes a completion.
@@ -705,22 +757,59 @@ Code   Error                       Raised for
 22     Uncorrectable Internal      reserved for internal faults
 =====  ==========================  ============================================================
 
+A port can raise several requests in one cycle. They enter its queue in this order: the
+translator's decision, a malformed completion, an unexpected or poisoned completion, a
+completion timeout, a Completer Abort generated by the bridge. When the queue has room
+for fewer than all of them, the first ones in this order are queued and the rest are not
+sent. A request that leaves the queue in the same cycle frees its entry only for the
+next cycle.
+
 Containment
 -----------
 
 An error whose type bit is set in ``CONTAIN_MASK`` enters containment (Receiver Overflow
-always does). In containment every new request is refused by rule 7, live reads end with
-CA, arriving completions are dropped and logged, and queued traffic drains normally.
+always does). In containment every new request is refused by rule 7, queued and live reads end with
+CA, arriving completions are dropped and logged, and queued posted writes drain normally.
 Writing 1 to ``CONTAIN_STATUS`` bit 0 leaves containment. If a new containing error arrives
 in the same cycle, containment stays.
 
 Audit log
 ---------
 
-The log holds 256 records and keeps the oldest when full, counting the records it could
-not store. It takes up to two records per cycle, one from each port's arrivals, and
-records of timeouts and commits wait for a free slot. The oldest record reads through
-``LOG_DATA0..7``:
+The log holds 256 records and keeps the oldest when full. In each cycle it stores at
+most two records, in this order: one arrival record of port H, one of port S, and one
+slow record when fewer than two arrival records came. Slow records wait in a queue until
+a cycle has a free slot. A record that finds the log full is dropped and counted in
+``LOG_STATUS`` bits 31:16, also in a cycle in which ``LOG_POP`` is written, because a pop
+frees its entry only for the next cycle. The count also takes records that were lost
+before they reached the log, when the 8-entry arrival queue of a port or the 8-entry slow
+queue was full. This does not happen while each port's arrival records come at most one
+per cycle on average and no source is more than seven cycles behind another.
+
+=================================  ======  ==========  ===========  ==========  ======  =======================
+Record                             Reason  Error type  Port         Epoch       Posted  Header
+=================================  ======  ==========  ===========  ==========  ======  =======================
+Rejected, filtered or dropped TLP  table   reported    arrival      the TLP's   TLP's   as received
+Malformed completion               1       18          arrival      0           0       as received
+Unexpected completion              13      16          Y            the piece   0       as received
+Accepted poisoned completion       2       12          Y            the piece   0       as received
+Completion timeout                 15      14          Y            the piece   0       the piece's MRd
+Reset or Bus Master Enable         15      0           that port    0           1       DW0 bits 7:0 hold the
+discard                                                                                 number of records
+Containment entry                  9       the cause   the cause's  0           0       zero
+Commit that went live              0       0           0 (H)        the new     0       zero
+=================================  ======  ==========  ===========  ==========  ======  =======================
+
+A discard record stands for all the posted records of one port's reset or Bus Master
+Enable discarded in one cycle. The port of a containment entry is that of the first
+containing event of its cycle, taking port H's events before port S's and each port's in
+the request order above. A Completer Abort generated by the bridge writes no record,
+because the timeout, reset or containment that caused it has its own.
+
+Without the read path (``READ_PATH_EN`` 0) every completion that is not malformed is
+logged as unexpected (reason 13) on the port that received it.
+
+The oldest record reads through ``LOG_DATA0..7``:
 
 ====  ===========================================================================
 Word  Contents
@@ -746,7 +835,8 @@ low, ``m_*_tx_valid`` and ``m_*_err_valid`` are low, and releases are zero.
 
 * ``rst_n`` clears everything, the lock included, and leaves every window closed.
 * A port reset clears the port's parser, credit state, egress, local completer, doorbell
-  bits and mask, MSI-X table and PBA. Posted records queued toward the port, and records
+  status and mask (the mask to all ones), MSI-X table (every vector masked) and PBA, and
+  any MSI-X write not yet sent. Posted records queued toward the port, and records
   accepted from the port but not yet sent, are discarded at once, counted in the port's
   ``RESET_DISCARD`` and logged, so the port's buffers are empty when its credits
   restart. Precisely, when port Y's reset is asserted, every posted TLP of either
@@ -778,10 +868,25 @@ Case                                          Outcome
 ============================================  ===============================================
 Both sides write one scratchpad in a cycle    Bytes written by both take the secure side's
                                               value, other bytes take the only writer's
-Doorbell ring and status clear of one bit     The bit ends set, so no ring is lost
+Doorbell ring and status clear of one bit     The bit ends set, so no ring is lost. The ring
+                                              raises an event if the bit is unmasked
+Doorbell ring and ``DB_MASK`` unmask of its   The bit ends set and the vector gets one event
+bit in one cycle
+``DB_MASK`` unmask and ``DB_STATUS`` clear    No event unless a ring of that cycle leaves the
+of one bit in one two-DW write                bit set
 MSI-X mask write and a doorbell event in one  The event sees the old mask
 cycle
-Unmask of a vector with its PBA bit set       The message is sent and the PBA bit cleared
+Unmask of a vector with its PBA bit set       The message is sent once and the PBA bit
+                                              cleared
+Vector masked while its message waits behind  The message stays pending in the PBA
+an earlier one
+MSI-X Enable, Bus Master Enable or Function   Owed vectors stay in the PBA and each is sent
+Mask turned off with vectors owed             once, lowest first, when all conditions hold
+                                              again
+MSI-X table write to the entry of a message   The message carries the entry as it was
+being handed to the egress in that cycle
+Port reset with doorbells set or MSI-X        Status, mask, table and PBA return to their
+writes owed                                   reset values and nothing owed is sent
 Shadow write while a commit runs              Ignored, SLVERR
 ``COMMIT`` write while a commit runs          Ignored, SLVERR
 AXI read and write of one register in one     The read returns the old value
