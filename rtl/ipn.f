@@ -2,6 +2,7 @@
 rtl/ipn_ram_1r1w.v
 rtl/ipn_rx_parser.v
 rtl/ipn_rx_credit.v
+rtl/ipn_np_hold.v
 rtl/ipn_xlate.v
 rtl/ipn_posted_queue.v
 rtl/ipn_local_cpl.v
@@ -9,6 +10,8 @@ rtl/ipn_tx_header.v
 rtl/ipn_tx_return_queue.v
 rtl/ipn_tx_arbiter.v
 rtl/ipn_tx_builder.v
+rtl/ipn_seg_tables.v
+rtl/ipn_commit_seq.v
 rtl/ipn_ctrl_regs.v
 rtl/ipn_event_queue.v
 rtl/ipn_err_counters.v

@@ -1,9 +1,9 @@
-// Management registers, the shadow configuration set and the commit sequencer.
-// Software fills the shadow set through AXI4-Lite and writes COMMIT. The sequencer
-// checks the set against the lock, copies it into the inactive live bank and then flips
-// live_epoch, so translation always decides a TLP from one complete bank. The bank that
-// was live stays untouched for a while after the flip, because TLPs that sampled the
-// old epoch may still be reading it.
+// Management registers and the shadow configuration set.
+// Software fills the shadow set through AXI4-Lite and writes COMMIT. The commit
+// sequencer (ipn_commit_seq) decides when the shadow is copied into the inactive live
+// bank and when live_epoch flips, so translation always decides a TLP from one complete
+// bank. The bank that was live stays untouched for a while after the flip, because TLPs
+// that sampled the old epoch may still be reading it.
 
 `include "ipn_defs.vh"
 
@@ -54,6 +54,30 @@ module ipn_ctrl_regs #(
     output wire [2*`IPN_SECURE_RANGES*`IPN_PAGE_W-1:0] secure_range_base,
     output wire [2*`IPN_SECURE_RANGES*`IPN_PAGE_W-1:0] secure_range_limit,
     output wire                                        lock,
+    output wire [                                 1:0] host_lwin_enable,
+    output wire [                                 1:0] host_lwin_allow_posted,
+    output wire [                                 1:0] host_lwin_allow_np,
+    output wire [               2*`IPN_WIN_SIZE_W-1:0] host_lwin_size,
+    output wire [                                 1:0] secure_lwin_enable,
+    output wire [                                 1:0] secure_lwin_allow_posted,
+    output wire [                                 1:0] secure_lwin_allow_np,
+    output wire [               2*`IPN_WIN_SIZE_W-1:0] secure_lwin_size,
+
+    // segment lookups of the translators
+    input  wire                         host_seg_lookup_en,
+    input  wire [  `IPN_SEG_ADDR_W-1:0] host_seg_lookup_addr,
+    output wire                         host_seg_lookup_valid,
+    output wire [`IPN_SEG_TARGET_W-1:0] host_seg_lookup_target,
+    input  wire                         secure_seg_lookup_en,
+    input  wire [  `IPN_SEG_ADDR_W-1:0] secure_seg_lookup_addr,
+    output wire                         secure_seg_lookup_valid,
+    output wire [`IPN_SEG_TARGET_W-1:0] secure_seg_lookup_target,
+
+    // commit hold and drain
+    input  wire [`IPN_WINDOWS-1:0] host_win_busy,
+    input  wire [`IPN_WINDOWS-1:0] secure_win_busy,
+    output wire [`IPN_WINDOWS-1:0] host_hold,
+    output wire [`IPN_WINDOWS-1:0] secure_hold,
 
     // plain registers
     output wire [15:0] cpl_timeout_us,
@@ -88,7 +112,7 @@ module ipn_ctrl_regs #(
   // Shadow set layout
   // Each side holds DWIN_CTRL, the direct window target and LWIN_CTRL. A control field is
   // {size, allow non-posted, allow posted, enable}.
-  localparam integer CtrlWidth = 3 + `IPN_WIN_SIZE_W;
+  localparam integer CtrlWidth = `IPN_WIN_CTRL_W;
   localparam integer AddrWidth = `IPN_ADDR_W;
   localparam integer PageWidth = `IPN_PAGE_W;
   localparam integer Ranges = `IPN_SECURE_RANGES;
@@ -112,21 +136,6 @@ module ipn_ctrl_regs #(
   localparam reg [5:0] WordRangeFirst = 6'd36;
   localparam reg [5:0] WordRangeLast = 6'd51;
 
-  // Commit sequencer states
-  localparam reg [2:0] CommitIdle = 3'd0;
-  localparam reg [2:0] CommitCheck = 3'd1;
-  localparam reg [2:0] CommitHold = 3'd2;
-  localparam reg [2:0] CommitDrain = 3'd3;
-  localparam reg [2:0] CommitCopy = 3'd4;
-  localparam reg [2:0] CommitFlip = 3'd5;
-
-  // Check steps: one to register the window range, one per secure range, two to drain
-  // the compare pipeline.
-  localparam reg [2:0] CheckDecide = 3'd6;
-
-  // The old bank is written again no earlier than this many cycles after a flip.
-  localparam reg [3:0] BankGuard = 4'd8;
-
   localparam reg [15:0] TimeoutMin = `IPN_CPL_TIMEOUT_MIN;
   localparam reg [15:0] TimeoutMax = `IPN_CPL_TIMEOUT_MAX;
   localparam reg [31:0] AlwaysContain = 32'd1 << `IPN_ERR_RECEIVER_OVERFLOW;
@@ -144,6 +153,9 @@ module ipn_ctrl_regs #(
   localparam reg [2:0] RegionSecureCounters = 3'd3;
   localparam reg [2:0] RegionShadow = 3'd4;
   localparam reg [2:0] RegionLive = 3'd5;
+  localparam reg [2:0] RegionSegments = 3'd6;
+
+  localparam reg [15:0] SegmentBlockMask = 16'hF800;
 
   function automatic [31:0] ctrl_word;
     input [CtrlWidth-1:0] ctrl;
@@ -253,24 +265,20 @@ module ipn_ctrl_regs #(
     end
   endfunction
 
-  // x <= y on 52-bit pages, split in halves so that the compare spans two cycles:
-  // {upper less, upper equal, lower less or equal}
-  function automatic [2:0] page_le_parts;
-    input [PageWidth-1:0] x;
-    input [PageWidth-1:0] y;
+  // Commit scope of a shadow word: its own window, or everything for the mode and the
+  // secure ranges
+  function automatic [`IPN_SCOPE_W-1:0] set_scope;
+    input [5:0] index;
     begin
-      page_le_parts = {
-        x[PageWidth-1:PageWidth/2] < y[PageWidth-1:PageWidth/2],
-        x[PageWidth-1:PageWidth/2] == y[PageWidth-1:PageWidth/2],
-        x[PageWidth/2-1:0] <= y[PageWidth/2-1:0]
-      };
-    end
-  endfunction
-
-  function automatic page_le;
-    input [2:0] parts;
-    begin
-      page_le = parts[2] || (parts[1] && parts[0]);
+      set_scope = {`IPN_SCOPE_W{1'b0}};
+      case (index)
+        WordHost + 6'd0, WordHost + 6'd2, WordHost + 6'd3: set_scope[`IPN_SCOPE_HOST_DIRECT] = 1'b1;
+        WordHost + 6'd4: set_scope[`IPN_SCOPE_HOST_LUT] = 1'b1;
+        WordSecure + 6'd0, WordSecure + 6'd2, WordSecure + 6'd3:
+        set_scope[`IPN_SCOPE_SECURE_DIRECT] = 1'b1;
+        WordSecure + 6'd4: set_scope[`IPN_SCOPE_SECURE_LUT] = 1'b1;
+        default: set_scope[`IPN_SCOPE_ALL] = 1'b1;
+      endcase
     end
   endfunction
 
@@ -287,6 +295,7 @@ module ipn_ctrl_regs #(
   wire        write_secure_counters;
   wire        write_shadow;
   wire        write_set_word;
+  wire        write_segments;
   wire        write_commit;
   wire        write_error;
   reg         bvalid_reg;
@@ -305,10 +314,12 @@ module ipn_ctrl_regs #(
   assign write_secure_counters = ((write_addr & CounterBlockMask) == `IPN_REG_COUNTERS_SECURE);
   assign write_shadow = ((write_addr & SetBlockMask) == `IPN_REG_SHADOW_HOST);
   assign write_set_word = write_shadow && is_set_word(write_set_index);
+  assign write_segments = ((write_addr & SegmentBlockMask) == `IPN_REG_SEGMENTS_HOST);
   assign write_commit = (write_addr == `IPN_REG_COMMIT);
 
   // Shadow and COMMIT writes during a commit are refused, other writes go through.
-  assign write_error = !strobe_ok || (commit_busy && (write_set_word || write_commit));
+  assign write_error = !strobe_ok ||
+      (commit_busy && (write_set_word || write_segments || write_commit));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -330,6 +341,7 @@ module ipn_ctrl_regs #(
   // Register write strobes
   wire global_write_enable = write_enable && write_global;
   wire shadow_write = write_enable && write_set_word && !commit_busy;
+  wire segment_write = write_enable && write_segments && !commit_busy;
   wire commit_start = write_enable && write_commit && !commit_busy && write_data[0];
   wire lock_write = global_write_enable && (write_addr == `IPN_REG_LOCK) && write_data[0];
   wire timeout_write = global_write_enable && (write_addr == `IPN_REG_CPL_TIMEOUT);
@@ -446,7 +458,7 @@ module ipn_ctrl_regs #(
   // Shadow set and live banks
   reg  [  SetWidth-1:0] shadow_set_reg;
   reg  [2*SetWidth-1:0] live_set_reg;
-  reg                   live_epoch_reg;
+  wire                  live_epoch_reg;
   wire [  SetWidth-1:0] live_in_force;
   wire                  copy_enable;
 
@@ -479,6 +491,8 @@ module ipn_ctrl_regs #(
       localparam integer BankLsb = bank * SetWidth;
       localparam integer HostCtrl = BankLsb + HostLsb + DwinCtrlLsb;
       localparam integer SecureCtrl = BankLsb + SecureLsb + DwinCtrlLsb;
+      localparam integer HostLut = BankLsb + HostLsb + LwinCtrlLsb;
+      localparam integer SecureLut = BankLsb + SecureLsb + LwinCtrlLsb;
 
       assign host_dwin_enable[bank] = live_set_reg[HostCtrl];
       assign host_dwin_allow_posted[bank] = live_set_reg[HostCtrl+1];
@@ -486,6 +500,16 @@ module ipn_ctrl_regs #(
       assign host_dwin_size[bank*SizeWidth+:SizeWidth] = live_set_reg[HostCtrl+3+:SizeWidth];
       assign host_dwin_target[bank*AddrWidth+:AddrWidth] =
           live_set_reg[BankLsb+HostLsb+DwinTargetLsb+:AddrWidth];
+
+      assign host_lwin_enable[bank] = live_set_reg[HostLut];
+      assign host_lwin_allow_posted[bank] = live_set_reg[HostLut+1];
+      assign host_lwin_allow_np[bank] = live_set_reg[HostLut+2];
+      assign host_lwin_size[bank*SizeWidth+:SizeWidth] = live_set_reg[HostLut+3+:SizeWidth];
+
+      assign secure_lwin_enable[bank] = live_set_reg[SecureLut];
+      assign secure_lwin_allow_posted[bank] = live_set_reg[SecureLut+1];
+      assign secure_lwin_allow_np[bank] = live_set_reg[SecureLut+2];
+      assign secure_lwin_size[bank*SizeWidth+:SizeWidth] = live_set_reg[SecureLut+3+:SizeWidth];
 
       assign secure_dwin_enable[bank] = live_set_reg[SecureCtrl];
       assign secure_dwin_allow_posted[bank] = live_set_reg[SecureCtrl+1];
@@ -510,163 +534,92 @@ module ipn_ctrl_regs #(
 
   // ------------------------------------------------------------------
   // Commit sequencer
-  reg  [          2:0] commit_state_reg;
-  reg  [          2:0] check_step_reg;
-  reg                  refused_reg;
-  reg  [         15:0] commits_done_reg;
-  reg  [          3:0] flip_age_reg;
+  wire [   `IPN_SCOPE_W-1:0] shadow_scope;
+  wire                       commit_refused;
+  wire                       commit_flip;
+  wire                       refused;
+  wire [               15:0] commits_done;
+  wire [`IPN_WIN_CTRL_W-1:0] check_ctrl;
 
-  // Lock check
-  reg                  window_open_reg;
-  reg  [PageWidth-1:0] window_first_reg;
-  reg  [PageWidth-1:0] window_last_reg;
-  reg                  stage_valid_reg;
-  reg                  stage_armed_reg;
-  reg                  stage_mismatch_reg;
-  reg  [          8:0] stage_parts_reg;
-  reg                  refuse_reg;
+  // A segment write changes only the lookup-table window of its side
+  wire [   `IPN_SCOPE_W-1:0] scope_one = {{(`IPN_SCOPE_W - 1) {1'b0}}, 1'b1};
 
-  wire [CtrlWidth-1:0] check_ctrl;
-  wire [SizeWidth-1:0] check_size;
-  wire                 check_size_ok;
-  wire [PageWidth-1:0] check_mask;
-  wire [PageWidth-1:0] check_target;
-  wire [          1:0] check_range;
-  wire                 check_issue;
-  wire [   Ranges-1:0] shadow_enables;
-  wire [   Ranges-1:0] live_enables;
-  wire                 range_enable;
-  wire [PageWidth-1:0] range_base;
-  wire [PageWidth-1:0] range_limit;
-  wire                 range_mismatch;
-  wire                 range_overlap;
-  wire                 check_decide;
-  wire                 commit_refused;
-  wire                 commit_flip;
-
+  assign shadow_scope = !write_segments ? set_scope(
+      write_set_index
+  ) : write_addr[10] ? (scope_one << `IPN_SCOPE_SECURE_LUT) : (scope_one << `IPN_SCOPE_HOST_LUT);
   assign check_ctrl = shadow_set_reg[HostLsb+DwinCtrlLsb+:CtrlWidth];
-  assign check_size = check_ctrl[3+:SizeWidth];
-  assign check_size_ok = (check_size >= `IPN_WIN_SIZE_MIN) && (check_size <= `IPN_WIN_SIZE_MAX);
-  assign check_mask = ~({PageWidth{1'b1}} << (check_size - 6'd12));
-  assign check_target = shadow_set_reg[HostLsb+DwinTargetLsb+12+:PageWidth];
 
-  assign check_range = check_step_reg[1:0] - 2'd1;
-  assign check_issue = (commit_state_reg == CommitCheck) && (check_step_reg >= 3'd1) &&
-      (check_step_reg <= 3'd4);
-  assign shadow_enables = shadow_set_reg[RangeEnableLsb+:Ranges];
-  assign live_enables = live_in_force[RangeEnableLsb+:Ranges];
-  assign range_enable = shadow_enables[check_range];
-  assign range_base = shadow_set_reg[RangeBaseLsb+check_range*PageWidth+:PageWidth];
-  assign range_limit = shadow_set_reg[RangeLimitLsb+check_range*PageWidth+:PageWidth];
-  assign range_mismatch = (range_enable != live_enables[check_range]) ||
-      (range_base != live_in_force[RangeBaseLsb+check_range*PageWidth+:PageWidth]) ||
-      (range_limit != live_in_force[RangeLimitLsb+check_range*PageWidth+:PageWidth]);
+  wire        seg_copy_start;
+  wire        seg_copy_epoch;
+  wire        seg_copy_done;
+  wire        seg_scan_hit;
+  wire        segment_read;
+  wire [31:0] segment_read_data;
 
-  // Overlap of the window pages [first, last] with [base, limit]: first <= limit,
-  // base <= last, and base <= limit so that an inverted range counts as empty.
-  assign range_overlap = stage_armed_reg && page_le(
-      stage_parts_reg[8:6]
-  ) && page_le(
-      stage_parts_reg[5:3]
-  ) && page_le(
-      stage_parts_reg[2:0]
+  ipn_seg_tables #(
+      .LUT_WINDOW_EN(LUT_WINDOW_EN)
+  ) u_seg_tables (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .wr_en               (segment_write),
+      .wr_side             (write_addr[10]),
+      .wr_index            (write_addr[9:3]),
+      .wr_high             (write_addr[2]),
+      .wr_data             (write_data),
+      .rd_en               (segment_read),
+      .rd_side             (s_axil_araddr[10]),
+      .rd_index            (s_axil_araddr[9:3]),
+      .rd_high             (s_axil_araddr[2]),
+      .rd_data             (segment_read_data),
+      .copy_start          (seg_copy_start),
+      .copy_epoch          (seg_copy_epoch),
+      .copy_done           (seg_copy_done),
+      .scan_hit            (seg_scan_hit),
+      .scan_ctrl           (shadow_set_reg[HostLsb+LwinCtrlLsb+:CtrlWidth]),
+      .scan_range_enable   (shadow_set_reg[RangeEnableLsb+:Ranges]),
+      .scan_range_base     (shadow_set_reg[RangeBaseLsb+:Ranges*PageWidth]),
+      .scan_range_limit    (shadow_set_reg[RangeLimitLsb+:Ranges*PageWidth]),
+      .host_lookup_en      (host_seg_lookup_en),
+      .host_lookup_addr    (host_seg_lookup_addr),
+      .host_lookup_valid   (host_seg_lookup_valid),
+      .host_lookup_target  (host_seg_lookup_target),
+      .secure_lookup_en    (secure_seg_lookup_en),
+      .secure_lookup_addr  (secure_seg_lookup_addr),
+      .secure_lookup_valid (secure_seg_lookup_valid),
+      .secure_lookup_target(secure_seg_lookup_target)
   );
 
-  assign check_decide = (commit_state_reg == CommitCheck) && (check_step_reg == CheckDecide);
-  assign commit_refused = check_decide && lock_reg && refuse_reg;
-  assign commit_flip = (commit_state_reg == CommitFlip);
-  assign copy_enable = (commit_state_reg == CommitCopy) && (flip_age_reg >= BankGuard);
-  assign commit_busy = (commit_state_reg != CommitIdle);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      window_open_reg    <= 1'b0;
-      window_first_reg   <= {PageWidth{1'b0}};
-      window_last_reg    <= {PageWidth{1'b0}};
-      stage_valid_reg    <= 1'b0;
-      stage_armed_reg    <= 1'b0;
-      stage_mismatch_reg <= 1'b0;
-      stage_parts_reg    <= 9'd0;
-      refuse_reg         <= 1'b0;
-    end else begin
-      if ((commit_state_reg == CommitCheck) && (check_step_reg == 3'd0)) begin
-        window_open_reg  <= check_ctrl[0] && (check_ctrl[1] || check_ctrl[2]) && check_size_ok;
-        window_first_reg <= check_target & ~check_mask;
-        window_last_reg  <= check_target | check_mask;
-      end
-
-      stage_valid_reg <= check_issue;
-      if (check_issue) begin
-        stage_armed_reg <= window_open_reg && range_enable;
-        stage_mismatch_reg <= range_mismatch;
-        stage_parts_reg <= {
-          page_le_parts(window_first_reg, range_limit),
-          page_le_parts(range_base, window_last_reg),
-          page_le_parts(range_base, range_limit)
-        };
-      end
-
-      if (commit_start) begin
-        refuse_reg <= 1'b0;
-      end else if (stage_valid_reg && (stage_mismatch_reg || range_overlap)) begin
-        refuse_reg <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      commit_state_reg <= CommitIdle;
-      check_step_reg   <= 3'd0;
-      live_epoch_reg   <= 1'b0;
-      refused_reg      <= 1'b0;
-      commits_done_reg <= 16'd0;
-      flip_age_reg     <= BankGuard;
-    end else begin
-      if (commit_flip) begin
-        flip_age_reg <= 4'd1;
-      end else if (flip_age_reg != 4'hF) begin
-        flip_age_reg <= flip_age_reg + 4'd1;
-      end
-
-      case (commit_state_reg)
-        CommitIdle: begin
-          if (commit_start) begin
-            commit_state_reg <= CommitCheck;
-            check_step_reg   <= 3'd0;
-          end
-        end
-        CommitCheck: begin
-          if (check_decide) begin
-            if (commit_refused) begin
-              commit_state_reg <= CommitIdle;
-              refused_reg      <= 1'b1;
-            end else begin
-              commit_state_reg <= CommitHold;
-            end
-          end else begin
-            check_step_reg <= check_step_reg + 3'd1;
-          end
-        end
-        // Hold and drain belong to the read path. No request waits for a commit and no
-        // read is outstanding through a window yet, so each takes one cycle.
-        CommitHold:  commit_state_reg <= CommitDrain;
-        CommitDrain: commit_state_reg <= CommitCopy;
-        CommitCopy: begin
-          if (copy_enable) begin
-            commit_state_reg <= CommitFlip;
-          end
-        end
-        CommitFlip: begin
-          commit_state_reg <= CommitIdle;
-          live_epoch_reg   <= !live_epoch_reg;
-          refused_reg      <= 1'b0;
-          commits_done_reg <= commits_done_reg + 16'd1;
-        end
-        default:     commit_state_reg <= CommitIdle;
-      endcase
-    end
-  end
+  ipn_commit_seq u_commit_seq (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .commit_start       (commit_start),
+      .shadow_write       (shadow_write || segment_write),
+      .shadow_scope       (shadow_scope),
+      .lock               (lock_reg),
+      .check_ctrl         (check_ctrl),
+      .check_target       (shadow_set_reg[HostLsb+DwinTargetLsb+12+:PageWidth]),
+      .shadow_range_enable(shadow_set_reg[RangeEnableLsb+:Ranges]),
+      .shadow_range_base  (shadow_set_reg[RangeBaseLsb+:Ranges*PageWidth]),
+      .shadow_range_limit (shadow_set_reg[RangeLimitLsb+:Ranges*PageWidth]),
+      .live_range_enable  (live_in_force[RangeEnableLsb+:Ranges]),
+      .live_range_base    (live_in_force[RangeBaseLsb+:Ranges*PageWidth]),
+      .live_range_limit   (live_in_force[RangeLimitLsb+:Ranges*PageWidth]),
+      .seg_copy_start     (seg_copy_start),
+      .seg_copy_epoch     (seg_copy_epoch),
+      .seg_copy_done      (seg_copy_done),
+      .seg_scan_hit       (seg_scan_hit),
+      .host_win_busy      (host_win_busy),
+      .secure_win_busy    (secure_win_busy),
+      .host_hold          (host_hold),
+      .secure_hold        (secure_hold),
+      .copy_enable        (copy_enable),
+      .live_epoch         (live_epoch_reg),
+      .busy               (commit_busy),
+      .refused            (refused),
+      .commits_done       (commits_done),
+      .done_event         (commit_flip),
+      .refused_event      (commit_refused)
+  );
 
   // ------------------------------------------------------------------
   // Interrupts
@@ -720,13 +673,14 @@ module ipn_ctrl_regs #(
   wire [31:0] contain_status_word;
 
   assign read_accept = s_axil_arvalid && !read_pending_reg;
+  assign segment_read = read_accept && (read_region == RegionSegments);
   assign read_addr = {s_axil_araddr[15:2], 2'b00};
   assign read_counter_index = read_addr[5:2];
 
   assign build_word = {
     16'd0, `IPN_VERSION, 5'd0, READ_PATH_EN != 0, DOORBELL_EN != 0, LUT_WINDOW_EN != 0
   };
-  assign commit_status_word = {commits_done_reg, 13'd0, live_epoch_reg, refused_reg, commit_busy};
+  assign commit_status_word = {commits_done, 13'd0, live_epoch_reg, refused, commit_busy};
   assign contain_status_word = {19'd0, contain_cause, 7'd0, containment};
 
   always @* begin
@@ -742,6 +696,8 @@ module ipn_ctrl_regs #(
       read_region = RegionShadow;
     end else if ((read_addr & SetBlockMask) == LiveBlock) begin
       read_region = RegionLive;
+    end else if ((read_addr & SegmentBlockMask) == `IPN_REG_SEGMENTS_HOST) begin
+      read_region = RegionSegments;
     end else begin
       read_region = RegionNone;
     end
@@ -815,6 +771,7 @@ module ipn_ctrl_regs #(
       RegionSecureCounters: read_word = read_secure_counter_reg;
       RegionShadow: read_word = read_shadow_reg;
       RegionLive: read_word = read_live_reg;
+      RegionSegments: read_word = segment_read_data;
       default: read_word = 32'd0;
     endcase
   end

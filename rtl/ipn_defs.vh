@@ -136,11 +136,15 @@
 `define IPN_GRANULES 128
 `define IPN_GRANULE_W 7
 `define IPN_GRANULE_BYTES 256
+`define IPN_GRANULE_DW_W ($clog2(`IPN_GRANULE_BYTES / 4))
 `define IPN_MAX_PIECE_GRANULES_W 5
 `define IPN_CBUF_ROWS 512
 `define IPN_CBUF_ROW_W 9
 `define IPN_REQ_BYTES_W 13
 `define IPN_REQ_SERIAL_W 8
+`define IPN_PIECE_ROW_W (`IPN_MAX_PIECE_GRANULES_W + `IPN_GRANULE_DW_W - `IPN_DW_LANE_W)
+// Counts of returned completions, compared modulo their width
+`define IPN_RCPL_COUNT_W 9
 `define IPN_RCPL_LEN_W 7
 `define IPN_RCPL_DATA_CRED_W 5
 `define IPN_DW_LANE_W 4
@@ -148,6 +152,15 @@
 `define IPN_WINDOWS 2
 `define IPN_WIN_DIRECT 0
 `define IPN_WIN_LUT 1
+
+// Commit scopes: what a shadow write touched
+`define IPN_SCOPE_W 5
+`define IPN_SCOPE_HOST_DIRECT 0
+`define IPN_SCOPE_HOST_LUT 1
+`define IPN_SCOPE_SECURE_DIRECT 2
+`define IPN_SCOPE_SECURE_LUT 3
+`define IPN_SCOPE_ALL 4
+`define IPN_WIN_CTRL_W 9
 
 // Error request types: bit positions of the AER Uncorrectable Error Status register
 `define IPN_ERR_TYPE_W 5
@@ -187,6 +200,9 @@
 `define IPN_SEGMENTS 128
 `define IPN_SEGMENT_W 7
 `define IPN_SECURE_RANGES 4
+`define IPN_SEG_TARGET_W 51
+`define IPN_SEG_TARGET_LSB 13
+`define IPN_SEG_ADDR_W 8
 `define IPN_PAGE_W 52
 
 // Sides

@@ -70,6 +70,10 @@ module ipn_port #(
     input wire [                                 1:0] dwin_allow_np,
     input wire [               2*`IPN_WIN_SIZE_W-1:0] dwin_size,
     input wire [                   2*`IPN_ADDR_W-1:0] dwin_target,
+    input wire [                                 1:0] lwin_enable,
+    input wire [                                 1:0] lwin_allow_posted,
+    input wire [                                 1:0] lwin_allow_np,
+    input wire [               2*`IPN_WIN_SIZE_W-1:0] lwin_size,
     input wire [                                 1:0] oneway_enable,
     input wire [                                 1:0] oneway_dir,
     input wire [            2*`IPN_SECURE_RANGES-1:0] secure_range_enable,
@@ -77,6 +81,13 @@ module ipn_port #(
     input wire [2*`IPN_SECURE_RANGES*`IPN_PAGE_W-1:0] secure_range_limit,
     input wire                                        lock,
     input wire                                        containment,
+
+    // commit hold of this side's windows, and the segment table of its lookup-table window
+    input  wire [     `IPN_WINDOWS-1:0] np_hold,
+    output wire                         seg_lookup_en,
+    output wire [  `IPN_SEG_ADDR_W-1:0] seg_lookup_addr,
+    input  wire                         seg_lookup_valid,
+    input  wire [`IPN_SEG_TARGET_W-1:0] seg_lookup_target,
 
     // decision events toward the error unit
     output wire                       ev_valid,
@@ -386,6 +397,77 @@ module ipn_port #(
       .rx_posted_data_credits(rx_posted_data_credits)
   );
 
+  wire                            held_valid;
+  wire                            held_posted;
+  wire [         `IPN_KIND_W-1:0] held_kind;
+  wire [          `IPN_HDR_W-1:0] held_header;
+  wire [         `IPN_ADDR_W-1:0] held_addr;
+  wire [          `IPN_LEN_W-1:0] held_length;
+  wire [           `IPN_BE_W-1:0] held_first_be;
+  wire [           `IPN_BE_W-1:0] held_last_be;
+  wire [          `IPN_RID_W-1:0] held_requester_id;
+  wire [          `IPN_TAG_W-1:0] held_tag;
+  wire [           `IPN_TC_W-1:0] held_tc;
+  wire [         `IPN_ATTR_W-1:0] held_attr;
+  wire [                     1:0] held_at;
+  wire [      `IPN_BAR_HIT_W-1:0] held_bar_hit;
+  wire [                    63:0] held_immediate;
+  wire                            held_poisoned;
+  wire                            held_malformed;
+  wire                            held_has_entry;
+  wire [          `IPN_SEQ_W-1:0] held_seq;
+  wire [`IPN_TLP_DATA_CRED_W-1:0] held_data_credits;
+  wire [          `IPN_SEQ_W-1:0] held_stamp;
+
+  // Commit hold of non-posted requests
+  ipn_np_hold u_np_hold (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .hold            (np_hold),
+      .req_valid       (req_valid),
+      .req_posted      (req_posted),
+      .req_kind        (req_kind),
+      .req_header      (req_header),
+      .req_addr        (req_addr),
+      .req_length      (req_length),
+      .req_first_be    (req_first_be),
+      .req_last_be     (req_last_be),
+      .req_requester_id(req_requester_id),
+      .req_tag         (req_tag),
+      .req_tc          (req_tc),
+      .req_attr        (req_attr),
+      .req_at          (req_at),
+      .req_bar_hit     (req_bar_hit),
+      .req_immediate   (req_immediate),
+      .req_poisoned    (req_poisoned),
+      .req_malformed   (req_malformed),
+      .req_has_entry   (req_has_entry),
+      .req_seq         (req_seq),
+      .req_data_credits(req_data_credits),
+      .req_stamp       (req_stamp),
+      .fwd_valid       (held_valid),
+      .fwd_posted      (held_posted),
+      .fwd_kind        (held_kind),
+      .fwd_header      (held_header),
+      .fwd_addr        (held_addr),
+      .fwd_length      (held_length),
+      .fwd_first_be    (held_first_be),
+      .fwd_last_be     (held_last_be),
+      .fwd_requester_id(held_requester_id),
+      .fwd_tag         (held_tag),
+      .fwd_tc          (held_tc),
+      .fwd_attr        (held_attr),
+      .fwd_at          (held_at),
+      .fwd_bar_hit     (held_bar_hit),
+      .fwd_immediate   (held_immediate),
+      .fwd_poisoned    (held_poisoned),
+      .fwd_malformed   (held_malformed),
+      .fwd_has_entry   (held_has_entry),
+      .fwd_seq         (held_seq),
+      .fwd_data_credits(held_data_credits),
+      .fwd_stamp       (held_stamp)
+  );
+
   ipn_xlate #(
       .SIDE         (SIDE),
       .LUT_WINDOW_EN(LUT_WINDOW_EN),
@@ -394,33 +476,41 @@ module ipn_port #(
   ) u_xlate (
       .clk                (clk),
       .rst_n              (rst_n),
-      .req_valid          (req_valid),
-      .req_posted         (req_posted),
-      .req_kind           (req_kind),
-      .req_header         (req_header),
-      .req_addr           (req_addr),
-      .req_length         (req_length),
-      .req_first_be       (req_first_be),
-      .req_last_be        (req_last_be),
-      .req_requester_id   (req_requester_id),
-      .req_tag            (req_tag),
-      .req_tc             (req_tc),
-      .req_attr           (req_attr),
-      .req_at             (req_at),
-      .req_bar_hit        (req_bar_hit),
-      .req_immediate      (req_immediate),
-      .req_poisoned       (req_poisoned),
-      .req_malformed      (req_malformed),
-      .req_has_entry      (req_has_entry),
-      .req_seq            (req_seq),
-      .req_stamp          (req_stamp),
-      .req_data_credits   (req_data_credits),
+      .req_valid          (held_valid),
+      .req_posted         (held_posted),
+      .req_kind           (held_kind),
+      .req_header         (held_header),
+      .req_addr           (held_addr),
+      .req_length         (held_length),
+      .req_first_be       (held_first_be),
+      .req_last_be        (held_last_be),
+      .req_requester_id   (held_requester_id),
+      .req_tag            (held_tag),
+      .req_tc             (held_tc),
+      .req_attr           (held_attr),
+      .req_at             (held_at),
+      .req_bar_hit        (held_bar_hit),
+      .req_immediate      (held_immediate),
+      .req_poisoned       (held_poisoned),
+      .req_malformed      (held_malformed),
+      .req_has_entry      (held_has_entry),
+      .req_seq            (held_seq),
+      .req_stamp          (held_stamp),
+      .req_data_credits   (held_data_credits),
       .live_epoch         (live_epoch),
       .dwin_enable        (dwin_enable),
       .dwin_allow_posted  (dwin_allow_posted),
       .dwin_allow_np      (dwin_allow_np),
       .dwin_size          (dwin_size),
       .dwin_target        (dwin_target),
+      .lwin_enable        (lwin_enable),
+      .lwin_allow_posted  (lwin_allow_posted),
+      .lwin_allow_np      (lwin_allow_np),
+      .lwin_size          (lwin_size),
+      .seg_lookup_en      (seg_lookup_en),
+      .seg_lookup_addr    (seg_lookup_addr),
+      .seg_lookup_valid   (seg_lookup_valid),
+      .seg_lookup_target  (seg_lookup_target),
       .oneway_enable      (oneway_enable),
       .oneway_dir         (oneway_dir),
       .secure_range_enable(secure_range_enable),

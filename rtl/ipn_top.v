@@ -474,7 +474,7 @@ module ipn_top #(
   wire [                       `IPN_TC_W-1:0] s2h_piece_tc;
   wire [                     `IPN_ATTR_W-1:0] s2h_piece_attr;
 
-  // Not yet served here: the one-way pacer and the commit drain. BAR0 hits come from the
+  // Not yet served here: the one-way pacer and its drains. BAR0 hits come from the
   // controllers, so the BAR0 bases are not needed.
   wire                                        unused_later;
 
@@ -484,11 +484,29 @@ module ipn_top #(
       tick_div,
       pacer_credits,
       pacer_interval,
-      h2s_win_busy,
       h2s_empty,
-      s2h_win_busy,
       s2h_empty
   };
+
+  // Commit hold and the lookup-table windows
+  wire [     `IPN_WINDOWS-1:0] host_hold;
+  wire [     `IPN_WINDOWS-1:0] secure_hold;
+  wire [                  1:0] host_lwin_enable;
+  wire [                  1:0] host_lwin_allow_posted;
+  wire [                  1:0] host_lwin_allow_np;
+  wire [2*`IPN_WIN_SIZE_W-1:0] host_lwin_size;
+  wire [                  1:0] secure_lwin_enable;
+  wire [                  1:0] secure_lwin_allow_posted;
+  wire [                  1:0] secure_lwin_allow_np;
+  wire [2*`IPN_WIN_SIZE_W-1:0] secure_lwin_size;
+  wire                         host_seg_lookup_en;
+  wire [  `IPN_SEG_ADDR_W-1:0] host_seg_lookup_addr;
+  wire                         host_seg_lookup_valid;
+  wire [`IPN_SEG_TARGET_W-1:0] host_seg_lookup_target;
+  wire                         secure_seg_lookup_en;
+  wire [  `IPN_SEG_ADDR_W-1:0] secure_seg_lookup_addr;
+  wire                         secure_seg_lookup_valid;
+  wire [`IPN_SEG_TARGET_W-1:0] secure_seg_lookup_target;
 
   // ------------------------------------------------------------------
   // Ports
@@ -548,6 +566,15 @@ module ipn_top #(
       .dwin_allow_np                (host_dwin_allow_np),
       .dwin_size                    (host_dwin_size),
       .dwin_target                  (host_dwin_target),
+      .lwin_enable                  (host_lwin_enable),
+      .lwin_allow_posted            (host_lwin_allow_posted),
+      .lwin_allow_np                (host_lwin_allow_np),
+      .lwin_size                    (host_lwin_size),
+      .np_hold                      (host_hold),
+      .seg_lookup_en                (host_seg_lookup_en),
+      .seg_lookup_addr              (host_seg_lookup_addr),
+      .seg_lookup_valid             (host_seg_lookup_valid),
+      .seg_lookup_target            (host_seg_lookup_target),
       .oneway_enable                (oneway_enable),
       .oneway_dir                   (oneway_dir),
       .secure_range_enable          (secure_range_enable),
@@ -717,6 +744,15 @@ module ipn_top #(
       .dwin_allow_np                (secure_dwin_allow_np),
       .dwin_size                    (secure_dwin_size),
       .dwin_target                  (secure_dwin_target),
+      .lwin_enable                  (secure_lwin_enable),
+      .lwin_allow_posted            (secure_lwin_allow_posted),
+      .lwin_allow_np                (secure_lwin_allow_np),
+      .lwin_size                    (secure_lwin_size),
+      .np_hold                      (secure_hold),
+      .seg_lookup_en                (secure_seg_lookup_en),
+      .seg_lookup_addr              (secure_seg_lookup_addr),
+      .seg_lookup_valid             (secure_seg_lookup_valid),
+      .seg_lookup_target            (secure_seg_lookup_target),
       .oneway_enable                (oneway_enable),
       .oneway_dir                   (oneway_dir),
       .secure_range_enable          (secure_range_enable),
@@ -1166,6 +1202,26 @@ module ipn_top #(
       .secure_range_base       (secure_range_base),
       .secure_range_limit      (secure_range_limit),
       .lock                    (lock),
+      .host_lwin_enable        (host_lwin_enable),
+      .host_lwin_allow_posted  (host_lwin_allow_posted),
+      .host_lwin_allow_np      (host_lwin_allow_np),
+      .host_lwin_size          (host_lwin_size),
+      .secure_lwin_enable      (secure_lwin_enable),
+      .secure_lwin_allow_posted(secure_lwin_allow_posted),
+      .secure_lwin_allow_np    (secure_lwin_allow_np),
+      .secure_lwin_size        (secure_lwin_size),
+      .host_seg_lookup_en      (host_seg_lookup_en),
+      .host_seg_lookup_addr    (host_seg_lookup_addr),
+      .host_seg_lookup_valid   (host_seg_lookup_valid),
+      .host_seg_lookup_target  (host_seg_lookup_target),
+      .secure_seg_lookup_en    (secure_seg_lookup_en),
+      .secure_seg_lookup_addr  (secure_seg_lookup_addr),
+      .secure_seg_lookup_valid (secure_seg_lookup_valid),
+      .secure_seg_lookup_target(secure_seg_lookup_target),
+      .host_win_busy           (h2s_win_busy),
+      .secure_win_busy         (s2h_win_busy),
+      .host_hold               (host_hold),
+      .secure_hold             (secure_hold),
       .cpl_timeout_us          (cpl_timeout_us),
       .tick_div                (tick_div),
       .pacer_credits           (pacer_credits),

@@ -7,8 +7,6 @@
 
 `include "ipn_defs.vh"
 
-// The lookup-table window is not built, so its build option, BAR4 hit and BAR4 base are
-// not read yet.
 /* verilator lint_off UNUSEDPARAM */
 module ipn_xlate #(
     // the top passes the 1-bit IPN_SIDE_* codes
@@ -37,9 +35,7 @@ module ipn_xlate #(
     input wire [           `IPN_TC_W-1:0] req_tc,
     input wire [         `IPN_ATTR_W-1:0] req_attr,
     input wire [                     1:0] req_at,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [      `IPN_BAR_HIT_W-1:0] req_bar_hit,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [                    63:0] req_immediate,
     input wire                            req_poisoned,
     input wire                            req_malformed,
@@ -55,6 +51,10 @@ module ipn_xlate #(
     input wire [                                 1:0] dwin_allow_np,
     input wire [               2*`IPN_WIN_SIZE_W-1:0] dwin_size,
     input wire [                   2*`IPN_ADDR_W-1:0] dwin_target,
+    input wire [                                 1:0] lwin_enable,
+    input wire [                                 1:0] lwin_allow_posted,
+    input wire [                                 1:0] lwin_allow_np,
+    input wire [               2*`IPN_WIN_SIZE_W-1:0] lwin_size,
     input wire [                                 1:0] oneway_enable,
     input wire [                                 1:0] oneway_dir,
     input wire [            2*`IPN_SECURE_RANGES-1:0] secure_range_enable,
@@ -63,11 +63,15 @@ module ipn_xlate #(
     input wire                                        lock,
     input wire                                        containment,
 
+    // segment table of the lookup-table window, read in the cycle after the request
+    output wire                         seg_lookup_en,
+    output wire [  `IPN_SEG_ADDR_W-1:0] seg_lookup_addr,
+    input  wire                         seg_lookup_valid,
+    input  wire [`IPN_SEG_TARGET_W-1:0] seg_lookup_target,
+
     // own config shadow and the destination port
     input wire [`IPN_ADDR_W-1:0] cfg_bar2_base,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`IPN_ADDR_W-1:0] cfg_bar4_base,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire                   dest_in_reset,
     input wire                   dest_bus_master_en,
 
@@ -131,6 +135,9 @@ module ipn_xlate #(
 
   // Decisions taken in the first stage
   localparam integer FlagsWidth = 14;
+  localparam integer FlagWindowHit = 4;
+  localparam integer SizeMin = {{(32 - `IPN_WIN_SIZE_W) {1'b0}}, `IPN_WIN_SIZE_MIN};
+  localparam integer SizeMax = {{(32 - `IPN_WIN_SIZE_W) {1'b0}}, `IPN_WIN_SIZE_MAX};
 
   integer bit_index;
 
@@ -239,6 +246,46 @@ module ipn_xlate #(
   assign entry_translated = (entry_window_target & entry_window_mask) |
       (req_addr & ~entry_window_mask);
 
+  // lookup-table window hit and segment index
+  wire                       entry_lut_enable;
+  wire [`IPN_WIN_SIZE_W-1:0] entry_lut_size;
+  wire                       entry_lut_allow_posted;
+  wire                       entry_lut_allow_np;
+  reg  [    `IPN_ADDR_W-1:0] entry_lut_mask;
+  reg  [ `IPN_SEGMENT_W-1:0] entry_segment;
+  wire                       entry_lut_size_ok;
+  wire                       entry_lut_hit;
+
+  assign entry_lut_enable = live_epoch ? lwin_enable[1] : lwin_enable[0];
+  assign entry_lut_size = live_epoch ? lwin_size[2*`IPN_WIN_SIZE_W-1:`IPN_WIN_SIZE_W] :
+      lwin_size[`IPN_WIN_SIZE_W-1:0];
+  assign entry_lut_allow_posted = live_epoch ? lwin_allow_posted[1] : lwin_allow_posted[0];
+  assign entry_lut_allow_np = live_epoch ? lwin_allow_np[1] : lwin_allow_np[0];
+
+  always @* begin
+    for (bit_index = 0; bit_index < `IPN_ADDR_W; bit_index = bit_index + 1) begin
+      entry_lut_mask[bit_index] = (bit_index >= entry_lut_size);
+    end
+  end
+
+  // The segment index is the seven address bits below the window size
+  always @* begin
+    entry_segment = {`IPN_SEGMENT_W{1'b0}};
+    for (bit_index = SizeMin; bit_index <= SizeMax; bit_index = bit_index + 1) begin
+      if (entry_lut_size == bit_index[`IPN_WIN_SIZE_W-1:0]) begin
+        entry_segment = req_addr[bit_index-1-:`IPN_SEGMENT_W];
+      end
+    end
+  end
+
+  assign entry_lut_size_ok = (entry_lut_size >= `IPN_WIN_SIZE_MIN) &&
+      (entry_lut_size <= `IPN_WIN_SIZE_MAX);
+  assign entry_lut_hit = (LUT_WINDOW_EN != 0) && req_bar_hit[`IPN_BAR_HIT_BAR4] &&
+      entry_lut_enable && entry_lut_size_ok && ~|((req_addr ^ cfg_bar4_base) & entry_lut_mask);
+
+  assign seg_lookup_en = req_valid;
+  assign seg_lookup_addr = {live_epoch, entry_segment};
+
   wire [FlagsWidth-1:0] entry_flags;
 
   assign entry_flags = {
@@ -258,27 +305,88 @@ module ipn_xlate #(
     entry_oneway_enable && (entry_oneway_dir != SideBit[0])
   };
 
+  reg                       look_valid_reg;
+  reg [    RecordWidth-1:0] look_record_reg;
+  reg [     FlagsWidth-1:0] look_flags_reg;
+  reg [    `IPN_ADDR_W-1:0] look_translated_reg;
+  reg                       look_lut_hit_reg;
+  reg                       look_lut_allow_posted_reg;
+  reg                       look_lut_allow_np_reg;
+  reg [`IPN_WIN_SIZE_W-1:0] look_lut_size_reg;
+  reg [    `IPN_ADDR_W-1:0] look_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      look_valid_reg <= 1'b0;
+    end else begin
+      look_valid_reg <= req_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    look_record_reg           <= entry_record;
+    look_flags_reg            <= entry_flags;
+    look_translated_reg       <= entry_translated;
+    look_lut_hit_reg          <= entry_lut_hit;
+    look_lut_allow_posted_reg <= entry_lut_allow_posted;
+    look_lut_allow_np_reg     <= entry_lut_allow_np;
+    look_lut_size_reg         <= entry_lut_size;
+    look_addr_reg             <= req_addr;
+  end
+
+  // ------------------------------------------------------------------
+  // Stage 2: segment translation
+
+  // An invalid segment counts as outside the window. No request can cross a segment,
+  // because segments are at least 8 KB and aligned and no request crosses 4 KB.
+  reg  [`IPN_ADDR_W-1:0] look_segment_mask;
+  wire [`IPN_ADDR_W-1:0] look_segment_target;
+  wire [`IPN_ADDR_W-1:0] look_lut_translated;
+  wire                   look_lut_window_hit;
+  wire [ FlagsWidth-1:0] look_flags;
+  wire [`IPN_ADDR_W-1:0] look_translated;
+
+  always @* begin
+    for (bit_index = 0; bit_index < `IPN_ADDR_W; bit_index = bit_index + 1) begin
+      look_segment_mask[bit_index] = (bit_index + `IPN_SEGMENT_W < look_lut_size_reg);
+    end
+  end
+
+  assign look_segment_target = {seg_lookup_target, {`IPN_SEG_TARGET_LSB{1'b0}}};
+  assign look_lut_translated = (look_segment_target & ~look_segment_mask) |
+      (look_addr_reg & look_segment_mask);
+  assign look_lut_window_hit = look_lut_hit_reg && seg_lookup_valid;
+
+  // window hit and the policy bits of the window that decoded the request
+  assign look_flags = look_lut_hit_reg ?
+      {look_flags_reg[FlagsWidth-1:FlagWindowHit+1], look_lut_window_hit,
+       look_lut_allow_posted_reg, look_lut_allow_np_reg, look_flags_reg[FlagWindowHit-3:0]} :
+      look_flags_reg;
+  assign look_translated = look_lut_hit_reg ? look_lut_translated : look_translated_reg;
+
   reg                   decode_valid_reg;
   reg [RecordWidth-1:0] decode_record_reg;
   reg [ FlagsWidth-1:0] decode_flags_reg;
   reg [`IPN_ADDR_W-1:0] decode_translated_reg;
+  reg                   decode_window_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       decode_valid_reg <= 1'b0;
     end else begin
-      decode_valid_reg <= req_valid;
+      decode_valid_reg <= look_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    decode_record_reg     <= entry_record;
-    decode_flags_reg      <= entry_flags;
-    decode_translated_reg <= entry_translated;
+    decode_record_reg     <= look_record_reg;
+    decode_flags_reg      <= look_flags;
+    decode_translated_reg <= look_translated;
+    decode_window_reg     <= look_lut_hit_reg;
   end
 
   // ------------------------------------------------------------------
-  // Stage 2: secure-range compares on the translated page
+  // Stage 3: secure-range compares on the translated page
 
   wire                     decode_epoch;
   wire [  `IPN_PAGE_W-1:0] decode_page;
@@ -328,6 +436,7 @@ module ipn_xlate #(
   reg [RecordWidth-1:0] check_record_reg;
   reg [ FlagsWidth-1:0] check_flags_reg;
   reg [`IPN_ADDR_W-1:0] check_translated_reg;
+  reg                   check_window_reg;
   reg [     Ranges-1:0] check_range_enable_reg;
   reg [     Ranges-1:0] check_above_base_high_reg;
   reg [     Ranges-1:0] check_equal_base_high_reg;
@@ -348,6 +457,7 @@ module ipn_xlate #(
     check_record_reg           <= decode_record_reg;
     check_flags_reg            <= decode_flags_reg;
     check_translated_reg       <= decode_translated_reg;
+    check_window_reg           <= decode_window_reg;
     check_range_enable_reg     <= range_enable;
     check_above_base_high_reg  <= range_above_base_high;
     check_equal_base_high_reg  <= range_equal_base_high;
@@ -358,7 +468,7 @@ module ipn_xlate #(
   end
 
   // ------------------------------------------------------------------
-  // Stage 3: rule priority
+  // Stage 4: rule priority
 
   wire                            check_posted;
   wire [         `IPN_KIND_W-1:0] check_kind;
@@ -527,6 +637,7 @@ module ipn_xlate #(
   reg [`IPN_TLP_DATA_CRED_W-1:0] np_data_credits_reg;
   reg [          `IPN_SEQ_W-1:0] np_stamp_reg;
   reg                            np_epoch_reg;
+  reg                            np_window_reg;
   reg                            ev_valid_reg;
   reg [     `IPN_ERR_TYPE_W-1:0] ev_err_type_reg;
   reg [       `IPN_REASON_W-1:0] ev_reason_reg;
@@ -583,6 +694,7 @@ module ipn_xlate #(
     np_data_credits_reg <= check_data_credits;
     np_stamp_reg        <= check_stamp;
     np_epoch_reg        <= check_epoch;
+    np_window_reg       <= check_window_reg;
     // A forwarded read goes out with the translated address. The local completer needs
     // the address as received, for BAR0 offsets and lower addresses.
     if (decision_read_forward) begin
@@ -627,7 +739,7 @@ module ipn_xlate #(
   assign np_addr         = np_addr_reg;
   assign np_data_credits = np_data_credits_reg;
   assign np_stamp        = np_stamp_reg;
-  assign np_window       = `IPN_WIN_DIRECT;
+  assign np_window       = np_window_reg;
   assign np_epoch        = np_epoch_reg;
 
   assign ev_valid        = ev_valid_reg;

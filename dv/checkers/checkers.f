@@ -15,3 +15,5 @@ dv/checkers/ipn_read_path_checker.sv
 dv/checkers/ipn_doorbell_checker.sv
 dv/checkers/ipn_scratchpad_checker.sv
 dv/checkers/ipn_audit_log_checker.sv
+dv/checkers/ipn_commit_seq_checker.sv
+dv/checkers/ipn_np_hold_checker.sv

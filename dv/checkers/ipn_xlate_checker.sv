@@ -35,7 +35,7 @@ module ipn_xlate_checker #(
     input logic [      `IPN_HDR_W-1:0] ev_header
 );
 
-  localparam integer Latency = 3;
+  localparam integer Latency = 4;
 
   // Input contract
   a_no_completion_kind :

@@ -1,0 +1,92 @@
+// Assertions bound into ipn_np_hold
+
+`include "ipn_defs.vh"
+
+module ipn_np_hold_checker (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire [  `IPN_WINDOWS-1:0]   hold,
+    input wire                        req_valid,
+    input wire                        req_posted,
+    input wire                        fwd_valid,
+    input wire                        fwd_posted,
+    input wire                        fwd_malformed,
+    input wire [`IPN_BAR_HIT_W-1:0]   fwd_bar_hit,
+    input wire                        push,
+    input wire                        pop,
+    input wire                        queue_full,
+    input wire                        held_empty
+);
+
+  int failures = 0;
+
+  // Requests waiting, counted from the handshakes
+  int waiting;
+
+  always @(posedge clk) begin
+    if (!rst_n) waiting <= 0;
+    else waiting <= waiting + (push ? 1 : 0) - (pop ? 1 : 0);
+  end
+
+  // Posted records are never held back
+  a_posted_passes:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_posted |-> fwd_valid && fwd_posted)
+  else begin
+    failures++;
+    $error("a_posted_passes");
+  end
+
+  // No request of a held window is decided while its window is held, unless the
+  // partner overran its credits and the FIFO was full
+  a_held_window_not_decided:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_valid && !fwd_posted && !fwd_malformed && !queue_full |->
+      !((fwd_bar_hit[`IPN_BAR_HIT_BAR2] && hold[`IPN_WIN_DIRECT]) ||
+        (fwd_bar_hit[`IPN_BAR_HIT_BAR4] && hold[`IPN_WIN_LUT])))
+  else begin
+    failures++;
+    $error("a_held_window_not_decided");
+  end
+
+  // Waiting requests go on only when no window of the side is held
+  a_pop_after_release:
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> hold == '0)
+  else begin
+    failures++;
+    $error("a_pop_after_release");
+  end
+
+  // One record per cycle toward the translator
+  a_one_record:
+  assert property (@(posedge clk) disable iff (!rst_n) !(pop && req_valid))
+  else begin
+    failures++;
+    $error("a_one_record");
+  end
+
+  a_depth:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      waiting >= 0 && waiting <= `IPN_NP_QUEUE_DEPTH && (held_empty == (waiting == 0)))
+  else begin
+    failures++;
+    $error("a_depth");
+  end
+
+endmodule
+
+bind ipn_np_hold ipn_np_hold_checker u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .hold         (hold),
+    .req_valid    (req_valid),
+    .req_posted   (req_posted),
+    .fwd_valid    (fwd_valid),
+    .fwd_posted   (fwd_posted),
+    .fwd_malformed(fwd_malformed),
+    .fwd_bar_hit  (fwd_bar_hit),
+    .push         (push),
+    .pop          (pop),
+    .queue_full   (queue_full),
+    .held_empty   (queue_empty)
+);

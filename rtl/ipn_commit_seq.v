@@ -1,0 +1,335 @@
+// Commit sequencer.
+// A commit checks the shadow set against the lock, holds new non-posted requests to the
+// windows it changes, waits until their reads have drained, has the shadow copied into
+// the inactive live bank and flips the epoch. Posted writes are never held here, because
+// a held write stops the partner's posted credits and with them the completions the
+// drain waits for.
+
+`include "ipn_defs.vh"
+
+module ipn_commit_seq (
+    input wire clk,
+    input wire rst_n,
+
+    // register decode
+    input wire                    commit_start,
+    input wire                    shadow_write,
+    input wire [`IPN_SCOPE_W-1:0] shadow_scope,
+    input wire                    lock,
+
+    // lock check: the shadow host direct window and both sets of secure ranges
+    input wire [               `IPN_WIN_CTRL_W-1:0] check_ctrl,
+    input wire [                   `IPN_PAGE_W-1:0] check_target,
+    input wire [            `IPN_SECURE_RANGES-1:0] shadow_range_enable,
+    input wire [`IPN_SECURE_RANGES*`IPN_PAGE_W-1:0] shadow_range_base,
+    input wire [`IPN_SECURE_RANGES*`IPN_PAGE_W-1:0] shadow_range_limit,
+    input wire [            `IPN_SECURE_RANGES-1:0] live_range_enable,
+    input wire [`IPN_SECURE_RANGES*`IPN_PAGE_W-1:0] live_range_base,
+    input wire [`IPN_SECURE_RANGES*`IPN_PAGE_W-1:0] live_range_limit,
+
+    // segment tables: copy into the inactive epoch with the lock scan of the host table
+    output wire seg_copy_start,
+    output wire seg_copy_epoch,
+    input  wire seg_copy_done,
+    input  wire seg_scan_hit,
+
+    // drain: reads outstanding per window of each side
+    input wire [`IPN_WINDOWS-1:0] host_win_busy,
+    input wire [`IPN_WINDOWS-1:0] secure_win_busy,
+
+    // hold of new non-posted requests per window of each side
+    output wire [`IPN_WINDOWS-1:0] host_hold,
+    output wire [`IPN_WINDOWS-1:0] secure_hold,
+
+    // copy and flip
+    output wire copy_enable,
+    output wire live_epoch,
+
+    // status and events
+    output wire        busy,
+    output wire        refused,
+    output wire [15:0] commits_done,
+    output wire        done_event,
+    output wire        refused_event
+);
+
+  localparam integer PageWidth = `IPN_PAGE_W;
+  localparam integer SizeWidth = `IPN_WIN_SIZE_W;
+  localparam integer ScopeWidth = `IPN_SCOPE_W;
+
+  // States
+  localparam reg [2:0] StateIdle = 3'd0;
+  localparam reg [2:0] StateCheck = 3'd1;
+  localparam reg [2:0] StateHold = 3'd2;
+  localparam reg [2:0] StateDrain = 3'd3;
+  localparam reg [2:0] StateCopy = 3'd4;
+  localparam reg [2:0] StateFlip = 3'd5;
+
+  // Check steps: one to register the window range, one per secure range, two to drain
+  // the compare pipeline.
+  localparam reg [2:0] CheckDecide = 3'd6;
+
+  // Requests that passed the hold before it rose are at most this many cycles from
+  // showing up in the window busy flags (hold, translator, queue push, flag register).
+  localparam reg [4:0] DrainGuard = 5'd16;
+
+  // The old bank is written again no earlier than this many cycles after a flip, because
+  // TLPs that sampled the old epoch may still be reading it.
+  localparam reg [3:0] BankGuard = 4'd8;
+
+  // x <= y on 52-bit pages, split in halves so that the compare spans two cycles:
+  // {upper less, upper equal, lower less or equal}
+  function automatic [2:0] page_le_parts;
+    input [PageWidth-1:0] x;
+    input [PageWidth-1:0] y;
+    begin
+      page_le_parts = {
+        x[PageWidth-1:PageWidth/2] < y[PageWidth-1:PageWidth/2],
+        x[PageWidth-1:PageWidth/2] == y[PageWidth-1:PageWidth/2],
+        x[PageWidth/2-1:0] <= y[PageWidth/2-1:0]
+      };
+    end
+  endfunction
+
+  function automatic page_le;
+    input [2:0] parts;
+    begin
+      page_le = parts[2] || (parts[1] && parts[0]);
+    end
+  endfunction
+
+  reg [           2:0] state_reg;
+  reg [           2:0] check_step_reg;
+  reg [           4:0] guard_reg;
+  reg [           3:0] flip_age_reg;
+  reg                  live_epoch_reg;
+  reg                  refused_reg;
+  reg [          15:0] commits_done_reg;
+  reg [ScopeWidth-1:0] dirty_reg;
+  reg [ScopeWidth-1:0] affected_reg;
+
+  // Scope of the pending changes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dirty_reg <= {ScopeWidth{1'b0}};
+    end else if (state_reg == StateFlip) begin
+      dirty_reg <= {ScopeWidth{1'b0}};
+    end else if (shadow_write) begin
+      dirty_reg <= dirty_reg | shadow_scope;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      affected_reg <= {ScopeWidth{1'b0}};
+    end else if (commit_start) begin
+      affected_reg <= dirty_reg;
+    end
+  end
+
+  wire [`IPN_WINDOWS-1:0] host_affected;
+  wire [`IPN_WINDOWS-1:0] secure_affected;
+  wire                    holding;
+
+  assign host_affected[`IPN_WIN_DIRECT] = affected_reg[`IPN_SCOPE_HOST_DIRECT] ||
+      affected_reg[`IPN_SCOPE_ALL];
+  assign host_affected[`IPN_WIN_LUT] = affected_reg[`IPN_SCOPE_HOST_LUT] ||
+      affected_reg[`IPN_SCOPE_ALL];
+  assign secure_affected[`IPN_WIN_DIRECT] = affected_reg[`IPN_SCOPE_SECURE_DIRECT] ||
+      affected_reg[`IPN_SCOPE_ALL];
+  assign secure_affected[`IPN_WIN_LUT] = affected_reg[`IPN_SCOPE_SECURE_LUT] ||
+      affected_reg[`IPN_SCOPE_ALL];
+
+  assign holding = (state_reg == StateHold) || (state_reg == StateDrain) ||
+      (state_reg == StateCopy) || (state_reg == StateFlip);
+  assign host_hold = holding ? host_affected : {`IPN_WINDOWS{1'b0}};
+  assign secure_hold = holding ? secure_affected : {`IPN_WINDOWS{1'b0}};
+
+  // Lock check
+  reg                  window_open_reg;
+  reg  [PageWidth-1:0] window_first_reg;
+  reg  [PageWidth-1:0] window_last_reg;
+  reg                  stage_valid_reg;
+  reg                  stage_armed_reg;
+  reg                  stage_mismatch_reg;
+  reg  [          8:0] stage_parts_reg;
+  reg                  refuse_reg;
+
+  wire [SizeWidth-1:0] check_size;
+  wire                 check_size_ok;
+  wire [PageWidth-1:0] check_mask;
+  wire [          1:0] check_range;
+  wire                 check_issue;
+  wire                 range_enable;
+  wire [PageWidth-1:0] range_base;
+  wire [PageWidth-1:0] range_limit;
+  wire                 range_mismatch;
+  wire                 range_overlap;
+  wire                 check_decide;
+  wire                 commit_refused;
+
+  assign check_size = check_ctrl[3+:SizeWidth];
+  assign check_size_ok = (check_size >= `IPN_WIN_SIZE_MIN) && (check_size <= `IPN_WIN_SIZE_MAX);
+  assign check_mask = ~({PageWidth{1'b1}} << (check_size - 6'd12));
+
+  assign check_range = check_step_reg[1:0] - 2'd1;
+  assign check_issue = (state_reg == StateCheck) && (check_step_reg >= 3'd1) &&
+      (check_step_reg <= 3'd4);
+  assign range_enable = shadow_range_enable[check_range];
+  assign range_base = shadow_range_base[check_range*PageWidth+:PageWidth];
+  assign range_limit = shadow_range_limit[check_range*PageWidth+:PageWidth];
+  assign range_mismatch = (range_enable != live_range_enable[check_range]) ||
+      (range_base != live_range_base[check_range*PageWidth+:PageWidth]) ||
+      (range_limit != live_range_limit[check_range*PageWidth+:PageWidth]);
+
+  // Overlap of the window pages [first, last] with [base, limit]: first <= limit,
+  // base <= last, and base <= limit so that an inverted range counts as empty.
+  assign range_overlap = stage_armed_reg && page_le(
+      stage_parts_reg[8:6]
+  ) && page_le(
+      stage_parts_reg[5:3]
+  ) && page_le(
+      stage_parts_reg[2:0]
+  );
+
+  // The segment copy writes the inactive bank, so it waits until that bank has been out
+  // of use long enough. Every segment is checked while it is copied.
+  reg  seg_done_reg;
+  wire bank_free;
+
+  assign bank_free = (flip_age_reg >= BankGuard);
+  assign seg_copy_start = (state_reg == StateCheck) && (check_step_reg == 3'd0) && bank_free;
+  assign seg_copy_epoch = !live_epoch_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seg_done_reg <= 1'b0;
+    end else if (commit_start) begin
+      seg_done_reg <= 1'b0;
+    end else if (seg_copy_done) begin
+      seg_done_reg <= 1'b1;
+    end
+  end
+
+  assign check_decide = (state_reg == StateCheck) && (check_step_reg == CheckDecide) &&
+      seg_done_reg;
+  assign commit_refused = check_decide && lock && (refuse_reg || seg_scan_hit);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_open_reg    <= 1'b0;
+      window_first_reg   <= {PageWidth{1'b0}};
+      window_last_reg    <= {PageWidth{1'b0}};
+      stage_valid_reg    <= 1'b0;
+      stage_armed_reg    <= 1'b0;
+      stage_mismatch_reg <= 1'b0;
+      stage_parts_reg    <= 9'd0;
+      refuse_reg         <= 1'b0;
+    end else begin
+      if ((state_reg == StateCheck) && (check_step_reg == 3'd0)) begin
+        window_open_reg  <= check_ctrl[0] && (check_ctrl[1] || check_ctrl[2]) && check_size_ok;
+        window_first_reg <= check_target & ~check_mask;
+        window_last_reg  <= check_target | check_mask;
+      end
+
+      stage_valid_reg <= check_issue;
+      if (check_issue) begin
+        stage_armed_reg <= window_open_reg && range_enable;
+        stage_mismatch_reg <= range_mismatch;
+        stage_parts_reg <= {
+          page_le_parts(window_first_reg, range_limit),
+          page_le_parts(range_base, window_last_reg),
+          page_le_parts(range_base, range_limit)
+        };
+      end
+
+      if (commit_start) begin
+        refuse_reg <= 1'b0;
+      end else if (stage_valid_reg && (stage_mismatch_reg || range_overlap)) begin
+        refuse_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Drain
+  wire drained;
+
+  assign drained = ((host_win_busy & host_affected) == {`IPN_WINDOWS{1'b0}}) &&
+      ((secure_win_busy & secure_affected) == {`IPN_WINDOWS{1'b0}});
+
+  // Sequence
+  assign copy_enable = (state_reg == StateCopy) && (flip_age_reg >= BankGuard);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg        <= StateIdle;
+      check_step_reg   <= 3'd0;
+      guard_reg        <= 5'd0;
+      live_epoch_reg   <= 1'b0;
+      refused_reg      <= 1'b0;
+      commits_done_reg <= 16'd0;
+      flip_age_reg     <= BankGuard;
+    end else begin
+      if (state_reg == StateFlip) begin
+        flip_age_reg <= 4'd1;
+      end else if (flip_age_reg != 4'hF) begin
+        flip_age_reg <= flip_age_reg + 4'd1;
+      end
+
+      case (state_reg)
+        StateIdle: begin
+          if (commit_start) begin
+            state_reg      <= StateCheck;
+            check_step_reg <= 3'd0;
+          end
+        end
+        StateCheck: begin
+          if (check_decide) begin
+            if (commit_refused) begin
+              state_reg   <= StateIdle;
+              refused_reg <= 1'b1;
+            end else begin
+              state_reg <= StateHold;
+              guard_reg <= DrainGuard;
+            end
+          end else if ((check_step_reg != CheckDecide) &&
+                       ((check_step_reg != 3'd0) || bank_free)) begin
+            check_step_reg <= check_step_reg + 3'd1;
+          end
+        end
+        StateHold: begin
+          if (guard_reg == 5'd0) begin
+            state_reg <= StateDrain;
+          end else begin
+            guard_reg <= guard_reg - 5'd1;
+          end
+        end
+        StateDrain: begin
+          if (drained) begin
+            state_reg <= StateCopy;
+          end
+        end
+        StateCopy: begin
+          if (copy_enable) begin
+            state_reg <= StateFlip;
+          end
+        end
+        StateFlip: begin
+          state_reg        <= StateIdle;
+          live_epoch_reg   <= !live_epoch_reg;
+          refused_reg      <= 1'b0;
+          commits_done_reg <= commits_done_reg + 16'd1;
+        end
+        default: state_reg <= StateIdle;
+      endcase
+    end
+  end
+
+  assign live_epoch    = live_epoch_reg;
+  assign busy          = (state_reg != StateIdle);
+  assign refused       = refused_reg;
+  assign commits_done  = commits_done_reg;
+  assign done_event    = (state_reg == StateFlip);
+  assign refused_event = commit_refused;
+
+endmodule
