@@ -20,7 +20,7 @@ module ipn_cpl_return (
     input wire                         head_sync,
     input wire                         head_present,
     input wire [   `IPN_GRANULE_W-1:0] head_granule,
-    input wire [                  5:0] head_addr_dw,
+    input wire [`IPN_GRANULE_DW_W-1:0] head_addr_dw,
     input wire [                  1:0] head_first_byte,
     input wire [         `IPN_LEN_W:0] head_length,
     input wire [ `IPN_REQ_BYTES_W-1:0] head_bytes,
@@ -35,8 +35,8 @@ module ipn_cpl_return (
     input wire [`IPN_REQ_SERIAL_W-1:0] head_serial,
     input wire [       `IPN_SEQ_W-1:0] head_stamp,
     input wire                         head_poison,
-    input wire [                  6:0] head_poison_lo,
-    input wire [                  6:0] head_poison_hi,
+    input wire [ `IPN_PIECE_ROW_W-1:0] head_poison_lo,
+    input wire [ `IPN_PIECE_ROW_W-1:0] head_poison_hi,
     input wire [       `IPN_RID_W-1:0] head_requester_id,
     input wire [       `IPN_TAG_W-1:0] head_orig_tag,
     input wire [        `IPN_TC_W-1:0] head_tc,
@@ -46,9 +46,9 @@ module ipn_cpl_return (
     input wire                         head_last,
     input wire                         head_dead,
 
-    output wire       close_valid,
-    output wire [8:0] close_mark,
-    output wire [8:0] sent_count,
+    output wire                         close_valid,
+    output wire [`IPN_RCPL_COUNT_W-1:0] close_mark,
+    output wire [`IPN_RCPL_COUNT_W-1:0] sent_count,
 
     output wire                             rcpl_valid,
     input  wire                             rcpl_ready,
@@ -75,6 +75,16 @@ module ipn_cpl_return (
 );
 
   localparam integer BytesW = `IPN_REQ_BYTES_W;
+  localparam integer DwW = BytesW - 2;
+  localparam integer AddrDwW = `IPN_GRANULE_DW_W;
+  localparam integer LaneW = `IPN_DW_LANE_W;
+  localparam integer RowW = `IPN_PIECE_ROW_W;
+  localparam integer CountW = `IPN_RCPL_COUNT_W;
+  // The read completion boundary of 128 bytes, in DWs
+  localparam integer RcbDwW = 5;
+  localparam reg [DwW-1:0] Mps128Dw = 128 / 4;
+  localparam reg [DwW-1:0] Mps256Dw = 256 / 4;
+  localparam integer Header3W = 3 * 32;
   localparam reg [1:0] StatusNone = 2'd0;
   localparam reg [1:0] StatusUr = 2'd1;
   localparam reg [1:0] StatusAbort = 2'd3;
@@ -86,8 +96,8 @@ module ipn_cpl_return (
   reg discard_reg;
   reg [`IPN_REQ_SERIAL_W-1:0] discard_serial_reg;
   reg offer_reg;
-  reg [8:0] accepted_reg;
-  reg [8:0] sent_reg;
+  reg [CountW-1:0] accepted_reg;
+  reg [CountW-1:0] sent_reg;
 
   // Offer registers
   reg [`IPN_CPL_STATUS_W-1:0] offer_status_reg;
@@ -110,8 +120,8 @@ module ipn_cpl_return (
   reg [BytesW-1:0] offer_consumed_reg;
   reg offer_epoch_reg;
 
-  reg [BytesW-3:0] position_reg;
-  reg [BytesW-3:0] offer_position_reg;
+  reg [DwW-1:0] position_reg;
+  reg [DwW-1:0] offer_position_reg;
   reg [`IPN_MPS_W-1:0] mps_reg;
 
   always @(posedge clk) begin
@@ -126,19 +136,27 @@ module ipn_cpl_return (
   // offset only counts while nothing has been returned. While an offer waits, the plan
   // starts from the position after it and counts only if the offer is taken in that cycle,
   // so offers of one piece come every other cycle and rcpl_ready only gates the plan.
+  // The plan's start is kept in registers of its own, equal to the offer's end while an offer
+  // waits and to the engine's position otherwise, so the plan starts from a register.
   wire continue_piece = accept & ~accept_close;
-  wire [BytesW-3:0] plan_position = offer_reg ? offer_position_reg : position_reg;
-  wire [BytesW-1:0] plan_consumed = offer_reg ? offer_consumed_reg : consumed_reg;
+  reg [DwW-1:0] plan_position_reg;
+  reg [BytesW-1:0] plan_consumed_reg;
+  wire [DwW-1:0] plan_position = plan_position_reg;
+  wire [BytesW-1:0] plan_consumed = plan_consumed_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BytesW-1:0] arrived = {{(BytesW - 2) {1'b0}}, head_first_byte} + head_received;
-  wire [BytesW-3:0] length_dw = {{(BytesW - 3 - `IPN_LEN_W) {1'b0}}, head_length};
-  wire [BytesW-3:0] arrived_dw = head_complete ? length_dw : arrived[BytesW-1:2];
-  wire [BytesW-3:0] in_granule = plan_position + {{(BytesW - 8) {1'b0}}, head_addr_dw};
-  wire [BytesW-3:0] mps_dw = (mps_reg == `IPN_MPS_128) ? 11'd32 : 11'd64;
-  wire [BytesW-3:0] boundary = plan_position + mps_dw - {6'd0, in_granule[4:0]};
-  wire [BytesW-3:0] cut_end = (boundary < length_dw) ? boundary : length_dw;
+  wire [DwW-1:0] length_dw = {{(DwW - 1 - `IPN_LEN_W) {1'b0}}, head_length};
+  wire [DwW-1:0] arrived_dw = head_complete ? length_dw : arrived[BytesW-1:2];
+  wire [DwW-1:0] in_granule = plan_position + {{(DwW - AddrDwW) {1'b0}}, head_addr_dw};
+  wire [DwW-1:0] mps_dw = (mps_reg == `IPN_MPS_128) ? Mps128Dw : Mps256Dw;
+  wire [DwW-1:0] boundary = plan_position + mps_dw -
+      {{(DwW - RcbDwW) {1'b0}}, in_granule[RcbDwW-1:0]};
+  wire boundary_past_end = (boundary >= length_dw);
+  wire [DwW-1:0] cut_end = boundary_past_end ? length_dw : boundary;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire cut_ready = (plan_position < length_dw) & (cut_end <= arrived_dw);
+  // The cut is ready when either bound of its end has arrived
+  wire cut_ready = (plan_position < length_dw) &
+      ((boundary <= arrived_dw) | (length_dw <= arrived_dw));
   wire finished = head_complete & (plan_consumed == head_bytes);
   // Once a request has ended, the status of its first failure goes out at the first piece
   // whose data cannot be returned, without waiting for data still in flight
@@ -168,9 +186,9 @@ module ipn_cpl_return (
   reg plan_plain_close_reg;
   reg plan_failure_reg;
   reg [1:0] plan_status_reg;
-  reg [BytesW-3:0] plan_cut_end_reg;
+  reg [DwW-1:0] plan_cut_end_reg;
   reg plan_cut_is_end_reg;
-  reg [BytesW-3:0] plan_in_granule_reg;
+  reg [DwW-1:0] plan_in_granule_reg;
   reg plan_other_request_reg;
 
   assign accept       = rcpl_valid & rcpl_ready;
@@ -201,42 +219,43 @@ module ipn_cpl_return (
     plan_failure_reg       <= ~quiet & ~head_dead & ~cut_ready & ~finished & failed;
     plan_status_reg        <= status_out;
     plan_cut_end_reg       <= cut_end;
-    plan_cut_is_end_reg    <= (cut_end == length_dw);
+    plan_cut_is_end_reg    <= boundary_past_end;
     plan_in_granule_reg    <= in_granule;
     plan_other_request_reg <= ~discard_match;
   end
 
   // Fields of the offer. The rows of the offer are compared with the poisoned rows here,
   // off the plan's longer path.
-  wire [6:0] row_lo = plan_in_granule_reg[10:4];
-  wire [6:0] row_hi;
+  wire [RowW-1:0] row_lo = plan_in_granule_reg[LaneW+RowW-1:LaneW];
+  wire [RowW-1:0] row_hi;
   wire poisoned = head_poison & (row_lo <= head_poison_hi) & (row_hi >= head_poison_lo);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [BytesW-3:0] end_in_granule = plan_cut_end_reg + {{(BytesW - 8) {1'b0}}, head_addr_dw} -
-      11'd1;
-  wire [BytesW-3:0] cut_dws = plan_cut_end_reg - position_reg;
+  wire [DwW-1:0] end_in_granule = plan_cut_end_reg + {{(DwW - AddrDwW) {1'b0}}, head_addr_dw} -
+      {{(DwW - 1) {1'b0}}, 1'b1};
+  wire [DwW-1:0] cut_dws = plan_cut_end_reg - position_reg;
   wire [BytesW-1:0] request_left = head_remaining - consumed_reg;
   wire [BytesW-1:0] end_consumed = plan_cut_is_end_reg ? head_bytes :
       ({plan_cut_end_reg, 2'b00} - {{(BytesW - 2) {1'b0}}, head_first_byte});
   /* verilator lint_on UNUSEDSIGNAL */
-  assign row_hi = end_in_granule[10:4];
+  assign row_hi = end_in_granule[LaneW+RowW-1:LaneW];
 
   // Only the request's first byte may sit inside a DW. The one-DW last piece of a request
   // carries the Last DW BE as its First DW BE, but its data continues the request at a DW.
-  wire [1:0] lead_bytes = (head_first & (position_reg == {(BytesW - 2) {1'b0}})) ?
-      head_first_byte : 2'b00;
-  wire [`IPN_LADDR_W-1:0] lower_addr = {plan_in_granule_reg[4:0], lead_bytes};
-  wire [`IPN_CBUF_ROW_W-1:0] first_row = {head_granule, 2'b00} + {2'b00, plan_in_granule_reg[10:4]};
+  wire [1:0] lead_bytes = (head_first & (position_reg == {DwW{1'b0}})) ? head_first_byte : 2'b00;
+  wire [`IPN_LADDR_W-1:0] lower_addr = {plan_in_granule_reg[`IPN_LADDR_W-3:0], lead_bytes};
+  wire [`IPN_CBUF_ROW_W-1:0] first_row = {head_granule, {(AddrDwW - LaneW) {1'b0}}} +
+      {{(`IPN_CBUF_ROW_W - RowW) {1'b0}}, plan_in_granule_reg[LaneW+RowW-1:LaneW]};
+  wire close_any = quiet_close | plain_close | accept_close;
 
-  assign close_valid = quiet_close | plain_close | accept_close;
-  assign close_mark  = accepted_reg + {8'd0, accept};
+  assign close_valid = close_any;
+  assign close_mark  = accepted_reg + {{(CountW - 1) {1'b0}}, accept};
   assign sent_count  = sent_reg;
 
   always @(posedge clk) begin
     if (!x_rst_n) begin
       offer_reg    <= 1'b0;
       consumed_reg <= {BytesW{1'b0}};
-      position_reg <= {(BytesW - 2) {1'b0}};
+      position_reg <= {DwW{1'b0}};
       discard_reg  <= 1'b0;
     end else begin
       if (offer_new) begin
@@ -244,9 +263,9 @@ module ipn_cpl_return (
       end else if (accept) begin
         offer_reg <= 1'b0;
       end
-      if (quiet_close | plain_close | accept_close) begin
+      if (close_any) begin
         consumed_reg <= {BytesW{1'b0}};
-        position_reg <= {(BytesW - 2) {1'b0}};
+        position_reg <= {DwW{1'b0}};
       end else if (accept) begin
         consumed_reg <= offer_consumed_reg;
         position_reg <= offer_position_reg;
@@ -262,14 +281,14 @@ module ipn_cpl_return (
   // Builder's sent pulses. A reset of X drops everything the builder had taken.
   always @(posedge clk) begin
     if (!rst_n) begin
-      accepted_reg <= 9'd0;
-      sent_reg     <= 9'd0;
+      accepted_reg <= {CountW{1'b0}};
+      sent_reg     <= {CountW{1'b0}};
     end else begin
-      accepted_reg <= accepted_reg + {8'd0, accept};
+      accepted_reg <= close_mark;
       if (!req_rst_n) begin
         sent_reg <= accepted_reg;
       end else if (rcpl_sent) begin
-        sent_reg <= sent_reg + 9'd1;
+        sent_reg <= sent_reg + {{(CountW - 1) {1'b0}}, 1'b1};
       end
     end
   end
@@ -289,15 +308,16 @@ module ipn_cpl_return (
       offer_position_reg     <= plan_cut_end_reg;
       discard_serial_reg     <= head_serial;
       if (offer_data) begin
-        offer_status_reg       <= `IPN_CPL_SC;
-        offer_length_reg       <= cut_dws[`IPN_RCPL_LEN_W-1:0];
-        offer_credits_reg      <= cut_dws[`IPN_RCPL_DATA_CRED_W+1:2] + {4'd0, cut_dws[1:0] != 2'd0};
-        offer_poison_reg       <= poisoned;
-        offer_stamped_reg      <= ~head_attr[`IPN_ATTR_RO];
-        offer_abort_reg        <= 1'b0;
-        offer_closes_reg       <= plan_cut_is_end_reg;
+        offer_status_reg <= `IPN_CPL_SC;
+        offer_length_reg <= cut_dws[`IPN_RCPL_LEN_W-1:0];
+        offer_credits_reg      <= cut_dws[`IPN_RCPL_DATA_CRED_W+1:2] +
+            {{(`IPN_RCPL_DATA_CRED_W - 1) {1'b0}}, cut_dws[1:0] != 2'd0};
+        offer_poison_reg <= poisoned;
+        offer_stamped_reg <= ~head_attr[`IPN_ATTR_RO];
+        offer_abort_reg <= 1'b0;
+        offer_closes_reg <= plan_cut_is_end_reg;
         offer_ends_request_reg <= 1'b1;
-        offer_consumed_reg     <= end_consumed;
+        offer_consumed_reg <= end_consumed;
       end else begin
         offer_status_reg       <= (plan_status_reg == StatusUr) ? `IPN_CPL_UR : `IPN_CPL_CA;
         offer_length_reg       <= {`IPN_RCPL_LEN_W{1'b0}};
@@ -309,6 +329,26 @@ module ipn_cpl_return (
         offer_ends_request_reg <= head_last;
         offer_consumed_reg     <= consumed_reg;
       end
+    end
+  end
+
+  // Start of the next plan, following offer_reg, the offer's end and the position
+  wire offer_next = offer_new | (offer_reg & ~accept);
+  wire [DwW-1:0] position_next = close_any ? {DwW{1'b0}} : accept ? offer_position_reg :
+      position_reg;
+  wire [BytesW-1:0] consumed_next = close_any ? {BytesW{1'b0}} : accept ? offer_consumed_reg :
+      consumed_reg;
+  wire [DwW-1:0] offer_position_next = offer_new ? plan_cut_end_reg : offer_position_reg;
+  wire [BytesW-1:0] offer_consumed_next = !offer_new ? offer_consumed_reg :
+      offer_data ? end_consumed : consumed_reg;
+
+  always @(posedge clk) begin
+    if (!x_rst_n) begin
+      plan_position_reg <= {DwW{1'b0}};
+      plan_consumed_reg <= {BytesW{1'b0}};
+    end else begin
+      plan_position_reg <= offer_next ? offer_position_next : position_next;
+      plan_consumed_reg <= offer_next ? offer_consumed_next : consumed_next;
     end
   end
 
@@ -366,12 +406,12 @@ module ipn_cpl_return (
   // Only Y's ID reaches the read path, so the completer ID of this header is left zero
   always @(posedge clk) begin
     abort_header_reg <= {
-      32'd0,
+      {(`IPN_HDR_W - Header3W) {1'b0}},
       offer_requester_id_reg,
       offer_tag_reg,
       1'b0,
       offer_lower_addr_reg,
-      16'd0,
+      {`IPN_RID_W{1'b0}},
       `IPN_CPL_CA,
       1'b0,
       offer_byte_count_reg,
@@ -385,7 +425,7 @@ module ipn_cpl_return (
       1'b0,
       offer_attr_reg[1:0],
       2'b00,
-      10'd0
+      {`IPN_LEN_W{1'b0}}
     };
     abort_epoch_reg <= offer_epoch_reg;
   end

@@ -21,14 +21,15 @@ module ipn_cpl_timeout (
     input wire                  retire,
 
     // Issued pieces, written at the tail
-    input wire                   alloc_valid,
-    input wire [`IPN_ADDR_W-1:0] alloc_addr,
-    input wire [ `IPN_LEN_W-1:0] alloc_length,
-    input wire [  `IPN_BE_W-1:0] alloc_first_be,
-    input wire [  `IPN_BE_W-1:0] alloc_last_be,
-    input wire [  `IPN_TC_W-1:0] alloc_tc,
-    input wire [`IPN_ATTR_W-1:0] alloc_attr,
-    input wire                   alloc_epoch,
+    input wire                         alloc_valid,
+    input wire [      `IPN_ADDR_W-1:0] alloc_addr,
+    input wire [       `IPN_LEN_W-1:0] alloc_length,
+    input wire [        `IPN_BE_W-1:0] alloc_first_be,
+    input wire [        `IPN_BE_W-1:0] alloc_last_be,
+    input wire [        `IPN_TC_W-1:0] alloc_tc,
+    input wire [      `IPN_ATTR_W-1:0] alloc_attr,
+    input wire                         alloc_epoch,
+    input wire [`IPN_REQ_SERIAL_W-1:0] alloc_serial,
 
     // Entry at the walker
     output wire [  `IPN_PIECE_W:0] walk_ptr,
@@ -40,10 +41,12 @@ module ipn_cpl_timeout (
     input  wire                    walk_busy,
     input  wire                    hold,
 
-    output wire                  walk_timeout,
-    output wire                  walk_release,
-    output wire                  quarantine_valid,
-    output wire [`IPN_TAG_W-1:0] quarantine_tag,
+    output wire                         walk_timeout,
+    // Serial of the piece at the walker, valid with walk_timeout
+    output wire [`IPN_REQ_SERIAL_W-1:0] walk_serial,
+    output wire                         walk_release,
+    output wire                         quarantine_valid,
+    output wire [       `IPN_TAG_W-1:0] quarantine_tag,
 
     output wire                  ev_timeout_valid,
     output wire [`IPN_HDR_W-1:0] ev_timeout_header,
@@ -52,7 +55,9 @@ module ipn_cpl_timeout (
 
   localparam integer IndexW = `IPN_PIECE_W;
   localparam integer IssueW = `IPN_ADDR_W + `IPN_LEN_W + 2 * `IPN_BE_W + `IPN_TC_W +
-      `IPN_ATTR_W + 1;
+      `IPN_ATTR_W + 1 + `IPN_REQ_SERIAL_W;
+  localparam integer IdPadW = `IPN_RID_W - `IPN_BUS_W - `IPN_DEVICE_W;
+  localparam integer Header3W = 3 * 32;
 
   reg [IndexW:0] walk_reg;
   reg [`IPN_US_W-1:0] issue_reg;
@@ -69,7 +74,8 @@ module ipn_cpl_timeout (
   wire release_flushed = held & ~waiting;
 
   // The completion wins over its timeout: a piece with a completion in intake waits
-  wire timeout = waiting & expired_reg & (expired_at_reg == walk_reg) & ~walk_busy & ~hold;
+  wire timeout_due = waiting & expired_reg & (expired_at_reg == walk_reg) & ~walk_busy;
+  wire timeout = timeout_due & ~hold;
   wire release_tag = release_flushed | timeout;
   wire step = live & (~held | release_tag);
 
@@ -114,6 +120,8 @@ module ipn_cpl_timeout (
   assign quarantine_tag   = quarantine_tag_reg;
 
   // Pieces as issued, read at the walker
+  // A timeout needs the walker on its piece for two cycles, so the read made in the cycle
+  // before already shows that piece and its serial.
   wire [IssueW-1:0] issue_word;
 
   ipn_ram_1r1w #(
@@ -124,7 +132,14 @@ module ipn_cpl_timeout (
       .wr_en(alloc_valid),
       .wr_addr(tail[IndexW-1:0]),
       .wr_data({
-        alloc_addr, alloc_length, alloc_first_be, alloc_last_be, alloc_tc, alloc_attr, alloc_epoch
+        alloc_addr,
+        alloc_length,
+        alloc_first_be,
+        alloc_last_be,
+        alloc_tc,
+        alloc_attr,
+        alloc_epoch,
+        alloc_serial
       }),
       .rd_en(1'b1),
       .rd_addr(walk_index),
@@ -151,7 +166,7 @@ module ipn_cpl_timeout (
   wire                   issue_epoch;
 
   assign {issue_addr, issue_length, issue_first_be, issue_last_be, issue_tc, issue_attr,
-          issue_epoch} = issue_word;
+          issue_epoch, walk_serial} = issue_word;
 
   wire issue_4dw = (issue_addr[63:32] != 32'd0);
   wire [31:0] issue_dw0 = {
@@ -168,13 +183,13 @@ module ipn_cpl_timeout (
     issue_length
   };
   wire [31:0] issue_dw1 = {
-    cpl_cfg_bus, cpl_cfg_device, 3'b000, quarantine_tag_reg, issue_last_be, issue_first_be
+    cpl_cfg_bus, cpl_cfg_device, {IdPadW{1'b0}}, quarantine_tag_reg, issue_last_be, issue_first_be
   };
 
   assign ev_timeout_valid = timeout_reg;
   assign ev_timeout_header = issue_4dw ?
       {issue_addr[31:0], issue_addr[63:32], issue_dw1, issue_dw0} :
-      {32'd0, issue_addr[31:0], issue_dw1, issue_dw0};
+      {{(`IPN_HDR_W - Header3W) {1'b0}}, issue_addr[31:0], issue_dw1, issue_dw0};
   assign ev_timeout_epoch = issue_epoch;
 
 endmodule

@@ -85,14 +85,21 @@ module ipn_splitter (
 );
 
   localparam integer DwWidth = `IPN_LEN_W + 1;
+  // DW offset inside the largest MRRS block of 4096 bytes
   localparam integer OffsetWidth = 10;
   localparam integer BytesWidth = `IPN_REQ_BYTES_W;
   localparam integer GranWidth = `IPN_MAX_PIECE_GRANULES_W;
-  localparam integer HighWidth = `IPN_ADDR_W - 12;
+  localparam integer HighWidth = `IPN_ADDR_W - OffsetWidth - 2;
   localparam integer CountWidth = `IPN_NPQ_IDX_W + 1;
   localparam integer CutWidth = `IPN_LEN_W + 1 + 2 * `IPN_BE_W + GranWidth + BytesWidth +
       OffsetWidth + DwWidth + 2 + 2 * `IPN_BE_W;
-  localparam reg [`IPN_MRRS_W-1:0] MrrsLargest = 3'd5;
+  localparam reg [`IPN_MRRS_W-1:0] MrrsLargest = 5;
+  localparam reg [DwWidth-1:0] OneDw = 1;
+  localparam reg [DwWidth-1:0] MaxReadDws = 1 << `IPN_LEN_W;
+  localparam reg [BytesWidth-1:0] OneByte = 1;
+  localparam reg [BytesWidth-1:0] ThreeBytes = 3;
+  localparam integer GranuleDwW = `IPN_GRANULE_DW_W;
+  localparam reg [DwWidth-1:0] GranuleDwsLess1 = (1 << GranuleDwW) - 1;
 
   // ------------------------------------------------------------------
   // Byte counts of the PCI Express Base Specification, section 2.2.9
@@ -120,15 +127,16 @@ module ipn_splitter (
   function automatic [BytesWidth-1:0] read_bytes(input reg [DwWidth-1:0] dws,
                                                  input reg [`IPN_BE_W-1:0] first_be,
                                                  input reg [`IPN_BE_W-1:0] last_be);
-    if (dws == 11'd1) begin
-      if (first_be == 4'd0) begin
-        read_bytes = 13'd1;
+    if (dws == OneDw) begin
+      if (first_be == {`IPN_BE_W{1'b0}}) begin
+        read_bytes = OneByte;
       end else begin
-        read_bytes = {11'd0, last_enabled(first_be)} - {11'd0, first_enabled(first_be)} + 13'd1;
+        read_bytes = {{(BytesWidth - 2) {1'b0}}, last_enabled(first_be)} -
+            {{(BytesWidth - 2) {1'b0}}, first_enabled(first_be)} + OneByte;
       end
     end else begin
-      read_bytes = {dws, 2'b00} - {11'd0, first_enabled(first_be)} - 13'd3 +
-          {11'd0, last_enabled(last_be)};
+      read_bytes = {dws, 2'b00} - {{(BytesWidth - 2) {1'b0}}, first_enabled(first_be)} -
+          ThreeBytes + {{(BytesWidth - 2) {1'b0}}, last_enabled(last_be)};
     end
   endfunction
 
@@ -140,41 +148,54 @@ module ipn_splitter (
       input reg [OffsetWidth-1:0] offset, input reg [DwWidth-1:0] left, input reg first,
       input reg [`IPN_BE_W-1:0] first_be, input reg [`IPN_BE_W-1:0] last_be,
       input reg [`IPN_MRRS_W-1:0] mrrs);
-    reg [`IPN_MRRS_W-1:0] size;
-    reg [OffsetWidth-1:0] block_mask;
-    reg [    DwWidth-1:0] room;
-    reg [    DwWidth-1:0] dws;
-    reg                   last;
-    reg [  `IPN_BE_W-1:0] piece_first;
-    reg [  `IPN_BE_W-1:0] piece_last;
-    // only the granule bits of the sum are kept
+    reg [         `IPN_MRRS_W-1:0] size;
+    reg [         OffsetWidth-1:0] block_mask;
+    reg [             DwWidth-1:0] room;
+    // a length of 1024 DWs is sent as 0
     /* verilator lint_off UNUSEDSIGNAL */
-    reg [  GranWidth+5:0] granule_sum;
+    reg [             DwWidth-1:0] dws;
     /* verilator lint_on UNUSEDSIGNAL */
-    reg [ BytesWidth-1:0] remaining;
-    reg [  `IPN_BE_W-1:0] rest_first;
-    reg [  `IPN_BE_W-1:0] rest_last;
+    reg                            last;
+    reg                            one_dw;
+    reg [           `IPN_BE_W-1:0] piece_first;
+    reg [           `IPN_BE_W-1:0] piece_last;
+    // only the granule bits of the sums are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [GranWidth+GranuleDwW-1:0] granules_to_end;
+    reg [GranWidth+GranuleDwW-1:0] granules_to_block;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [           GranWidth-1:0] granules;
+    reg [          BytesWidth-1:0] remaining;
+    reg [           `IPN_BE_W-1:0] rest_first;
+    reg [           `IPN_BE_W-1:0] rest_last;
     begin
       size = (mrrs > MrrsLargest) ? MrrsLargest : mrrs;
-      block_mask = 10'h3FF >> (MrrsLargest - size);
-      room = {1'b0, ~offset & block_mask} + 11'd1;
+      block_mask = {OffsetWidth{1'b1}} >> (MrrsLargest - size);
+      room = {1'b0, ~offset & block_mask} + OneDw;
       last = left <= room;
       dws = last ? left : room;
 
-      // a one-DW piece carries its only byte enables as First DW BE
-      piece_first = first ? first_be : (last && (dws == 11'd1)) ? last_be : 4'hF;
-      piece_last = (dws == 11'd1) ? 4'h0 : last ? last_be : 4'hF;
+      // Everything that follows the compare is formed for both outcomes and picked by it
+      one_dw = last ? (left == OneDw) : (room == OneDw);
+      granules_to_end = {{(DwWidth - GranuleDwW) {1'b0}}, offset[GranuleDwW-1:0]} + left +
+          GranuleDwsLess1;
+      granules_to_block = {{(DwWidth - GranuleDwW) {1'b0}}, offset[GranuleDwW-1:0]} + room +
+          GranuleDwsLess1;
+      granules = last ? granules_to_end[GranWidth+GranuleDwW-1:GranuleDwW] :
+          granules_to_block[GranWidth+GranuleDwW-1:GranuleDwW];
 
-      granule_sum = {5'd0, offset[5:0]} + dws + 11'd63;
+      // a one-DW piece carries its only byte enables as First DW BE
+      piece_first = first ? first_be : (last && one_dw) ? last_be : {`IPN_BE_W{1'b1}};
+      piece_last = one_dw ? {`IPN_BE_W{1'b0}} : last ? last_be : {`IPN_BE_W{1'b1}};
 
       if (first) begin
         remaining = read_bytes(left, first_be, last_be);
       end else begin
-        remaining = {left, 2'b00} - 13'd3 + {11'd0, last_enabled(last_be)};
+        remaining = {left, 2'b00} - ThreeBytes + {{(BytesWidth - 2) {1'b0}}, last_enabled(last_be)};
       end
 
-      rest_first = first ? first_be : (left == 11'd1) ? last_be : 4'hF;
-      rest_last = (left == 11'd1) ? 4'h0 : last_be;
+      rest_first = first ? first_be : (left == OneDw) ? last_be : {`IPN_BE_W{1'b1}};
+      rest_last = (left == OneDw) ? {`IPN_BE_W{1'b0}} : last_be;
 
       // The next position is only used when the piece fills its block, so it is taken
       // from the room alone and stays off the compare
@@ -183,7 +204,7 @@ module ipn_splitter (
         last,
         piece_first,
         piece_last,
-        granule_sum[GranWidth+5:6],
+        granules,
         remaining,
         offset + room[OffsetWidth-1:0],
         left - room,
@@ -197,34 +218,30 @@ module ipn_splitter (
   // ------------------------------------------------------------------
   // Registered inputs
 
-  reg                         bus_master_reg;
-  reg                         containment_reg;
-  reg                         cpl_rst_n_reg;
-  reg [      `IPN_MRRS_W-1:0] mrrs_reg;
-  reg [       `IPN_SEQ_W-1:0] retire_reg;
-  reg [       `IPN_SEQ_W-1:0] arrival_reg;
-  reg                         end_valid_reg;
-  reg [`IPN_REQ_SERIAL_W-1:0] end_serial_reg;
+  reg                   bus_master_reg;
+  reg                   containment_reg;
+  reg                   cpl_rst_n_reg;
+  reg [`IPN_MRRS_W-1:0] mrrs_reg;
+  reg [ `IPN_SEQ_W-1:0] retire_reg;
+  reg [ `IPN_SEQ_W-1:0] arrival_reg;
+  reg                   end_hit_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       bus_master_reg  <= 1'b0;
       containment_reg <= 1'b0;
       cpl_rst_n_reg   <= 1'b0;
-      end_valid_reg   <= 1'b0;
     end else begin
       bus_master_reg  <= cpl_cfg_bus_master_en;
       containment_reg <= containment;
       cpl_rst_n_reg   <= cpl_rst_n;
-      end_valid_reg   <= end_valid;
     end
   end
 
   always @(posedge clk) begin
-    mrrs_reg       <= cpl_cfg_mrrs;
-    retire_reg     <= fwd_retire_count;
-    arrival_reg    <= fwd_arrival_count;
-    end_serial_reg <= end_serial;
+    mrrs_reg    <= cpl_cfg_mrrs;
+    retire_reg  <= fwd_retire_count;
+    arrival_reg <= fwd_arrival_count;
   end
 
   // A stamp holds its read while it lies between the retire and arrival counts
@@ -264,6 +281,7 @@ module ipn_splitter (
   reg                          fresh_reg;
   reg  [`IPN_REQ_SERIAL_W-1:0] next_serial_reg;
   reg  [       CountWidth-1:0] doomed_reg;
+  reg                          kill_held_reg;
 
   wire [       `IPN_LEN_W-1:0] cut_length;
   wire                         cut_last;
@@ -299,10 +317,10 @@ module ipn_splitter (
   wire advance;
   wire from_head;
 
-  assign end_match = end_valid_reg && (end_serial_reg == serial_reg) && offer_valid_reg;
+  assign end_match = end_hit_reg && offer_valid_reg;
   assign ended = end_match || ended_reg;
   assign doom_now = !cpl_rst_n_reg || containment_reg;
-  assign kill = !cpl_rst_n || doom_now || (doomed_reg != 0) || !bus_master_reg;
+  assign kill = !cpl_rst_n || kill_held_reg;
   assign tracker_room = free_pieces != 0;
   assign offer_ok = !kill && alloc_tag_valid && tracker_room &&
       (free_granules >= {{(`IPN_GRANULE_W + 1 - GranWidth) {1'b0}}, cut_granules});
@@ -325,24 +343,35 @@ module ipn_splitter (
   assign from_head = !offer_valid_reg || stop || (kill && unheld);
   assign head_pop = req_rst_n && advance && from_head && head_valid;
 
-  // Source of the next piece: the rest of this request or the queue head
+  // Source of the next piece: the rest of this request or the queue head. Both are cut and
+  // the source picks between the results, so the end of a request stays off the cutters.
   wire [DwWidth-1:0] head_left;
+  wire [OffsetWidth-1:0] head_offset;
   wire [OffsetWidth-1:0] source_offset;
   wire [DwWidth-1:0] source_left;
-  wire [`IPN_BE_W-1:0] source_first_be;
-  wire [`IPN_BE_W-1:0] source_last_be;
+  wire [CutWidth-1:0] head_cut;
+  wire [CutWidth-1:0] rest_cut;
   wire [CutWidth-1:0] next_cut;
   wire [CutWidth-1:0] again_cut;
 
-  assign head_left = (head_length == 0) ? 11'd1024 : {1'b0, head_length};
-  assign source_offset = from_head ? head_addr[11:2] : cut_next_offset;
+  assign head_left = (head_length == 0) ? MaxReadDws : {1'b0, head_length};
+  assign head_offset = head_addr[OffsetWidth+1:2];
+  assign source_offset = from_head ? head_offset : cut_next_offset;
   assign source_left = from_head ? head_left : cut_next_left;
-  assign source_first_be = from_head ? head_first_be : first_be_reg;
-  assign source_last_be = from_head ? head_last_be : last_be_reg;
-  assign next_cut = cut(
-      source_offset, source_left, from_head, source_first_be, source_last_be, mrrs_reg
-  );
+  assign head_cut = cut(head_offset, head_left, 1'b1, head_first_be, head_last_be, mrrs_reg);
+  assign rest_cut = cut(cut_next_offset, cut_next_left, 1'b0, first_be_reg, last_be_reg, mrrs_reg);
+  assign next_cut = from_head ? head_cut : rest_cut;
   assign again_cut = cut(offset_reg, left_reg, first_reg, first_be_reg, last_be_reg, mrrs_reg);
+
+  // End of the request on offer, compared a cycle ahead against the serial the stage will hold
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      end_hit_reg <= 1'b0;
+    end else begin
+      end_hit_reg <= end_valid &&
+          ((advance && from_head) ? (end_serial == next_serial_reg) : (end_serial == serial_reg));
+    end
+  end
 
   always @(posedge clk) begin
     if (!req_rst_n) begin
@@ -358,14 +387,22 @@ module ipn_splitter (
     end
   end
 
+  // The arbiter's ready only picks the last choice of the piece register
+  wire move_early = !offer_valid_reg || dead_fire || end_drop;
+  wire [CutWidth-1:0] cut_held = (!piece_valid && !fresh_reg) ? again_reg : cut_reg;
+  wire [CutWidth-1:0] cut_unissued = move_early ? next_cut : cut_held;
+
+  always @(posedge clk) begin
+    cut_reg <= issue ? next_cut : cut_unissued;
+  end
+
   always @(posedge clk) begin
     if (advance) begin
-      cut_reg    <= next_cut;
       offset_reg <= source_offset;
       left_reg   <= source_left;
       first_reg  <= from_head;
       if (from_head) begin
-        addr_high_reg    <= head_addr[`IPN_ADDR_W-1:12];
+        addr_high_reg    <= head_addr[`IPN_ADDR_W-1:OffsetWidth+2];
         first_be_reg     <= head_first_be;
         last_be_reg      <= head_last_be;
         requester_id_reg <= head_requester_id;
@@ -379,9 +416,6 @@ module ipn_splitter (
         serial_reg       <= next_serial_reg;
       end
     end else if (!piece_valid) begin
-      if (!fresh_reg) begin
-        cut_reg <= again_reg;
-      end
       stamp_ok_reg <= stamp_ok_reg || !stamp_blocked(stamp_reg);
     end
   end
@@ -415,13 +449,24 @@ module ipn_splitter (
     end
   end
 
+  wire [CountWidth-1:0] doomed_next = doom_now ? present - {{(CountWidth - 1) {1'b0}}, leave} :
+      (leave && (doomed_reg != 0)) ? doomed_reg - 1'b1 : doomed_reg;
+
   always @(posedge clk) begin
     if (!req_rst_n) begin
       doomed_reg <= {CountWidth{1'b0}};
-    end else if (doom_now) begin
-      doomed_reg <= present - {{(CountWidth - 1) {1'b0}}, leave};
-    end else if (leave && (doomed_reg != 0)) begin
-      doomed_reg <= doomed_reg - 1'b1;
+    end else begin
+      doomed_reg <= doomed_next;
+    end
+  end
+
+  // The registered part of the kill, formed from the next values of its registers
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_held_reg <= 1'b1;
+    end else begin
+      kill_held_reg <= !cpl_rst_n || containment || (req_rst_n && (doomed_next != 0)) ||
+          !cpl_cfg_bus_master_en;
     end
   end
 
@@ -445,7 +490,7 @@ module ipn_splitter (
   assign alloc_last_be = dead_fire ? cut_rest_last_be : cut_last_be;
   // The byte count is worked out after the piece register, off the cutting path
   assign alloc_bytes = dead_fire ? {BytesWidth{1'b0}} : read_bytes(
-      (cut_length == 0) ? 11'd1024 : {1'b0, cut_length}, cut_first_be, cut_last_be
+      (cut_length == 0) ? MaxReadDws : {1'b0, cut_length}, cut_first_be, cut_last_be
   );
   assign alloc_granules = dead_fire ? {GranWidth{1'b0}} : cut_granules;
   assign alloc_remaining = cut_remaining;

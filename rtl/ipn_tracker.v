@@ -64,7 +64,7 @@ module ipn_tracker (
     output wire                         head_sync,
     output wire                         head_present,
     output wire [   `IPN_GRANULE_W-1:0] head_granule,
-    output wire [                  5:0] head_addr_dw,
+    output wire [`IPN_GRANULE_DW_W-1:0] head_addr_dw,
     output wire [                  1:0] head_first_byte,
     output wire [         `IPN_LEN_W:0] head_length,
     output wire [ `IPN_REQ_BYTES_W-1:0] head_bytes,
@@ -79,8 +79,8 @@ module ipn_tracker (
     output wire [`IPN_REQ_SERIAL_W-1:0] head_serial,
     output wire [       `IPN_SEQ_W-1:0] head_stamp,
     output wire                         head_poison,
-    output wire [                  6:0] head_poison_lo,
-    output wire [                  6:0] head_poison_hi,
+    output wire [ `IPN_PIECE_ROW_W-1:0] head_poison_lo,
+    output wire [ `IPN_PIECE_ROW_W-1:0] head_poison_hi,
     output wire [       `IPN_RID_W-1:0] head_requester_id,
     output wire [       `IPN_TAG_W-1:0] head_orig_tag,
     output wire [        `IPN_TC_W-1:0] head_tc,
@@ -91,8 +91,8 @@ module ipn_tracker (
     output wire                         head_dead,
     output wire                         head_epoch,
     input  wire                         close_valid,
-    input  wire [                  8:0] close_mark,
-    input  wire [                  8:0] sent_count,
+    input  wire [`IPN_RCPL_COUNT_W-1:0] close_mark,
+    input  wire [`IPN_RCPL_COUNT_W-1:0] sent_count,
 
     output wire                       ev_cpl_valid,
     output wire [`IPN_ERR_TYPE_W-1:0] ev_cpl_err_type,
@@ -110,9 +110,13 @@ module ipn_tracker (
   localparam integer Pieces = `IPN_PIECES;
   localparam integer IndexW = `IPN_PIECE_W;
   localparam integer BytesW = `IPN_REQ_BYTES_W;
-  localparam integer ReturnW = `IPN_RID_W + `IPN_TAG_W + `IPN_TC_W + `IPN_ATTR_W + BytesW + 4;
+  localparam integer ReturnW = `IPN_RID_W + `IPN_TAG_W + `IPN_TC_W + `IPN_ATTR_W + BytesW +
+      `IPN_REQ_SERIAL_W + 4;
   localparam reg [IndexW:0] RingSize = `IPN_PIECES;
   localparam reg [`IPN_GRANULE_W:0] GranuleCount = `IPN_GRANULES;
+  localparam integer GranulePadW = `IPN_GRANULE_W + 1 - `IPN_MAX_PIECE_GRANULES_W;
+  localparam integer RowW = `IPN_PIECE_ROW_W;
+  localparam integer SerialW = `IPN_REQ_SERIAL_W;
   localparam reg [1:0] StatusNone = 2'd0;
   localparam reg [1:0] StatusUr = 2'd1;
   localparam reg [1:0] StatusCa = 2'd2;
@@ -137,7 +141,6 @@ module ipn_tracker (
   reg [IndexW:0] return_reg;
   reg [IndexW:0] retire_reg;
   reg [`IPN_GRANULE_W:0] gran_tail_reg;
-  reg [`IPN_GRANULE_W:0] gran_head_reg;
   reg [`IPN_GRANULE_W:0] free_granules_reg;
   reg [IndexW:0] free_pieces_reg;
   wire [IndexW-1:0] tail_index = tail_reg[IndexW-1:0];
@@ -157,20 +160,22 @@ module ipn_tracker (
   // Piece fields for intake, timeout and retire
   reg [`IPN_GRANULE_W-1:0] granule_reg[0:Pieces-1];
   reg [`IPN_MAX_PIECE_GRANULES_W-1:0] granules_reg[0:Pieces-1];
-  reg [5:0] addr_dw_reg[0:Pieces-1];
+  reg [`IPN_GRANULE_DW_W-1:0] addr_dw_reg[0:Pieces-1];
   reg [1:0] first_byte_reg[0:Pieces-1];
   reg [`IPN_LEN_W:0] length_reg[0:Pieces-1];
   reg [BytesW-1:0] bytes_reg[0:Pieces-1];
   reg [BytesW-1:0] received_reg[0:Pieces-1];
   reg [`IPN_US_W-1:0] issue_time_reg[0:Pieces-1];
   reg [`IPN_TAG_W-1:0] tag_reg[0:Pieces-1];
-  reg [`IPN_REQ_SERIAL_W-1:0] serial_reg[0:Pieces-1];
+  // Serials of all pieces in one word, so the compare of every piece with a mark takes
+  // fixed slices rather than reads of an array
+  reg [Pieces*SerialW-1:0] serials_reg;
   reg [1:0] request_status_reg[0:Pieces-1];
   reg [`IPN_SEQ_W-1:0] stamp_reg[0:Pieces-1];
-  reg [6:0] poison_lo_reg[0:Pieces-1];
-  reg [6:0] poison_hi_reg[0:Pieces-1];
+  reg [RowW-1:0] poison_lo_reg[0:Pieces-1];
+  reg [RowW-1:0] poison_hi_reg[0:Pieces-1];
   reg [1:0] status_reg[0:Pieces-1];
-  reg [8:0] close_mark_reg[0:Pieces-1];
+  reg [`IPN_RCPL_COUNT_W-1:0] close_mark_reg[0:Pieces-1];
 
   // Tag map
   reg [`IPN_TAGS-1:0] map_valid_reg;
@@ -182,9 +187,15 @@ module ipn_tracker (
   wire lookup_valid;
   wire [`IPN_TAG_W-1:0] lookup_tag;
   wire [IndexW-1:0] read_index;
+  wire [IndexW-1:0] insert_piece;
   wire commit_valid;
+  // Live check of the commit, which the intake keeps per context, seen by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire commit_live;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire commit_pass;
   wire [IndexW-1:0] commit_piece;
+  wire [Pieces-1:0] commit_onehot;
   wire [`IPN_TAG_W-1:0] commit_tag;
   wire commit_data;
   wire [`IPN_CPL_STATUS_W-1:0] commit_status;
@@ -192,9 +203,9 @@ module ipn_tracker (
   wire [BytesW-1:0] commit_received;
   wire [`IPN_SEQ_W-1:0] commit_stamp;
   wire commit_poison;
-  wire [6:0] commit_row_lo;
-  wire [6:0] commit_row_hi;
-  wire [Pieces-1:0] busy_pieces;
+  wire [RowW-1:0] commit_row_lo;
+  wire [RowW-1:0] commit_row_hi;
+  wire walk_intake_busy;
   wire [Pieces-1:0] ended_pieces;
   wire even_wr_en;
   wire [`IPN_CBUF_ROW_W-2:0] even_wr_addr;
@@ -204,8 +215,9 @@ module ipn_tracker (
   wire [`IPN_DATA_W-1:0] odd_wr_data;
 
   wire commit_matched = tag_held_reg[commit_piece] & (tag_reg[commit_piece] == commit_tag);
-  wire commit_live = waiting_reg[commit_piece] & (tag_reg[commit_piece] == commit_tag);
   wire commit_ok = commit_valid & commit_pass;
+  // Commit writes by the intake's one-hot copy of the head piece
+  wire [Pieces-1:0] commit_hits = commit_onehot & {Pieces{commit_ok}};
   wire commit_end_data = commit_ok & commit_data & commit_complete;
   wire commit_failure = commit_ok & ~commit_data;
   wire commit_free = commit_end_data | commit_failure;
@@ -248,11 +260,23 @@ module ipn_tracker (
   wire alloc_inherits = ~alloc_first & (last_ended_reg | mark_hits_alloc);
   wire [1:0] alloc_status = (mark_hits_alloc & mark_first_reg) ? mark_status_reg : last_status_reg;
 
-  wire [`IPN_REQ_SERIAL_W-1:0] commit_serial = serial_reg[commit_piece];
-  wire [`IPN_REQ_SERIAL_W-1:0] walk_serial = serial_reg[walk_index];
-  wire commit_first = ~ended_reg[commit_piece] &
-      ~(mark_valid_reg & (mark_serial_reg == commit_serial));
-  wire walk_first = ~ended_reg[walk_index] & ~(mark_valid_reg & (mark_serial_reg == walk_serial));
+  // Pieces of the request being marked, from the one compare per piece that the mark needs
+  // anyway. A request has ended, or ends now, when its piece shows either.
+  reg [Pieces-1:0] mark_hits;
+  reg [Pieces-1:0] ended_now;
+
+  always @(*) begin
+    for (e = 0; e < Pieces; e = e + 1) begin
+      mark_hits[e] = mark_valid_reg && (serials_reg[e*SerialW+:SerialW] == mark_serial_reg);
+    end
+    ended_now = ended_reg | mark_hits;
+  end
+
+  // The walker's serial comes with the issued piece from the timeout's RAM
+  wire [`IPN_REQ_SERIAL_W-1:0] commit_serial = serials_reg[commit_piece*SerialW+:SerialW];
+  wire [`IPN_REQ_SERIAL_W-1:0] walk_serial;
+  wire commit_first = ~ended_now[commit_piece];
+  wire walk_first = ~ended_now[walk_index];
   wire dead_failure = alloc_valid & alloc_dead & ~commit_failure & ~walk_timeout;
   wire fail_now = commit_failure | walk_timeout | dead_failure;
   wire [`IPN_REQ_SERIAL_W-1:0] fail_serial = commit_failure ? commit_serial :
@@ -294,11 +318,41 @@ module ipn_tracker (
   assign end_serial = end_serial_reg;
 
   // Retire at the head
+  // The close mark and the granules of the piece at the retire pointer are kept in
+  // registers, loaded from the entry that the pointer will show next, so the retire decision
+  // and the free count start from registers.
+  reg [`IPN_RCPL_COUNT_W-1:0] retire_mark_reg;
+  reg [`IPN_MAX_PIECE_GRANULES_W-1:0] retire_granules_reg;
   wire retire_ready = (retire_reg != return_reg) & ~tag_held_reg[retire_index];
-  wire [8:0] unsent = close_mark_reg[retire_index] - sent_count;
-  wire retire = retire_ready & ((unsent == 9'd0) | unsent[8]);
-  wire [`IPN_GRANULE_W:0] granules_in = alloc_piece ? {3'd0, alloc_granules} : 8'd0;
-  wire [`IPN_GRANULE_W:0] granules_out = retire ? {3'd0, granules_reg[retire_index]} : 8'd0;
+  wire [`IPN_RCPL_COUNT_W-1:0] unsent = retire_mark_reg - sent_count;
+  wire retire = retire_ready &
+      ((unsent == {`IPN_RCPL_COUNT_W{1'b0}}) | unsent[`IPN_RCPL_COUNT_W-1]);
+  wire [IndexW-1:0] retire_index_next = retire_index + 1'b1;
+  wire [`IPN_RCPL_COUNT_W-1:0] mark_at_next = (close_valid && return_index == retire_index_next) ?
+      close_mark : close_mark_reg[retire_index_next];
+  wire [`IPN_RCPL_COUNT_W-1:0] mark_at_same = (close_valid && return_index == retire_index) ?
+      close_mark : retire_mark_reg;
+  wire [`IPN_MAX_PIECE_GRANULES_W-1:0] granules_at_next =
+      (alloc_valid && tail_index == retire_index_next) ? alloc_granules :
+      granules_reg[retire_index_next];
+  wire [`IPN_MAX_PIECE_GRANULES_W-1:0] granules_at_same =
+      (alloc_valid && tail_index == retire_index) ? alloc_granules : retire_granules_reg;
+
+  always @(posedge clk) begin
+    retire_mark_reg     <= retire ? mark_at_next : mark_at_same;
+    retire_granules_reg <= retire ? granules_at_next : granules_at_same;
+  end
+
+  // Free counts
+  // The four outcomes of this cycle's issue and retirement are summed beside the retire
+  // decision and picked by it at the end.
+  wire [`IPN_GRANULE_W:0] granules_in = {{GranulePadW{1'b0}}, alloc_granules};
+  wire [`IPN_GRANULE_W:0] granules_out = {{GranulePadW{1'b0}}, retire_granules_reg};
+  wire [`IPN_GRANULE_W:0] free_after_out = free_granules_reg + granules_out;
+  wire [`IPN_GRANULE_W:0] free_after_in = free_granules_reg - granules_in;
+  wire [`IPN_GRANULE_W:0] free_after_both = free_after_out - granules_in;
+  wire [IndexW:0] pieces_after_out = free_pieces_reg + {{IndexW{1'b0}}, 1'b1};
+  wire [IndexW:0] pieces_after_in = free_pieces_reg - {{IndexW{1'b0}}, 1'b1};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -306,7 +360,6 @@ module ipn_tracker (
       return_reg        <= {(IndexW + 1) {1'b0}};
       retire_reg        <= {(IndexW + 1) {1'b0}};
       gran_tail_reg     <= {(`IPN_GRANULE_W + 1) {1'b0}};
-      gran_head_reg     <= {(`IPN_GRANULE_W + 1) {1'b0}};
       free_granules_reg <= GranuleCount;
       free_pieces_reg   <= RingSize;
     end else begin
@@ -314,18 +367,29 @@ module ipn_tracker (
         tail_reg <= tail_reg + 1'b1;
       end
       if (alloc_piece) begin
-        gran_tail_reg <= gran_tail_reg + {3'd0, alloc_granules};
+        gran_tail_reg <= gran_tail_reg + granules_in;
       end
       if (close_valid) begin
         return_reg <= return_reg + 1'b1;
       end
       if (retire) begin
-        retire_reg    <= retire_reg + 1'b1;
-        gran_head_reg <= gran_head_reg + {3'd0, granules_reg[retire_index]};
+        retire_reg <= retire_reg + 1'b1;
       end
-      free_granules_reg <= GranuleCount -
-          (gran_tail_reg + granules_in - gran_head_reg - granules_out);
-      free_pieces_reg <= RingSize - (tail_reg + {7'd0, alloc_valid} - retire_reg - {7'd0, retire});
+      case ({
+        alloc_piece, retire
+      })
+        2'b01:   free_granules_reg <= free_after_out;
+        2'b10:   free_granules_reg <= free_after_in;
+        2'b11:   free_granules_reg <= free_after_both;
+        default: free_granules_reg <= free_granules_reg;
+      endcase
+      case ({
+        alloc_valid, retire
+      })
+        2'b01:   free_pieces_reg <= pieces_after_out;
+        2'b10:   free_pieces_reg <= pieces_after_in;
+        default: free_pieces_reg <= free_pieces_reg;
+      endcase
     end
   end
 
@@ -335,13 +399,14 @@ module ipn_tracker (
   // Containment and a reset of Y end every waiting piece with CA. A piece whose completion
   // has fully arrived but not yet committed is ended only after that commit, so the
   // completion that arrived first wins.
-  reg [Pieces-1:0] flush_pending_reg;
-  reg [Pieces-1:0] flush_now;
+  reg  [Pieces-1:0] flush_pending_reg;
+  reg  [Pieces-1:0] flush_now;
+  wire [Pieces-1:0] flush_pieces = {Pieces{flush}} | flush_pending_reg;
 
   always @(*) begin
     for (e = 0; e < Pieces; e = e + 1) begin
-      flush_now[e] = (flush | flush_pending_reg[e]) & waiting_reg[e] & ~ended_pieces[e] &
-          ~(commit_end_data & (commit_piece == e[IndexW-1:0]));
+      flush_now[e] = flush_pieces[e] & waiting_reg[e] & ~ended_pieces[e] &
+          ~(commit_end_data & commit_onehot[e]);
     end
   end
 
@@ -362,17 +427,19 @@ module ipn_tracker (
         if (!req_rst_n) begin
           orphan_reg[e] <= 1'b1;
         end
-        if (mark_valid_reg && serial_reg[e] == mark_serial_reg) begin
+        if (mark_hits[e]) begin
           ended_reg[e] <= 1'b1;
         end
       end
-      if (commit_ok) begin
-        if (commit_free) begin
-          tag_held_reg[commit_piece] <= 1'b0;
-          waiting_reg[commit_piece]  <= 1'b0;
+      for (e = 0; e < Pieces; e = e + 1) begin
+        if (commit_hits[e]) begin
+          if (commit_free) begin
+            tag_held_reg[e] <= 1'b0;
+            waiting_reg[e]  <= 1'b0;
+          end
+          complete_reg[e] <= commit_end_data;
+          if (commit_poison) poison_reg[e] <= 1'b1;
         end
-        complete_reg[commit_piece] <= commit_end_data;
-        if (commit_poison) poison_reg[commit_piece] <= 1'b1;
       end
       if (walk_release) begin
         tag_held_reg[walk_index] <= 1'b0;
@@ -392,21 +459,23 @@ module ipn_tracker (
   // Fields
   always @(posedge clk) begin
     for (e = 0; e < Pieces; e = e + 1) begin
-      if (mark_valid_reg && mark_first_reg && serial_reg[e] == mark_serial_reg) begin
+      if (mark_hits[e] && mark_first_reg) begin
         request_status_reg[e] <= mark_status_reg;
       end
       if (flush_now[e]) status_reg[e] <= StatusAbort;
     end
-    if (commit_ok) begin
-      if (commit_data) begin
-        received_reg[commit_piece] <= commit_received;
-        stamp_reg[commit_piece]    <= commit_stamp;
-      end else begin
-        status_reg[commit_piece] <= (commit_status == `IPN_CPL_UR) ? StatusUr : StatusCa;
-      end
-      if (commit_poison) begin
-        if (!poison_reg[commit_piece]) poison_lo_reg[commit_piece] <= commit_row_lo;
-        poison_hi_reg[commit_piece] <= commit_row_hi;
+    for (e = 0; e < Pieces; e = e + 1) begin
+      if (commit_hits[e]) begin
+        if (commit_data) begin
+          received_reg[e] <= commit_received;
+          stamp_reg[e]    <= commit_stamp;
+        end else begin
+          status_reg[e] <= (commit_status == `IPN_CPL_UR) ? StatusUr : StatusCa;
+        end
+        if (commit_poison) begin
+          if (!poison_reg[e]) poison_lo_reg[e] <= commit_row_lo;
+          poison_hi_reg[e] <= commit_row_hi;
+        end
       end
     end
     if (walk_timeout) begin
@@ -418,14 +487,14 @@ module ipn_tracker (
     if (alloc_valid) begin
       granule_reg[tail_index] <= gran_tail_reg[`IPN_GRANULE_W-1:0];
       granules_reg[tail_index] <= alloc_granules;
-      addr_dw_reg[tail_index] <= alloc_addr[7:2];
+      addr_dw_reg[tail_index] <= alloc_addr[`IPN_GRANULE_DW_W+1:2];
       first_byte_reg[tail_index] <= alloc_dead ? alloc_addr[1:0] : first_enabled(alloc_first_be);
       length_reg[tail_index] <= {alloc_length == {`IPN_LEN_W{1'b0}}, alloc_length};
       bytes_reg[tail_index] <= alloc_bytes;
       received_reg[tail_index] <= {BytesW{1'b0}};
       issue_time_reg[tail_index] <= time_us;
       tag_reg[tail_index] <= alloc_tag;
-      serial_reg[tail_index] <= alloc_serial;
+      serials_reg[tail_index*SerialW+:SerialW] <= alloc_serial;
       request_status_reg[tail_index] <= alloc_status;
       stamp_reg[tail_index] <= {`IPN_SEQ_W{1'b0}};
       status_reg[tail_index] <= alloc_dead ? StatusAbort : StatusNone;
@@ -467,7 +536,9 @@ module ipn_tracker (
     lookup_piece_reg <= map_piece_reg[lookup_tag];
   end
 
-  assign walk_busy = busy_pieces[walk_index] | (lookup_valid & (lookup_tag == tag_reg[walk_index]));
+  // A timeout needs the walker on its piece for two cycles, and the piece's tag cannot change
+  // while it is live, so the tag sampled for the quarantine in the last cycle serves here
+  assign walk_busy = walk_intake_busy | (lookup_valid & (lookup_tag == quarantine_tag));
 
   ipn_cpl_timeout u_timeout (
       .clk               (clk),
@@ -487,6 +558,7 @@ module ipn_tracker (
       .alloc_tc          (alloc_tc),
       .alloc_attr        (alloc_attr),
       .alloc_epoch       (alloc_epoch),
+      .alloc_serial      (alloc_serial),
       .walk_ptr          (walk_ptr),
       .walk_index        (walk_index),
       .walk_tag_held     (tag_held_reg[walk_index]),
@@ -496,6 +568,7 @@ module ipn_tracker (
       .walk_busy         (walk_busy),
       .hold              (commit_failure | flush),
       .walk_timeout      (walk_timeout),
+      .walk_serial       (walk_serial),
       .walk_release      (walk_release),
       .quarantine_valid  (quarantine_valid),
       .quarantine_tag    (quarantine_tag),
@@ -547,9 +620,18 @@ module ipn_tracker (
       .piece_length    (length_reg[read_index]),
       .piece_bytes     (bytes_reg[read_index]),
       .piece_received  (received_reg[read_index]),
+      .insert_piece    (insert_piece),
+      .insert_waiting  (waiting_reg[insert_piece]),
+      .insert_tag      (tag_reg[insert_piece]),
+      .flush_pieces    (flush_pieces),
+      .alloc_valid     (alloc_valid),
+      .alloc_index     (tail_index),
+      .alloc_live      (alloc_piece),
+      .alloc_tag       (alloc_tag),
       .commit_valid    (commit_valid),
       .commit_pass     (commit_pass),
       .commit_piece    (commit_piece),
+      .commit_onehot   (commit_onehot),
       .commit_tag      (commit_tag),
       .commit_live     (commit_live),
       .commit_orphan   (orphan_reg[commit_piece] | ended_reg[commit_piece]),
@@ -564,7 +646,8 @@ module ipn_tracker (
       .commit_row_hi   (commit_row_hi),
       .kill_valid      (walk_release),
       .kill_piece      (walk_index),
-      .busy_pieces     (busy_pieces),
+      .walk_piece      (walk_index),
+      .walk_busy       (walk_intake_busy),
       .ended_pieces    (ended_pieces),
       .even_wr_en      (even_wr_en),
       .even_wr_addr    (even_wr_addr),
@@ -608,6 +691,7 @@ module ipn_tracker (
         alloc_tc,
         alloc_attr,
         alloc_remaining,
+        alloc_serial,
         alloc_first,
         alloc_last,
         alloc_dead,
@@ -623,7 +707,7 @@ module ipn_tracker (
   reg [IndexW:0] head_sample_reg;
   reg head_present_reg;
   reg [`IPN_GRANULE_W-1:0] head_granule_reg;
-  reg [5:0] head_addr_dw_reg;
+  reg [`IPN_GRANULE_DW_W-1:0] head_addr_dw_reg;
   reg [1:0] head_first_byte_reg;
   reg [`IPN_LEN_W:0] head_length_reg;
   reg [BytesW-1:0] head_bytes_reg;
@@ -635,11 +719,10 @@ module ipn_tracker (
   reg head_orphan_reg;
   reg head_ended_reg;
   reg [1:0] head_request_status_reg;
-  reg [`IPN_REQ_SERIAL_W-1:0] head_serial_reg;
   reg [`IPN_SEQ_W-1:0] head_stamp_reg;
   reg head_poison_reg;
-  reg [6:0] head_poison_lo_reg;
-  reg [6:0] head_poison_hi_reg;
+  reg [RowW-1:0] head_poison_lo_reg;
+  reg [RowW-1:0] head_poison_hi_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -665,7 +748,6 @@ module ipn_tracker (
     head_orphan_reg         <= orphan_reg[return_index];
     head_ended_reg          <= ended_reg[return_index];
     head_request_status_reg <= request_status_reg[return_index];
-    head_serial_reg         <= serial_reg[return_index];
     head_stamp_reg          <= stamp_reg[return_index];
     head_poison_reg         <= poison_reg[return_index];
     head_poison_lo_reg      <= poison_lo_reg[return_index];
@@ -687,13 +769,12 @@ module ipn_tracker (
   assign head_orphan = head_orphan_reg;
   assign head_ended = head_ended_reg;
   assign head_request_status = head_request_status_reg;
-  assign head_serial = head_serial_reg;
   assign head_stamp = head_stamp_reg;
   assign head_poison = head_poison_reg;
   assign head_poison_lo = head_poison_lo_reg;
   assign head_poison_hi = head_poison_hi_reg;
-  assign {head_requester_id, head_orig_tag, head_tc, head_attr, head_remaining, head_first,
-          head_last, head_dead, head_epoch} = return_word;
+  assign {head_requester_id, head_orig_tag, head_tc, head_attr, head_remaining, head_serial,
+          head_first, head_last, head_dead, head_epoch} = return_word;
 
 
   // Window drain and emptiness

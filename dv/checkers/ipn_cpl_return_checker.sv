@@ -18,12 +18,13 @@ module ipn_cpl_return_checker (
     input wire [     `IPN_DW_LANE_W-1:0]   rcpl_dw,
     input wire                             rcpl_poison,
     input wire [`IPN_RCPL_DATA_CRED_W-1:0] rcpl_data_credits,
-    input wire [                    8:0]   accepted,
-    input wire [                    8:0]   sent,
+    input wire [    `IPN_RCPL_COUNT_W-1:0] accepted,
+    input wire [    `IPN_RCPL_COUNT_W-1:0] sent,
     input wire                             rcpl_sent,
     input wire                             close_valid,
     input wire                             head_sync,
-    input wire                             head_present
+    input wire                             head_present,
+    input wire                             plan_start_copied
 );
 
   localparam integer FieldsW = `IPN_CPL_STATUS_W + `IPN_BCNT_W + `IPN_LADDR_W + `IPN_RID_W +
@@ -67,10 +68,10 @@ module ipn_cpl_return_checker (
       rcpl_valid && rcpl_length == 0 |-> !rcpl_poison);
 
   // The builder never reports more than it took
-  wire [8:0] outstanding = accepted - sent;
+  wire [`IPN_RCPL_COUNT_W-1:0] outstanding = accepted - sent;
 
   a_sent_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding < 9'd256);
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding[`IPN_RCPL_COUNT_W-1] == 1'b0);
   a_sent_needs_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n || !req_rst_n)
       rcpl_sent |-> outstanding != 0);
@@ -79,6 +80,10 @@ module ipn_cpl_return_checker (
   a_close_on_present_piece :
   assert property (@(posedge clk) disable iff (!rst_n)
       close_valid |-> head_sync && head_present);
+
+  // The plan's start registers follow the offer and the position
+  a_plan_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !req_rst_n) plan_start_copied);
 
 endmodule
 
@@ -103,5 +108,8 @@ bind ipn_cpl_return ipn_cpl_return_checker u_checker (
     .rcpl_sent        (rcpl_sent),
     .close_valid      (close_valid),
     .head_sync        (head_sync),
-    .head_present     (head_present)
+    .head_present     (head_present),
+    .plan_start_copied(
+        plan_position_reg == (offer_reg ? offer_position_reg : position_reg) &&
+        plan_consumed_reg == (offer_reg ? offer_consumed_reg : consumed_reg))
 );

@@ -41,7 +41,28 @@ module ipn_tracker_checker (
     input wire [3:0] rec_count,
     input wire commit_valid,
     input wire commit_pass,
-    input wire commit_live
+    input wire commit_live,
+    input wire commit_waiting,
+    input wire commit_tag_match,
+    input wire ctx_head_valid,
+    input wire ctx_head_copied,
+    input wire retire_granules_copied,
+    input wire retire_mark_copied,
+
+    input wire [2:0] ctx_head,
+    input wire [7:0] head_onehot,
+    input wire [2:0] rec_head,
+    input wire [7:0] rec_head_onehot,
+    input wire [7:0] ctx_recorded,
+    input wire [3:0] ctx_count,
+    input wire rec_waiting,
+    input wire rec_ahead,
+    input wire early_one,
+    input wire early_two,
+    input wire [`IPN_PIECE_W-1:0] commit_piece,
+    input wire [`IPN_PIECES-1:0] commit_onehot,
+    input wire walk_due,
+    input wire walk_tag_stable
 );
 
   // Tags: a shadow of which tags a piece holds and which sit in quarantine
@@ -149,6 +170,54 @@ module ipn_tracker_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid && commit_pass |-> commit_live);
 
+  // The intake's live bit of the head context matches the piece arrays
+  a_commit_live_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid |-> commit_live == (commit_waiting && commit_tag_match));
+
+  // The intake's copy of the head context matches the context list
+  a_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_head_valid |-> ctx_head_copied);
+
+  // The intake's one-hot pointers and record flags follow its binary pointers and counts
+  reg [7:0] recorded_ref;
+  reg [2:0] age;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < 8; k = k + 1) begin
+      age = k[2:0] - ctx_head;
+      recorded_ref[k] = ({1'b0, age} < rec_count);
+    end
+  end
+
+  a_head_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_onehot == (8'd1 << ctx_head) && rec_head_onehot == (8'd1 << rec_head) &&
+      ctx_recorded == recorded_ref && rec_waiting == (rec_count != 0) &&
+      rec_ahead == (rec_count > ctx_count) && early_one == (rec_count - ctx_count > 4'd0) &&
+      early_two == (rec_count - ctx_count > 4'd1));
+  a_commit_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_onehot == ({{(`IPN_PIECES - 1) {1'b0}}, 1'b1} << commit_piece));
+
+  // The copies at the retire pointer match the entry there
+  a_retire_granules_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tail != retire_ptr |-> retire_granules_copied);
+  a_retire_mark_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_ptr != retire_ptr |-> retire_mark_copied);
+
+  // A piece the walker may time out still holds the tag sampled a cycle before
+  a_walk_tag_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_due |-> walk_tag_stable);
+
+  // The free count matches the granules reserved
+  a_free_granules_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_granules == `IPN_GRANULES - $countones(granule_busy_reg));
+
 endmodule
 
 bind ipn_tracker ipn_tracker_checker u_checker (
@@ -186,5 +255,35 @@ bind ipn_tracker ipn_tracker_checker u_checker (
     .rec_count             (u_intake.rec_count_reg),
     .commit_valid          (commit_valid),
     .commit_pass           (commit_pass),
-    .commit_live           (commit_live)
+    .commit_live           (commit_live),
+    .commit_waiting        (waiting_reg[commit_piece]),
+    .commit_tag_match      (tag_reg[commit_piece] == commit_tag),
+    .ctx_head_valid        (u_intake.ctx_valid_reg[u_intake.ctx_head_reg]),
+    .ctx_head_copied       (
+        u_intake.head_piece_reg == u_intake.ctx_piece_reg[u_intake.ctx_head_reg] &&
+        u_intake.head_tag_reg == u_intake.ctx_tag_reg[u_intake.ctx_head_reg] &&
+        u_intake.head_data_reg == u_intake.ctx_data_reg[u_intake.ctx_head_reg] &&
+        u_intake.head_final_reg == u_intake.ctx_final_reg[u_intake.ctx_head_reg] &&
+        u_intake.head_status_reg == u_intake.ctx_status_reg[u_intake.ctx_head_reg] &&
+        u_intake.head_received_reg == u_intake.ctx_received_reg[u_intake.ctx_head_reg] &&
+        u_intake.head_row_lo_reg == u_intake.ctx_row_lo_reg[u_intake.ctx_head_reg] &&
+        u_intake.head_row_hi_reg == u_intake.ctx_row_hi_reg[u_intake.ctx_head_reg]),
+    .retire_granules_copied(retire_granules_reg == granules_reg[retire_index]),
+    .retire_mark_copied    (retire_mark_reg == close_mark_reg[retire_index]),
+    .ctx_head              (u_intake.ctx_head_reg),
+    .head_onehot           (u_intake.head_onehot_reg),
+    .commit_piece          (commit_piece),
+    .commit_onehot         (commit_onehot),
+    .rec_head              (u_intake.rec_head_reg),
+    .rec_head_onehot       (u_intake.rec_head_onehot_reg),
+    .ctx_recorded          (u_intake.ctx_recorded_reg),
+    .ctx_count             (u_intake.ctx_count_reg),
+    .rec_waiting           (u_intake.rec_waiting_reg),
+    .rec_ahead             (u_intake.rec_ahead_reg),
+    .early_one             (u_intake.early_one_reg),
+    .early_two             (u_intake.early_two_reg),
+    .walk_due              (
+        u_timeout.waiting && u_timeout.expired_reg &&
+        u_timeout.expired_at_reg == u_timeout.walk_reg),
+    .walk_tag_stable       (quarantine_tag == tag_reg[walk_index])
 );
