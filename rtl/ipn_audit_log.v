@@ -284,19 +284,27 @@ module ipn_audit_log (
   end
 
   // Pointers, count and drops
+  // The drops of a cycle are held in a register and added to the count a cycle later,
+  // because the offers come late. The count shown adds the held drops, so it is the same
+  // as if they had been added at once.
+  reg  [           1:0] dropped_held_reg;
   wire [DroppedWidth:0] dropped_sum;
+  wire [DroppedWidth:0] dropped_shown;
 
-  assign dropped_sum = {1'b0, dropped_reg} + {{(DroppedWidth - 1) {1'b0}}, dropped_now} +
+  assign dropped_sum = {1'b0, dropped_reg} + {{(DroppedWidth - 1) {1'b0}}, dropped_held_reg} +
       {{(DroppedWidth - 3) {1'b0}}, rec_lost_count};
+  assign dropped_shown = {1'b0, dropped_reg} + {{(DroppedWidth - 1) {1'b0}}, dropped_held_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_plus1_reg <= {{(IndexWidth - 1) {1'b0}}, 1'b1};
-      head_plus2_reg <= {{(IndexWidth - 2) {1'b0}}, 2'd2};
-      tail_reg       <= {IndexWidth{1'b0}};
-      count_reg      <= {CountWidth{1'b0}};
-      dropped_reg    <= {DroppedWidth{1'b0}};
+      head_plus1_reg   <= {{(IndexWidth - 1) {1'b0}}, 1'b1};
+      head_plus2_reg   <= {{(IndexWidth - 2) {1'b0}}, 2'd2};
+      tail_reg         <= {IndexWidth{1'b0}};
+      count_reg        <= {CountWidth{1'b0}};
+      dropped_reg      <= {DroppedWidth{1'b0}};
+      dropped_held_reg <= 2'd0;
     end else begin
+      dropped_held_reg <= dropped_now;
       if (do_pop) begin
         head_plus1_reg <= head_plus2_reg;
         head_plus2_reg <= head_plus2_reg + {{(IndexWidth - 1) {1'b0}}, 1'b1};
@@ -315,7 +323,8 @@ module ipn_audit_log (
   assign fields_word = {{(32 - FieldsWidth) {1'b0}}, head_record_reg[HeaderWidth+:FieldsWidth]};
 
   assign log_count = count_reg;
-  assign log_dropped = dropped_reg;
+  assign log_dropped = dropped_shown[DroppedWidth] ? {DroppedWidth{1'b1}} :
+      dropped_shown[DroppedWidth-1:0];
   assign log_data = count_is_0 ? 256'd0 : {
     64'd0, head_record_reg[HeaderWidth+FieldsWidth+:32], fields_word,
     head_record_reg[0+:HeaderWidth]

@@ -56,12 +56,13 @@ module ipn_doorbell #(
   localparam integer Vectors = `IPN_MSIX_VECTORS;
   localparam integer Scratchpads = `IPN_SCRATCHPADS;
   localparam integer ScratchIndexWidth = $clog2(Scratchpads);
+  localparam integer BarPad = 32 - `IPN_BAR0_OFFSET_W;
 
-  localparam integer StatusDw = {18'd0, `IPN_BAR0_DB_STATUS} >> 2;
-  localparam integer MaskDw = {18'd0, `IPN_BAR0_DB_MASK} >> 2;
-  localparam integer ScratchDw = {18'd0, `IPN_BAR0_SCRATCH} >> 2;
-  localparam integer TableDw = {18'd0, `IPN_BAR0_MSIX_TABLE} >> 2;
-  localparam integer PbaDw = {18'd0, `IPN_BAR0_MSIX_PBA} >> 2;
+  localparam integer StatusDw = {{BarPad{1'b0}}, `IPN_BAR0_DB_STATUS} >> 2;
+  localparam integer MaskDw = {{BarPad{1'b0}}, `IPN_BAR0_DB_MASK} >> 2;
+  localparam integer ScratchDw = {{BarPad{1'b0}}, `IPN_BAR0_SCRATCH} >> 2;
+  localparam integer TableDw = {{BarPad{1'b0}}, `IPN_BAR0_MSIX_TABLE} >> 2;
+  localparam integer PbaDw = {{BarPad{1'b0}}, `IPN_BAR0_MSIX_PBA} >> 2;
 
   // The table has four DWs per entry and the PBA one QW, as in the MSI-X capability
   localparam integer TableDws = 4 * Vectors;
@@ -113,15 +114,26 @@ module ipn_doorbell #(
   assign scratch_wr_be = reg_wr_be;
 
   // MSI-X table
+  // The write is decoded once into one bit per table DW. The high DW of a two-DW write is
+  // the next DW, so its decode is the low one moved up by one, with the DW just below the
+  // table as its only new bit. No adder sits on the offset.
   wire [OffsetWidth-1:0] table_low_rel;
-  wire [OffsetWidth-1:0] table_high_rel;
   wire                   table_low_hit;
-  wire                   table_high_hit;
+  wire [   TableDws-1:0] table_low_dw;
+  wire [   TableDws-1:0] table_high_dw;
 
-  assign table_low_rel  = low_offset - TableDw[OffsetWidth-1:0];
-  assign table_high_rel = low_offset - TableHighDw[OffsetWidth-1:0];
-  assign table_low_hit  = table_low_rel < TableDws[OffsetWidth-1:0];
-  assign table_high_hit = table_high_rel < TableDws[OffsetWidth-1:0];
+  assign table_low_rel = low_offset - TableDw[OffsetWidth-1:0];
+  assign table_low_hit = table_low_rel < TableDws[OffsetWidth-1:0];
+
+  genvar table_dw;
+  generate
+    for (table_dw = 0; table_dw < TableDws; table_dw = table_dw + 1) begin : g_table_dw
+      assign table_low_dw[table_dw] = table_low_hit &&
+          (table_low_rel[TableIndexWidth-1:0] == table_dw);
+    end
+  endgenerate
+
+  assign table_high_dw = {table_low_dw[TableDws-2:0], low_offset == TableHighDw[OffsetWidth-1:0]};
 
   // ------------------------------------------------------------------
   // Doorbell status and mask
@@ -131,7 +143,6 @@ module ipn_doorbell #(
   wire [Doorbells-1:0] ring;
   wire [Doorbells-1:0] status_next;
   wire [Doorbells-1:0] mask_next;
-  wire [Doorbells-1:0] doorbell_event;
 
   // A ring and a clear of one bit in one cycle leave it set, so no ring is lost
   assign ring = (ring_valid && !oneway_blocked) ? ring_bits : {Doorbells{1'b0}};
@@ -139,9 +150,6 @@ module ipn_doorbell #(
   assign mask_next = (mask_reg & ~mask_write_bytes[Doorbells-1:0]) |
       (mask_write_data[Doorbells-1:0] & mask_write_bytes[Doorbells-1:0]);
 
-  // A ring sees the mask before this cycle's write. An unmask sees the status after
-  // this cycle's ring and clear, so a ring that meets its own unmask is not lost.
-  assign doorbell_event = (ring & ~mask_reg) | (mask_reg & ~mask_next & status_next);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -171,10 +179,8 @@ module ipn_doorbell #(
       reg  [31:0] message_data_reg;
       reg         masked_reg;
 
-      assign low_field = (table_low_hit && (table_low_rel[OffsetWidth-1:2] == vector)) ?
-          (4'b0001 << table_low_rel[1:0]) : 4'd0;
-      assign high_field = (table_high_hit && (table_high_rel[OffsetWidth-1:2] == vector)) ?
-          (4'b0001 << table_high_rel[1:0]) : 4'd0;
+      assign low_field  = table_low_dw[4*vector+:4];
+      assign high_field = table_high_dw[4*vector+:4];
 
       genvar field;
       for (field = 0; field < 4; field = field + 1) begin : g_field
@@ -213,74 +219,129 @@ module ipn_doorbell #(
   // ------------------------------------------------------------------
   // Owed messages and the MSI-X channel
 
-  wire [Vectors-1:0] vector_event;
-
-  generate
-    for (vector = 0; vector < Vectors; vector = vector + 1) begin : g_event
-      if (vector < Doorbells) begin : g_raised
-        assign vector_event[vector] = doorbell_event[vector];
-      end else begin : g_none
-        assign vector_event[vector] = 1'b0;
-      end
-    end
-  endgenerate
-
   reg                    msix_valid_reg;
   reg  [`IPN_ADDR_W-1:0] msix_addr_reg;
   reg  [           31:0] msix_data_reg;
   reg  [    Vectors-1:0] owed_reg;
   wire                   port_enable;
   wire [    Vectors-1:0] sendable;
-  wire [    Vectors-1:0] owed;
-  wire [    Vectors-1:0] candidates;
-  reg  [    Vectors-1:0] candidates_below;
-  wire [    Vectors-1:0] pick;
-  wire                   take;
   wire [    Vectors-1:0] pending;
 
   // The conditions and masks are read before this cycle's writes, so an event and a
   // mask write in one cycle decide on the old mask
   assign port_enable = cfg_msix_en && cfg_bus_master_en && !cfg_msix_mask && !oneway_blocked;
   assign sendable = ~vector_mask & {Vectors{port_enable}};
-  assign owed = owed_reg | vector_event;
-  assign candidates = owed & sendable;
-
-  // lowest candidate, through a prefix OR rather than a carry chain
-  always @* begin
-    candidates_below = candidates << 1;
-    for (bit_index = 1; bit_index < Vectors; bit_index = bit_index * 2) begin
-      candidates_below = candidates_below | (candidates_below << bit_index);
-    end
-  end
-
-  assign pick = candidates & ~candidates_below;
-
-  // The pick waits for an empty channel instead of watching msix_ready, so the ready
-  // of the arbiter stays off this path. Messages leave at most every other cycle.
-  assign take = !msix_valid_reg && (candidates != {Vectors{1'b0}});
-
   assign pending = owed_reg & ~sendable;
 
-  reg [`IPN_ADDR_W-1:0] pick_addr;
-  reg [           31:0] pick_data;
+  // Pick under each outcome of the register write
+  // The decode of the write's offset is the latest input of the pick, so the pick is formed
+  // for all three outcomes (no mask write, a write of DB_MASK, a write of the DB_STATUS
+  // pair whose high DW writes the mask) from the write's data alone, and the decode
+  // selects among the results.
+  localparam integer Outcomes = 3;
+  localparam integer OutcomeNone = 0;
+  localparam integer OutcomeMask = 1;
+  localparam integer OutcomeStatus = 2;
 
-  always @* begin
-    pick_addr = {`IPN_ADDR_W{1'b0}};
-    pick_data = 32'd0;
-    for (vector_index = 0; vector_index < Vectors; vector_index = vector_index + 1) begin
-      if (pick[vector_index]) begin
-        pick_addr = pick_addr | table_words[vector_index*128+:64];
-        pick_data = pick_data | table_words[vector_index*128+64+:32];
+  wire [           Doorbells-1:0] ring_event;
+  wire [  Outcomes*Doorbells-1:0] unmask_event;
+  wire [    Outcomes*Vectors-1:0] outcome_owed_next;
+  wire [            Outcomes-1:0] outcome_take;
+  wire [Outcomes*`IPN_ADDR_W-1:0] outcome_addr;
+  wire [         Outcomes*32-1:0] outcome_data;
+  wire                            write_status;
+  wire                            write_mask;
+  wire [             Vectors-1:0] owed_next;
+  wire                            take;
+  wire [         `IPN_ADDR_W-1:0] pick_addr;
+  wire [                    31:0] pick_data;
+
+  // A ring sees the mask before this cycle's write. An unmask sees the status after
+  // this cycle's ring and clear, so a ring that meets its own unmask is not lost.
+  assign ring_event = ring & ~mask_reg;
+  assign unmask_event[OutcomeNone*Doorbells+:Doorbells] = {Doorbells{1'b0}};
+  assign unmask_event[OutcomeMask*Doorbells+:Doorbells] = mask_reg & low_bytes[Doorbells-1:0] &
+      ~low_data[Doorbells-1:0] & (status_reg | ring);
+  assign unmask_event[OutcomeStatus*Doorbells+:Doorbells] = mask_reg &
+      high_bytes[Doorbells-1:0] & ~high_data[Doorbells-1:0] &
+      ((status_reg & ~(low_data[Doorbells-1:0] & low_bytes[Doorbells-1:0])) | ring);
+
+  genvar outcome;
+  generate
+    for (outcome = 0; outcome < Outcomes; outcome = outcome + 1) begin : g_outcome
+      wire [  Doorbells-1:0] event_bits;
+      wire [    Vectors-1:0] vector_event;
+      wire [    Vectors-1:0] owed;
+      wire [    Vectors-1:0] candidates;
+      reg  [    Vectors-1:0] candidates_below;
+      wire [    Vectors-1:0] pick;
+      reg  [`IPN_ADDR_W-1:0] addr;
+      reg  [           31:0] data;
+
+      assign event_bits = ring_event | unmask_event[outcome*Doorbells+:Doorbells];
+
+      for (vector = 0; vector < Vectors; vector = vector + 1) begin : g_event
+        if (vector < Doorbells) begin : g_raised
+          assign vector_event[vector] = event_bits[vector];
+        end else begin : g_none
+          assign vector_event[vector] = 1'b0;
+        end
       end
+
+      assign owed = owed_reg | vector_event;
+      assign candidates = owed & sendable;
+
+      // lowest candidate, through a prefix OR rather than a carry chain
+      always @* begin
+        candidates_below = candidates << 1;
+        for (bit_index = 1; bit_index < Vectors; bit_index = bit_index * 2) begin
+          candidates_below = candidates_below | (candidates_below << bit_index);
+        end
+      end
+
+      assign pick = candidates & ~candidates_below;
+
+      always @* begin
+        addr = {`IPN_ADDR_W{1'b0}};
+        data = 32'd0;
+        for (vector_index = 0; vector_index < Vectors; vector_index = vector_index + 1) begin
+          if (pick[vector_index]) begin
+            addr = addr | table_words[vector_index*128+:64];
+            data = data | table_words[vector_index*128+64+:32];
+          end
+        end
+      end
+
+      // The pick waits for an empty channel instead of watching msix_ready, so the ready
+      // of the arbiter stays off this path. Messages leave at most every other cycle.
+      assign outcome_take[outcome] = !msix_valid_reg && (candidates != {Vectors{1'b0}});
+      assign outcome_owed_next[outcome*Vectors+:Vectors] = owed &
+          ~(msix_valid_reg ? {Vectors{1'b0}} : pick);
+      assign outcome_addr[outcome*`IPN_ADDR_W+:`IPN_ADDR_W] = addr;
+      assign outcome_data[outcome*32+:32] = data;
     end
-  end
+  endgenerate
+
+  assign write_status = low_offset == StatusDw[OffsetWidth-1:0];
+  assign write_mask = low_offset == MaskDw[OffsetWidth-1:0];
+
+  assign owed_next = write_status ? outcome_owed_next[OutcomeStatus*Vectors+:Vectors] :
+      write_mask ? outcome_owed_next[OutcomeMask*Vectors+:Vectors] :
+      outcome_owed_next[OutcomeNone*Vectors+:Vectors];
+  assign take = write_status ? outcome_take[OutcomeStatus] :
+      write_mask ? outcome_take[OutcomeMask] : outcome_take[OutcomeNone];
+  assign pick_addr = write_status ? outcome_addr[OutcomeStatus*`IPN_ADDR_W+:`IPN_ADDR_W] :
+      write_mask ? outcome_addr[OutcomeMask*`IPN_ADDR_W+:`IPN_ADDR_W] :
+      outcome_addr[OutcomeNone*`IPN_ADDR_W+:`IPN_ADDR_W];
+  assign pick_data = write_status ? outcome_data[OutcomeStatus*32+:32] :
+      write_mask ? outcome_data[OutcomeMask*32+:32] : outcome_data[OutcomeNone*32+:32];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       owed_reg       <= {Vectors{1'b0}};
       msix_valid_reg <= 1'b0;
     end else begin
-      owed_reg <= owed & ~(msix_valid_reg ? {Vectors{1'b0}} : pick);
+      owed_reg <= owed_next;
       if (take) begin
         msix_valid_reg <= 1'b1;
       end else if (msix_ready) begin

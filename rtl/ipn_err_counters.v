@@ -35,12 +35,14 @@ module ipn_err_counters (
 
     input  wire [           `IPN_CNT_COUNT-1:0] counter_clear,
     output wire [`IPN_CNT_COUNT*`IPN_CNT_W-1:0] counters,
-    output wire [                         31:0] drop_count
+    output wire [               `IPN_CNT_W-1:0] drop_count
 );
 
   localparam integer CountWidth = `IPN_CNT_W;
   localparam integer CountersPerPort = `IPN_CNT_COUNT;
   localparam integer StepWidth = 8;
+  localparam integer Types = 1 << `IPN_ERR_TYPE_W;
+  localparam reg [Types-1:0] OneType = 1;
 
   function automatic [StepWidth-1:0] step_of;
     input hit;
@@ -65,13 +67,14 @@ module ipn_err_counters (
   endfunction
 
   // Error type hits of each source
-  wire [31:0] event_hits;
-  wire [31:0] record_hits;
-  wire [31:0] read_hits;
+  wire [Types-1:0] event_hits;
+  wire [Types-1:0] record_hits;
+  wire [Types-1:0] read_hits;
 
-  assign event_hits = (ev_valid && (ev_err_type != `IPN_ERR_NONE)) ? (32'd1 << ev_err_type) : 32'd0;
-  assign record_hits = (cpl_valid && cpl_error) ? (32'd1 << cpl_err_type) : 32'd0;
-  assign read_hits = ev_cpl_valid ? (32'd1 << ev_cpl_err_type) : 32'd0;
+  assign event_hits = (ev_valid && (ev_err_type != `IPN_ERR_NONE)) ? (OneType << ev_err_type) :
+      {Types{1'b0}};
+  assign record_hits = (cpl_valid && cpl_error) ? (OneType << cpl_err_type) : {Types{1'b0}};
+  assign read_hits = ev_cpl_valid ? (OneType << ev_cpl_err_type) : {Types{1'b0}};
 
   // A poisoned non-posted request is reported as poisoned but answered UR
   wire poisoned_request = event_hits[`IPN_ERR_POISONED] && !ev_posted;
@@ -142,46 +145,72 @@ module ipn_err_counters (
   // Increments are registered first, because the events arrive late in their cycle
   // from the parsers, translators, read paths and egress. A clear only drops the old
   // value, so an increment landing in the same cycle survives it.
-  reg [CountersPerPort*StepWidth-1:0] increment_reg;
+  //
+  // The clear comes late from the AXI address decode, so it is registered too and applied
+  // a cycle later. In that cycle the counter shows the value it would have had (the
+  // increment that arrived with the clear), and its register takes that increment and
+  // the next one, so the delay cannot be seen from outside. The sum of the two increments
+  // is registered, so the clear selects after the counter's adder and never shares it.
+  reg [    CountersPerPort*StepWidth-1:0] increment_reg;
+  reg [    CountersPerPort*StepWidth-1:0] increment_last_reg;
+  reg [CountersPerPort*(StepWidth+1)-1:0] increment_pair_reg;
+  reg [              CountersPerPort-1:0] clear_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      increment_reg <= {(CountersPerPort * StepWidth) {1'b0}};
+      increment_reg      <= {(CountersPerPort * StepWidth) {1'b0}};
+      increment_last_reg <= {(CountersPerPort * StepWidth) {1'b0}};
+      clear_reg          <= {CountersPerPort{1'b0}};
     end else begin
-      increment_reg <= increment;
+      increment_reg      <= increment;
+      increment_last_reg <= increment_reg;
+      clear_reg          <= counter_clear;
     end
   end
+
+  genvar pair;
+  generate
+    for (pair = 0; pair < CountersPerPort; pair = pair + 1) begin : g_pair
+      always @(posedge clk) begin
+        increment_pair_reg[pair*(StepWidth+1)+:StepWidth+1] <=
+            {1'b0, increment_reg[pair*StepWidth+:StepWidth]} +
+            {1'b0, increment[pair*StepWidth+:StepWidth]};
+      end
+    end
+  endgenerate
 
   genvar index;
   generate
     for (index = 0; index < CountersPerPort; index = index + 1) begin : g_counter
       reg  [CountWidth-1:0] value_reg;
       wire [ StepWidth-1:0] step = increment_reg[index*StepWidth+:StepWidth];
-      wire                  clear = counter_clear[index];
+      wire [ StepWidth-1:0] step_last = increment_last_reg[index*StepWidth+:StepWidth];
+      wire                  clear = clear_reg[index];
+      wire [   StepWidth:0] since_clear = increment_pair_reg[index*(StepWidth+1)+:StepWidth+1];
 
       always @(posedge clk) begin
         if (!rst_n) begin
           value_reg <= {CountWidth{1'b0}};
         end else if (clear) begin
-          // The clear comes late from the AXI address decode, so it selects after the adder
-          value_reg <= {{(CountWidth - StepWidth) {1'b0}}, step};
+          value_reg <= {{(CountWidth - StepWidth - 1) {1'b0}}, since_clear};
         end else if (step != 0) begin
           value_reg <= value_reg + {{(CountWidth - StepWidth) {1'b0}}, step};
         end
       end
 
-      assign counters[index*CountWidth+:CountWidth] = value_reg;
+      assign counters[index*CountWidth+:CountWidth] = clear ?
+          {{(CountWidth - StepWidth) {1'b0}}, step_last} : value_reg;
     end
   endgenerate
 
   // BAR0 DROP_COUNT, from the registered increment like the counters
-  reg [31:0] drop_count_reg;
+  reg [CountWidth-1:0] drop_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      drop_count_reg <= 32'd0;
+      drop_count_reg <= {CountWidth{1'b0}};
     end else if (increment_reg[`IPN_CNT_OVERFLOW_DROP*StepWidth]) begin
-      drop_count_reg <= drop_count_reg + 32'd1;
+      drop_count_reg <= drop_count_reg + 1'b1;
     end
   end
 

@@ -59,13 +59,17 @@ module ipn_local_cpl (
 );
 
   localparam integer Depth = `IPN_NP_QUEUE_DEPTH;
-  localparam integer PointerWidth = 5;
+  localparam integer PointerWidth = $clog2(Depth);
   localparam integer OffsetWidth = `IPN_BAR0_OFFSET_W - 2;
-  localparam integer DropCountDw = {18'd0, `IPN_BAR0_DROP_COUNT} >> 2;
+  localparam integer DropCountDw = {{(32 - `IPN_BAR0_OFFSET_W) {1'b0}}, `IPN_BAR0_DROP_COUNT} >> 2;
 
   localparam integer EntryWidth = 2 + `IPN_CPL_STATUS_W + 1 + `IPN_RID_W + `IPN_TAG_W +
       `IPN_TC_W + `IPN_ATTR_W + `IPN_BCNT_W + `IPN_LADDR_W + 2 + OffsetWidth +
       `IPN_TLP_DATA_CRED_W;
+  localparam integer LanePad = `IPN_BCNT_W - 2;
+  localparam reg [`IPN_LEN_W-1:0] OneDw = 1;
+  localparam reg [`IPN_BCNT_W-1:0] OneByte = 1;
+  localparam reg [`IPN_BCNT_W-1:0] FourBytes = 4;
 
   // ------------------------------------------------------------------
   // Byte count and lower address
@@ -93,16 +97,16 @@ module ipn_local_cpl (
   function automatic [`IPN_BCNT_W-1:0] read_byte_count(input reg [`IPN_LEN_W-1:0] length,
                                                        input reg [`IPN_BE_W-1:0] first_be,
                                                        input reg [`IPN_BE_W-1:0] last_be);
-    if (length == 10'd1) begin
-      if (first_be == 4'd0) begin
-        read_byte_count = 12'd1;
+    if (length == OneDw) begin
+      if (first_be == {`IPN_BE_W{1'b0}}) begin
+        read_byte_count = OneByte;
       end else begin
-        read_byte_count = {10'd0, last_enabled_byte(first_be)} -
-            {10'd0, first_enabled_byte(first_be)} + 12'd1;
+        read_byte_count = {{LanePad{1'b0}}, last_enabled_byte(first_be)} -
+            {{LanePad{1'b0}}, first_enabled_byte(first_be)} + OneByte;
       end
     end else begin
-      read_byte_count = {length, 2'b00} - {10'd0, first_enabled_byte(first_be)} -
-          {10'd0, 2'd3 - last_enabled_byte(last_be)};
+      read_byte_count = {length, 2'b00} - {{LanePad{1'b0}}, first_enabled_byte(first_be)} -
+          {{LanePad{1'b0}}, 2'd3 - last_enabled_byte(last_be)};
     end
   endfunction
 
@@ -120,13 +124,13 @@ module ipn_local_cpl (
       entry_lower_addr = {np_addr[6:2], first_enabled_byte(np_first_be)};
     end else if (entry_cas) begin
       entry_byte_count = {1'b0, np_length, 1'b0};
-      entry_lower_addr = 7'd0;
+      entry_lower_addr = {`IPN_LADDR_W{1'b0}};
     end else if (np_kind == `IPN_KIND_ATOMIC) begin
       entry_byte_count = {np_length, 2'b00};
-      entry_lower_addr = 7'd0;
+      entry_lower_addr = {`IPN_LADDR_W{1'b0}};
     end else begin
-      entry_byte_count = 12'd4;
-      entry_lower_addr = 7'd0;
+      entry_byte_count = FourBytes;
+      entry_lower_addr = {`IPN_LADDR_W{1'b0}};
     end
   end
 

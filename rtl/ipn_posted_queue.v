@@ -77,8 +77,10 @@ module ipn_posted_queue (
   localparam integer RecordWidth = `IPN_ADDR_W + `IPN_LEN_W + FieldsWidth;
   localparam integer Prefetch = 4;
   localparam integer PrefetchLimit = 3;
-  localparam integer RowsAll = 256;
-  localparam integer CreditSumWidth = 16;
+  localparam integer RowsAll = `IPN_PQ_ROWS;
+  localparam integer CreditSumWidth = `IPN_DATA_CRED_W;
+  localparam integer RowsPad = `IPN_PQ_ROW_W + 1 - `IPN_MAX_ROWS_W;
+  localparam integer CreditPad = CreditSumWidth - `IPN_TLP_DATA_CRED_W;
 
   // Record layout in the header RAM
   localparam integer RecAttrLsb = 0;
@@ -130,7 +132,8 @@ module ipn_posted_queue (
   wire                            alloc_fire;
   wire [          EntryWidth-1:0] alloc_entry;
 
-  assign alloc_ok = !entries_used_reg[EntryWidth] && (rows_free_reg >= {6'd0, alloc_rows});
+  assign alloc_ok = !entries_used_reg[EntryWidth] &&
+      (rows_free_reg >= {{RowsPad{1'b0}}, alloc_rows});
   assign alloc_seq = arrival_count_reg;
   assign alloc_row = row_alloc_reg;
   assign alloc_fire = alloc_valid & alloc_ok;
@@ -171,6 +174,12 @@ module ipn_posted_queue (
   reg  [                     1:0] fifo_rd_ptr_reg;
   reg  [                     2:0] fifo_count_reg;
 
+  reg  [          `IPN_SEQ_W-1:0] head_seq_reg;
+  reg  [       `IPN_PQ_ROW_W-1:0] head_row_reg;
+  reg  [         RecordWidth-1:0] head_rec_reg;
+  reg  [    `IPN_PREC_KIND_W-1:0] head_kind_reg;
+  reg  [     `IPN_MAX_ROWS_W-1:0] head_rows_reg;
+  reg  [`IPN_TLP_DATA_CRED_W-1:0] head_credits_reg;
   wire [    `IPN_PREC_KIND_W-1:0] head_kind;
   wire                            head_present;
   wire                            retire_fire;
@@ -181,16 +190,16 @@ module ipn_posted_queue (
       (({1'b0, fifo_count_reg} + {3'd0, fetch_pending_reg}) < PrefetchLimit[3:0]) && !dropping;
 
   assign head_present = fifo_count_reg != 3'd0;
-  assign head_rec = fifo_rec_reg[fifo_rd_ptr_reg];
-  assign head_kind = fifo_kind_reg[fifo_rd_ptr_reg];
+  assign head_rec = head_rec_reg;
+  assign head_kind = head_kind_reg;
 
   // Markers retire on their own, forwarded writes when the egress says so
   assign retire_fire = head_present && !dropping &&
       ((head_kind != `IPN_PREC_FORWARD) || head_retire);
 
   assign head_valid = head_present && (head_kind == `IPN_PREC_FORWARD);
-  assign head_seq = fifo_seq_reg[fifo_rd_ptr_reg];
-  assign head_row = fifo_row_reg[fifo_rd_ptr_reg];
+  assign head_seq = head_seq_reg;
+  assign head_row = head_row_reg;
   assign head_addr = head_rec[RecAddrLsb+:`IPN_ADDR_W];
   assign head_length = head_rec[RecLengthLsb+:`IPN_LEN_W];
   assign head_first_be = head_rec[RecFirstBeLsb+:`IPN_BE_W];
@@ -226,42 +235,65 @@ module ipn_posted_queue (
   );
 
   // Retirement and drop bookkeeping
+  // The credit sum takes allocations and retirements a cycle late, from registers, because
+  // both come late in their cycle (the parser's decode, and TX ready through the builder
+  // and the arbiter). A lump adds the allocation of its own cycle last, as a select
+  // between two sums, so the allocation's grant stays off the adder.
   wire [EntryWidth:0] dropped_count;
   wire [CreditSumWidth-1:0] dropped_credits;
   wire [`IPN_MAX_ROWS_W-1:0] retire_rows;
   wire [`IPN_TLP_DATA_CRED_W-1:0] retire_credits;
-  wire [CreditSumWidth-1:0] alloc_credits_wide;
-  wire [CreditSumWidth-1:0] retire_credits_wide;
+  reg alloc_late_reg;
+  reg [`IPN_TLP_DATA_CRED_W-1:0] alloc_late_credits_reg;
+  reg retire_late_reg;
+  reg [`IPN_TLP_DATA_CRED_W-1:0] retire_late_credits_reg;
+  wire [CreditSumWidth-1:0] held_credits;
+  wire [CreditSumWidth-1:0] held_with_alloc;
 
-  assign alloc_credits_wide = {
-    {(CreditSumWidth - `IPN_TLP_DATA_CRED_W) {1'b0}}, alloc_data_credits
-  };
-  assign retire_credits_wide = {{(CreditSumWidth - `IPN_TLP_DATA_CRED_W) {1'b0}}, retire_credits};
   assign dropped_count = entries_used_reg + {6'd0, alloc_fire};
-  assign dropped_credits = queued_credits_reg + (alloc_fire ? alloc_credits_wide : 0);
-  assign retire_rows = fifo_rows_reg[fifo_rd_ptr_reg];
-  assign retire_credits = fifo_credits_reg[fifo_rd_ptr_reg];
+  assign retire_rows = head_rows_reg;
+  assign retire_credits = head_credits_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_late_reg          <= 1'b0;
+      alloc_late_credits_reg  <= 0;
+      retire_late_reg         <= 1'b0;
+      retire_late_credits_reg <= 0;
+    end else begin
+      alloc_late_reg          <= alloc_fire && !dropping;
+      alloc_late_credits_reg  <= alloc_data_credits;
+      retire_late_reg         <= retire_fire;
+      retire_late_credits_reg <= retire_credits;
+    end
+  end
+
+  assign held_credits = queued_credits_reg +
+      (alloc_late_reg ? {{CreditPad{1'b0}}, alloc_late_credits_reg} : 0) -
+      (retire_late_reg ? {{CreditPad{1'b0}}, retire_late_credits_reg} : 0);
+  assign held_with_alloc = held_credits + {{CreditPad{1'b0}}, alloc_data_credits};
+  assign dropped_credits = alloc_fire ? held_with_alloc : held_credits;
 
   always @* begin
-    arrival_count_next  = arrival_count_reg + {7'd0, alloc_fire};
-    row_alloc_next      = row_alloc_reg + (alloc_fire ? {5'd0, alloc_rows} : 8'd0);
-    retire_count_next   = retire_count_reg;
-    entries_used_next   = entries_used_reg;
-    rows_free_next      = rows_free_reg;
+    arrival_count_next = arrival_count_reg + {{(`IPN_SEQ_W - 1) {1'b0}}, alloc_fire};
+    row_alloc_next = row_alloc_reg +
+        (alloc_fire ? {{(`IPN_PQ_ROW_W - `IPN_MAX_ROWS_W) {1'b0}}, alloc_rows} : 0);
+    retire_count_next = retire_count_reg;
+    entries_used_next = entries_used_reg;
+    rows_free_next = rows_free_reg;
     queued_credits_next = queued_credits_reg;
 
     if (dropping) begin
       retire_count_next   = arrival_count_next;
       entries_used_next   = 0;
-      rows_free_next      = RowsAll[8:0];
+      rows_free_next      = RowsAll[`IPN_PQ_ROW_W:0];
       queued_credits_next = 0;
     end else begin
-      retire_count_next = retire_count_reg + {7'd0, retire_fire};
+      retire_count_next = retire_count_reg + {{(`IPN_SEQ_W - 1) {1'b0}}, retire_fire};
       entries_used_next = entries_used_reg + {6'd0, alloc_fire} - {6'd0, retire_fire};
-      rows_free_next = rows_free_reg - (alloc_fire ? {6'd0, alloc_rows} : 9'd0) +
-          (retire_fire ? {6'd0, retire_rows} : 9'd0);
-      queued_credits_next = queued_credits_reg + (alloc_fire ? alloc_credits_wide : 0) -
-          (retire_fire ? retire_credits_wide : 0);
+      rows_free_next = rows_free_reg - (alloc_fire ? {{RowsPad{1'b0}}, alloc_rows} : 0) +
+          (retire_fire ? {{RowsPad{1'b0}}, retire_rows} : 0);
+      queued_credits_next = held_credits;
     end
   end
 
@@ -271,7 +303,7 @@ module ipn_posted_queue (
       retire_count_reg   <= 0;
       entries_used_reg   <= 0;
       row_alloc_reg      <= 0;
-      rows_free_reg      <= RowsAll[8:0];
+      rows_free_reg      <= RowsAll[`IPN_PQ_ROW_W:0];
       queued_credits_reg <= 0;
     end else begin
       arrival_count_reg  <= arrival_count_next;
@@ -326,8 +358,9 @@ module ipn_posted_queue (
     end else begin
       fetch_pending_reg <= fetch_fire;
       if (fetch_fire) begin
-        fetch_seq_reg   <= fetch_seq_reg + 8'd1;
-        fetch_row_reg   <= fetch_row_reg + {5'd0, entry_rows_reg[fetch_entry]};
+        fetch_seq_reg <= fetch_seq_reg + 1'b1;
+        fetch_row_reg <= fetch_row_reg +
+            {{(`IPN_PQ_ROW_W - `IPN_MAX_ROWS_W) {1'b0}}, entry_rows_reg[fetch_entry]};
         pending_seq_reg <= fetch_seq_reg;
         pending_row_reg <= fetch_row_reg;
       end
@@ -353,6 +386,40 @@ module ipn_posted_queue (
     end
   end
 
+  // Head register
+  // The head entry is held in registers of its own, so the egress split starts from flops
+  // rather than from the FIFO's read mux. A retirement loads the entry behind the head, and
+  // a FIFO that empties takes the entry written in the same cycle.
+  wire [1:0] fifo_behind_ptr = fifo_rd_ptr_reg + 2'd1;
+  wire fifo_emptying = (fifo_count_reg == 0) || ((fifo_count_reg == 1) && retire_fire);
+  wire [EntryWidth-1:0] pending_entry = pending_seq_reg[EntryWidth-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_kind_reg <= `IPN_PREC_SKIP;
+    end else if (fifo_emptying) begin
+      head_kind_reg <= entry_kind_reg[pending_entry];
+    end else if (retire_fire) begin
+      head_kind_reg <= fifo_kind_reg[fifo_behind_ptr];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fifo_emptying) begin
+      head_seq_reg     <= pending_seq_reg;
+      head_row_reg     <= pending_row_reg;
+      head_rec_reg     <= rec_rd_data;
+      head_rows_reg    <= entry_rows_reg[pending_entry];
+      head_credits_reg <= entry_credits_reg[pending_entry];
+    end else if (retire_fire) begin
+      head_seq_reg     <= fifo_seq_reg[fifo_behind_ptr];
+      head_row_reg     <= fifo_row_reg[fifo_behind_ptr];
+      head_rec_reg     <= fifo_rec_reg[fifo_behind_ptr];
+      head_rows_reg    <= fifo_rows_reg[fifo_behind_ptr];
+      head_credits_reg <= fifo_credits_reg[fifo_behind_ptr];
+    end
+  end
+
   // Credit releases, discard reports and doorbells
   reg                        release_valid_reg;
   reg  [ `IPN_REL_HDR_W-1:0] release_ph_reg;
@@ -364,9 +431,13 @@ module ipn_posted_queue (
   reg  [ `IPN_DOORBELLS-1:0] doorbell_bits_reg;
 
   wire                       dropped_any;
+  wire [ `IPN_REL_HDR_W-1:0] dropped_headers;
+  wire [`IPN_REL_DATA_W-1:0] retire_release;
   wire [`IPN_REL_DATA_W-1:0] dropped_credits_clipped;
 
   assign dropped_any = dropped_count != 0;
+  assign retire_release = {{(`IPN_REL_DATA_W - `IPN_TLP_DATA_CRED_W) {1'b0}}, retire_credits};
+  assign dropped_headers = {{(`IPN_REL_HDR_W - EntryWidth - 1) {1'b0}}, dropped_count};
 
   // The sum cannot pass 1024 while the partner keeps to its credits. Saturate anyway so a
   // misbehaving partner cannot wrap the lump release into a small number.
@@ -387,16 +458,16 @@ module ipn_posted_queue (
       // An ingress port in reset restarts its credits from the initial values, so the
       // lump goes back only when the records came from a port that stays up.
       release_valid_reg        <= dropped_any && ingress_rst_n;
-      release_ph_reg           <= ingress_rst_n ? {1'b0, dropped_count} : 8'd0;
-      release_pd_reg           <= ingress_rst_n ? dropped_credits_clipped : 12'd0;
+      release_ph_reg           <= ingress_rst_n ? dropped_headers : 0;
+      release_pd_reg           <= ingress_rst_n ? dropped_credits_clipped : 0;
       discard_valid_reg        <= dropped_any;
       discard_count_reg        <= dropped_count;
       discard_cause_egress_reg <= ingress_rst_n;
       doorbell_valid_reg       <= 1'b0;
     end else begin
       release_valid_reg  <= retire_fire;
-      release_ph_reg     <= {7'd0, retire_fire};
-      release_pd_reg     <= retire_fire ? {3'd0, retire_credits} : 12'd0;
+      release_ph_reg     <= {{(`IPN_REL_HDR_W - 1) {1'b0}}, retire_fire};
+      release_pd_reg     <= retire_fire ? retire_release : 0;
       discard_valid_reg  <= 1'b0;
       doorbell_valid_reg <= retire_fire && (head_kind == `IPN_PREC_DOORBELL);
       if (retire_fire && (head_kind == `IPN_PREC_DOORBELL)) begin

@@ -32,8 +32,8 @@ module ipn_rx_credit (
 
   // Posted release path
   // The one-way pacer takes over this block, so it stays apart from the rest.
-  wire [ `IPN_REL_HDR_W-1:0] posted_ph_next = posted_release_valid ? posted_release_ph : 8'd0;
-  wire [`IPN_REL_DATA_W-1:0] posted_pd_next = posted_release_valid ? posted_release_pd : 12'd0;
+  wire [ `IPN_REL_HDR_W-1:0] posted_ph_next = posted_release_valid ? posted_release_ph : 0;
+  wire [`IPN_REL_DATA_W-1:0] posted_pd_next = posted_release_valid ? posted_release_pd : 0;
 
   // Non-posted release path
   // A forwarded read releases its header from the read path, a local completion from the
@@ -41,7 +41,8 @@ module ipn_rx_credit (
   wire [ `IPN_REL_HDR_W-1:0] np_ph_next;
   wire [`IPN_REL_DATA_W-1:0] np_pd_next;
 
-  assign np_ph_next = {7'd0, np_release_valid} + {7'd0, read_release_valid};
+  assign np_ph_next = {{(`IPN_REL_HDR_W - 1) {1'b0}}, np_release_valid} +
+      {{(`IPN_REL_HDR_W - 1) {1'b0}}, read_release_valid};
   assign np_pd_next = np_release_valid ? {3'd0, np_release_data_credits} : 12'd0;
 
   // Release registers
@@ -52,10 +53,10 @@ module ipn_rx_credit (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      release_ph_reg  <= 8'd0;
-      release_pd_reg  <= 12'd0;
-      release_nph_reg <= 8'd0;
-      release_npd_reg <= 12'd0;
+      release_ph_reg  <= 0;
+      release_pd_reg  <= 0;
+      release_nph_reg <= 0;
+      release_npd_reg <= 0;
     end else begin
       release_ph_reg  <= posted_ph_next;
       release_pd_reg  <= posted_pd_next;

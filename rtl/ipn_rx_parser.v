@@ -73,12 +73,24 @@ module ipn_rx_parser (
 );
 
   localparam integer CarryWidth = `IPN_DATA_W - 3 * 32;
-  localparam integer CountWidth = 11;
+  localparam integer CountWidth = `IPN_LEN_W + 1;
+  localparam integer PageDwWidth = `IPN_ADDR_W - `IPN_PAGE_W - 2;
+  localparam integer CappedWidth = $clog2(`IPN_MAX_PAYLOAD_DW) + 1;
+  localparam integer RowLaneWidth = $clog2(`IPN_DW_PER_BEAT);
+  localparam integer BeatDwWidth = RowLaneWidth + 1;
+  localparam reg [CountWidth:0] PageDws = 1 << PageDwWidth;
+  localparam reg [CountWidth-1:0] MaxPayloadDw = `IPN_MAX_PAYLOAD_DW;
+  localparam reg [CountWidth-1:0] HalfPayloadDw = `IPN_MAX_PAYLOAD_DW / 2;
+  localparam reg [CountWidth-1:0] Header4Dws = 4;
+  localparam reg [CountWidth-1:0] Header3Dws = 3;
+  localparam reg [CountWidth:0] BeatDws = `IPN_DW_PER_BEAT;
+  localparam reg [`IPN_LEN_W-1:0] OneDw = 1;
   localparam integer IndexWidth = 3;
   localparam integer IdWidth = 3;
   localparam integer FifoDepth = 4;
   localparam integer FifoPtrWidth = 2;
   localparam integer IndexLimit = 5;
+  localparam integer IndexPad = `IPN_PQ_ROW_W - IndexWidth;
 
   // Request record layout inside the FIFO
   localparam integer RecId = 0;
@@ -182,7 +194,7 @@ module ipn_rx_parser (
   wire [          CountWidth-1:0] length_dw = {length == {`IPN_LEN_W{1'b0}}, length};
   wire [           `IPN_BE_W-1:0] first_be = dw1[3:0];
   wire [           `IPN_BE_W-1:0] last_be = dw1[7:4];
-  wire [                     9:0] addr_dw = hdr4 ? dw3[11:2] : dw2[11:2];
+  wire [         PageDwWidth-1:0] addr_dw = hdr4 ? dw3[PageDwWidth+1:2] : dw2[PageDwWidth+1:2];
 
   // Kind decode
   reg  [         `IPN_KIND_W-1:0] new_kind;
@@ -216,21 +228,26 @@ module ipn_rx_parser (
       (new_kind == `IPN_KIND_MRD_LOCKED);
 
   // Checks known at the start beat
-  wire [CountWidth:0] page_end = {2'b00, addr_dw} + {1'b0, length_dw};
-  wire crosses_page = new_memory & (page_end > 12'd1024);
-  wire bad_be = new_memory & ((length == 10'd1) ? (last_be != 4'd0) :
-      (first_be == 4'd0 || last_be == 4'd0));
-  wire over_mps = with_data & (length_dw > (in_mps256_reg ? 11'd64 : 11'd32));
+  wire [CountWidth:0] page_end = {{(CountWidth + 1 - PageDwWidth) {1'b0}}, addr_dw} +
+      {1'b0, length_dw};
+  wire crosses_page = new_memory & (page_end > PageDws);
+  wire bad_be = new_memory & ((length == OneDw) ? (last_be != {`IPN_BE_W{1'b0}}) :
+      (first_be == {`IPN_BE_W{1'b0}} || last_be == {`IPN_BE_W{1'b0}}));
+  wire over_mps = with_data & (length_dw > (in_mps256_reg ? MaxPayloadDw : HalfPayloadDw));
   wire new_malformed = (new_kind == `IPN_KIND_RESERVED) | crosses_page | bad_be | over_mps;
-  wire [CountWidth-1:0] new_expected = (hdr4 ? 11'd4 : 11'd3) + {10'd0, digest} +
-      (with_data ? length_dw : 11'd0);
+  wire [CountWidth-1:0] new_expected = (hdr4 ? Header4Dws : Header3Dws) +
+      {{(CountWidth - 1) {1'b0}}, digest} + (with_data ? length_dw : {CountWidth{1'b0}});
 
   // Posted space
-  wire [6:0] capped_dw = (length_dw > 11'd64) ? 7'd64 : length_dw[6:0];
-  wire [`IPN_MAX_ROWS_W-1:0] row_count = capped_dw[6:4] + {2'd0, capped_dw[3:0] != 4'd0};
-  wire [`IPN_TLP_DATA_CRED_W-1:0] credit_count = length_dw[10:2] + {8'd0, length_dw[1:0] != 2'd0};
-  wire [`IPN_TLP_DATA_CRED_W-1:0] new_credits = with_data ? credit_count : 9'd0;
-  wire [`IPN_MAX_ROWS_W-1:0] new_rows = with_data ? row_count : 3'd0;
+  wire [CappedWidth-1:0] capped_dw = (length_dw > MaxPayloadDw) ? MaxPayloadDw[CappedWidth-1:0] :
+      length_dw[CappedWidth-1:0];
+  wire [`IPN_MAX_ROWS_W-1:0] row_count = capped_dw[CappedWidth-1:RowLaneWidth] +
+      {{(`IPN_MAX_ROWS_W - 1) {1'b0}}, capped_dw[RowLaneWidth-1:0] != 0};
+  wire [`IPN_TLP_DATA_CRED_W-1:0] credit_count = length_dw[CountWidth-1:2] +
+      {{(`IPN_TLP_DATA_CRED_W - 1) {1'b0}}, length_dw[1:0] != 2'd0};
+  wire [`IPN_TLP_DATA_CRED_W-1:0] new_credits = with_data ? credit_count :
+      {`IPN_TLP_DATA_CRED_W{1'b0}};
+  wire [`IPN_MAX_ROWS_W-1:0] new_rows = with_data ? row_count : {`IPN_MAX_ROWS_W{1'b0}};
   wire new_entry = new_posted & alloc_ok;
 
   assign alloc_valid = beat_start & new_posted;
@@ -252,7 +269,7 @@ module ipn_rx_parser (
   wire [31:0] payload_dw0 = hdr4 ? in_data_reg[159:128] : in_data_reg[127:96];
   wire [31:0] payload_dw1 = hdr4 ? in_data_reg[191:160] : in_data_reg[159:128];
   wire payload_dw0_valid = with_data & (hdr4 ? lane_valid[4] : lane_valid[3]);
-  wire payload_dw1_valid = with_data & (length != 10'd1) & (hdr4 ? lane_valid[5] : lane_valid[4]);
+  wire payload_dw1_valid = with_data & (length != OneDw) & (hdr4 ? lane_valid[5] : lane_valid[4]);
   wire [63:0] new_immediate = {
     payload_dw1_valid ? payload_dw1 : 32'd0, payload_dw0_valid ? payload_dw0 : 32'd0
   };
@@ -260,16 +277,16 @@ module ipn_rx_parser (
   // Byte-valid rules
   reg bv_granular;
   reg bv_contiguous;
-  reg [4:0] beat_dws;
+  reg [BeatDwWidth-1:0] beat_dws;
 
   always @(*) begin
     bv_granular   = 1'b1;
     bv_contiguous = lane_valid[0];
-    beat_dws      = 5'd0;
+    beat_dws      = {BeatDwWidth{1'b0}};
     for (i = 0; i < 16; i = i + 1) begin
       if (in_bv_reg[4*i+:4] != 4'h0 && in_bv_reg[4*i+:4] != 4'hF) bv_granular = 1'b0;
       if (i > 0 && lane_valid[i] && !lane_valid[i-1]) bv_contiguous = 1'b0;
-      beat_dws = beat_dws + {4'd0, lane_valid[i]};
+      beat_dws = beat_dws + {{(BeatDwWidth - 1) {1'b0}}, lane_valid[i]};
     end
   end
 
@@ -285,7 +302,8 @@ module ipn_rx_parser (
   wire [IdWidth-1:0] cur_id = beat_start ? id_reg : ctx_id_reg;
   wire [CountWidth-1:0] cur_expected = beat_start ? new_expected : ctx_expected_reg;
   wire [CountWidth-1:0] prior_count = beat_start ? {CountWidth{1'b0}} : ctx_count_reg;
-  wire [CountWidth:0] count_sum = {1'b0, prior_count} + (in_eop_reg ? {7'd0, beat_dws} : 12'd16);
+  wire [CountWidth:0] count_sum = {1'b0, prior_count} +
+      (in_eop_reg ? {{(CountWidth + 1 - BeatDwWidth) {1'b0}}, beat_dws} : BeatDws);
   wire [CountWidth-1:0] cur_count;
   wire cur_poison = (beat_start ? header_ep : ctx_poison_reg) | in_poison_reg;
   wire cur_malformed = (beat_start ? new_malformed : ctx_malformed_reg) | bv_bad |
@@ -295,23 +313,24 @@ module ipn_rx_parser (
   assign cur_count = count_sum[CountWidth] ? {CountWidth{1'b1}} : count_sum[CountWidth-1:0];
 
   // Payload rows
-  wire [CarryWidth-1:0] beat_carry = cur_hdr4 ? {32'd0, in_data_reg[511:128]} : in_data_reg[511:96];
-  wire [`IPN_DATA_W-1:0] full_row = ctx_hdr4_reg ? {in_data_reg[127:0], ctx_carry_reg[383:0]} :
-      {in_data_reg[95:0], ctx_carry_reg};
-  wire [`IPN_DATA_W-1:0] tail_row = {96'd0, beat_carry};
+  wire [CarryWidth-1:0] beat_carry = cur_hdr4 ? {32'd0, in_data_reg[`IPN_DATA_W-1:128]} :
+      in_data_reg[`IPN_DATA_W-1:96];
+  wire [`IPN_DATA_W-1:0] full_row = ctx_hdr4_reg ?
+      {in_data_reg[127:0], ctx_carry_reg[CarryWidth-33:0]} : {in_data_reg[95:0], ctx_carry_reg};
+  wire [`IPN_DATA_W-1:0] tail_row = {{(`IPN_DATA_W - CarryWidth) {1'b0}}, beat_carry};
   wire index_at_limit = (ctx_index_reg == IndexLimit[IndexWidth-1:0]);
-  wire [IndexWidth-1:0] next_index = index_at_limit ? ctx_index_reg : ctx_index_reg + 3'd1;
+  wire [IndexWidth-1:0] next_index = index_at_limit ? ctx_index_reg : ctx_index_reg + 1'b1;
   wire [IndexWidth-1:0] tail_index = beat_start ? {IndexWidth{1'b0}} : next_index;
 
   // Row A closes the row held in the carry, row B is the last row of an ending TLP. Every
   // allocated row is written once, even where a short malformed TLP left it without data,
   // because nobody reads the rows of a malformed TLP.
   wire row_a_valid = (truncate | beat_cont) & ctx_entry_reg & (ctx_index_reg < ctx_rows_reg);
-  wire [`IPN_PQ_ROW_W-1:0] row_a_row = ctx_row_reg + {5'd0, ctx_index_reg};
+  wire [`IPN_PQ_ROW_W-1:0] row_a_row = ctx_row_reg + {{IndexPad{1'b0}}, ctx_index_reg};
   wire [`IPN_DATA_W-1:0] row_a_data = full_row;
   wire [IdWidth-1:0] row_a_id = ctx_id_reg;
   wire row_b_valid = beat_end & cur_entry & (tail_index < cur_rows);
-  wire [`IPN_PQ_ROW_W-1:0] row_b_row = cur_row + {5'd0, tail_index};
+  wire [`IPN_PQ_ROW_W-1:0] row_b_row = cur_row + {{IndexPad{1'b0}}, tail_index};
 
   // Row write port and spare row
   reg wr_valid_reg;
@@ -393,11 +412,13 @@ module ipn_rx_parser (
   always @(posedge clk) begin
     if (!rst_n) begin
       ctx_open_reg <= 1'b0;
+      ctx_hdr4_reg <= 1'b0;
       id_reg       <= {IdWidth{1'b0}};
     end else begin
       if (beat_start) begin
         ctx_open_reg <= ~in_eop_reg;
-        id_reg       <= id_reg + 3'd1;
+        ctx_hdr4_reg <= hdr4;
+        id_reg       <= id_reg + 1'b1;
       end else if (beat_end) begin
         ctx_open_reg <= 1'b0;
       end
@@ -409,7 +430,6 @@ module ipn_rx_parser (
       ctx_cpl_reg       <= new_cpl;
       ctx_posted_reg    <= new_posted;
       ctx_kind_reg      <= new_kind;
-      ctx_hdr4_reg      <= hdr4;
       ctx_with_data_reg <= with_data;
       ctx_header_reg    <= new_header;
       ctx_bar_hit_reg   <= in_bar_hit_reg;
@@ -497,23 +517,40 @@ module ipn_rx_parser (
   reg [FifoPtrWidth-1:0] req_wr_ptr_reg;
   reg [FifoPtrWidth-1:0] req_rd_ptr_reg;
   reg [FifoPtrWidth:0] req_count_reg;
-  wire [RecWidth-1:0] req_head = req_fifo_reg[req_rd_ptr_reg*RecWidth+:RecWidth];
+  reg [RecWidth-1:0] req_head_reg;
+  wire [RecWidth-1:0] req_head = req_head_reg;
   wire [FifoPtrWidth-1:0] req_second_ptr = req_wr_ptr_reg + {1'b0, old_req_push};
-  wire [FifoPtrWidth:0] req_pushes = {2'd0, old_req_push} + {2'd0, cur_req_push};
+  wire [FifoPtrWidth:0] req_pushes = {{FifoPtrWidth{1'b0}}, old_req_push} +
+      {{FifoPtrWidth{1'b0}}, cur_req_push};
 
   // A posted record leaves only once its last row has been handed to the RAM
   wire req_rows_done = ~(spare_valid_reg & (spare_id_reg == req_head[RecId+:IdWidth]));
-  wire req_pop = (req_count_reg != 3'd0) & req_rows_done & rst_n;
+  wire req_pop = (req_count_reg != 0) & req_rows_done & rst_n;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       req_wr_ptr_reg <= {FifoPtrWidth{1'b0}};
       req_rd_ptr_reg <= {FifoPtrWidth{1'b0}};
-      req_count_reg  <= 3'd0;
+      req_count_reg  <= 0;
     end else begin
       req_wr_ptr_reg <= req_wr_ptr_reg + req_pushes[FifoPtrWidth-1:0];
       req_rd_ptr_reg <= req_rd_ptr_reg + {{(FifoPtrWidth - 1) {1'b0}}, req_pop};
-      req_count_reg  <= req_count_reg + req_pushes - {2'd0, req_pop};
+      req_count_reg  <= req_count_reg + req_pushes - {{FifoPtrWidth{1'b0}}, req_pop};
+    end
+  end
+
+  // Head register
+  // The head is kept in a register of its own, so the translator's decode starts from a
+  // flop rather than from the FIFO's read mux. A pop loads the entry behind the head, and a
+  // FIFO that empties takes the first record pushed in the same cycle.
+  wire [FifoPtrWidth-1:0] req_behind_ptr = req_rd_ptr_reg + 1'b1;
+  wire req_emptying = (req_count_reg == 0) || ((req_count_reg == 1) && req_pop);
+
+  always @(posedge clk) begin
+    if (req_emptying) begin
+      req_head_reg <= old_req_push ? old_record : cur_record;
+    end else if (req_pop) begin
+      req_head_reg <= req_fifo_reg[req_behind_ptr*RecWidth+:RecWidth];
     end
   end
 
@@ -538,7 +575,7 @@ module ipn_rx_parser (
 
   // Header fields of the record
   assign req_addr = req_header[29] ? {req_header[95:64], req_header[127:98], 2'b00} :
-      {32'd0, req_header[95:66], 2'b00};
+      {{(`IPN_ADDR_W - 32) {1'b0}}, req_header[95:66], 2'b00};
   assign req_length = req_header[9:0];
   assign req_first_be = req_header[35:32];
   assign req_last_be = req_header[39:36];
@@ -553,20 +590,34 @@ module ipn_rx_parser (
   reg [FifoPtrWidth-1:0] cpl_wr_ptr_reg;
   reg [FifoPtrWidth-1:0] cpl_rd_ptr_reg;
   reg [FifoPtrWidth:0] cpl_count_reg;
-  wire [CplRecWidth-1:0] cpl_head = cpl_fifo_reg[cpl_rd_ptr_reg*CplRecWidth+:CplRecWidth];
+  reg [CplRecWidth-1:0] cpl_head_reg;
+  wire [CplRecWidth-1:0] cpl_head = cpl_head_reg;
   wire [FifoPtrWidth-1:0] cpl_second_ptr = cpl_wr_ptr_reg + {1'b0, old_cpl_push};
-  wire [FifoPtrWidth:0] cpl_pushes = {2'd0, old_cpl_push} + {2'd0, cur_cpl_push};
-  wire cpl_pop = (cpl_count_reg != 3'd0) & rst_n;
+  wire [FifoPtrWidth:0] cpl_pushes = {{FifoPtrWidth{1'b0}}, old_cpl_push} +
+      {{FifoPtrWidth{1'b0}}, cur_cpl_push};
+  wire cpl_pop = (cpl_count_reg != 0) & rst_n;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       cpl_wr_ptr_reg <= {FifoPtrWidth{1'b0}};
       cpl_rd_ptr_reg <= {FifoPtrWidth{1'b0}};
-      cpl_count_reg  <= 3'd0;
+      cpl_count_reg  <= 0;
     end else begin
       cpl_wr_ptr_reg <= cpl_wr_ptr_reg + cpl_pushes[FifoPtrWidth-1:0];
       cpl_rd_ptr_reg <= cpl_rd_ptr_reg + {{(FifoPtrWidth - 1) {1'b0}}, cpl_pop};
-      cpl_count_reg  <= cpl_count_reg + cpl_pushes - {2'd0, cpl_pop};
+      cpl_count_reg  <= cpl_count_reg + cpl_pushes - {{FifoPtrWidth{1'b0}}, cpl_pop};
+    end
+  end
+
+  // Head register, as for the requests
+  wire [FifoPtrWidth-1:0] cpl_behind_ptr = cpl_rd_ptr_reg + 1'b1;
+  wire cpl_emptying = (cpl_count_reg == 0) || ((cpl_count_reg == 1) && cpl_pop);
+
+  always @(posedge clk) begin
+    if (cpl_emptying) begin
+      cpl_head_reg <= old_cpl_push ? old_cpl_record : cur_cpl_record;
+    end else if (cpl_pop) begin
+      cpl_head_reg <= cpl_fifo_reg[cpl_behind_ptr*CplRecWidth+:CplRecWidth];
     end
   end
 
@@ -576,7 +627,7 @@ module ipn_rx_parser (
   end
 
   assign cpl_valid           = cpl_pop;
-  assign cpl_header          = {32'd0, cpl_head[CplRecHeader+:96]};
+  assign cpl_header          = {{(`IPN_HDR_W - 96) {1'b0}}, cpl_head[CplRecHeader+:96]};
   assign cpl_poisoned        = cpl_head[CplRecPoisoned];
   assign cpl_malformed       = cpl_head[CplRecMalformed];
   assign cpl_stamp           = cpl_head[CplRecStamp+:`IPN_SEQ_W];

@@ -13,7 +13,10 @@ module ipn_tx_arbiter (
 
     // Posted queue toward this port
     input wire                     head_valid,
+    // Writes are DW aligned, so bits 1:0 are not read
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [  `IPN_ADDR_W-1:0] head_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [   `IPN_LEN_W-1:0] head_length,
     input wire [    `IPN_BE_W-1:0] head_first_be,
     input wire [    `IPN_BE_W-1:0] head_last_be,
@@ -88,25 +91,25 @@ module ipn_tx_arbiter (
     input wire                         cfg_bus_master_en,
 
     // Builder
-    output wire                       cmd_valid,
-    input  wire                       cmd_ready,
-    output wire                       cmd_posted,
-    output wire [     `IPN_HDR_W-1:0] cmd_header,
-    output wire                       cmd_header_4dw,
-    output wire [                6:0] cmd_length,
-    output wire [               11:0] cmd_src_dw,
-    output wire [               63:0] cmd_data,
-    output wire                       cmd_last_piece,
-    output wire [                4:0] cmd_data_credits,
-    output wire                       cmd_return,
-    output wire                       cmd_poison,
-    output wire [`IPN_CBUF_ROW_W-1:0] cmd_cbuf_row,
-    output wire [ `IPN_DW_LANE_W-1:0] cmd_cbuf_dw,
-    output wire                       discard_req,
-    input  wire                       builder_idle,
-    input  wire                       refund_valid,
-    input  wire [                1:0] refund_ph,
-    input  wire [                5:0] refund_pd
+    output wire                                    cmd_valid,
+    input  wire                                    cmd_ready,
+    output wire                                    cmd_posted,
+    output wire [                  `IPN_HDR_W-1:0] cmd_header,
+    output wire                                    cmd_header_4dw,
+    output wire [             `IPN_RCPL_LEN_W-1:0] cmd_length,
+    output wire [`IPN_PQ_ROW_W+`IPN_DW_LANE_W-1:0] cmd_src_dw,
+    output wire [                            63:0] cmd_data,
+    output wire                                    cmd_last_piece,
+    output wire [       `IPN_RCPL_DATA_CRED_W-1:0] cmd_data_credits,
+    output wire                                    cmd_return,
+    output wire                                    cmd_poison,
+    output wire [             `IPN_CBUF_ROW_W-1:0] cmd_cbuf_row,
+    output wire [              `IPN_DW_LANE_W-1:0] cmd_cbuf_dw,
+    output wire                                    discard_req,
+    input  wire                                    builder_idle,
+    input  wire                                    refund_valid,
+    input  wire [                             1:0] refund_ph,
+    input  wire [         `IPN_RCPL_DATA_CRED_W:0] refund_pd
 );
 
   // Sources, in round-robin order
@@ -120,6 +123,22 @@ module ipn_tx_arbiter (
 
   localparam integer HdrWidth = `IPN_HDR_CRED_W;
   localparam integer DataWidth = `IPN_DATA_CRED_W;
+  localparam integer CreditWidth = `IPN_RCPL_DATA_CRED_W;
+  localparam integer PieceWidth = `IPN_RCPL_LEN_W;
+  localparam integer LengthWidth = `IPN_LEN_W + 1;
+  localparam integer PageWidth = `IPN_ADDR_W - `IPN_PAGE_W;
+  localparam integer PageDwWidth = PageWidth - 2;
+  localparam integer SourceDwWidth = `IPN_PQ_ROW_W + `IPN_DW_LANE_W;
+  localparam integer Mps128Shift = 7;
+  localparam integer Mps256Shift = 8;
+  localparam reg [LengthWidth-1:0] MaxLength = 1 << `IPN_LEN_W;
+  localparam reg [PieceWidth-1:0] MaxPayloadDw = `IPN_MAX_PAYLOAD_DW;
+  localparam reg [PieceWidth-1:0] HalfPayloadDw = `IPN_MAX_PAYLOAD_DW / 2;
+  localparam reg [PieceWidth-1:0] OneDw = 1;
+  localparam reg [HdrWidth-1:0] OneHeader = 1;
+  localparam reg [HdrWidth-1:0] TwoHeaders = 2;
+  localparam reg [DataWidth-1:0] OneData = 1;
+  localparam reg [DataWidth-1:0] TwoData = 2;
 
   // Flow control check of the interface specification, on a precomputed consumed + need
   function automatic credit_ok_hdr(input reg [HdrWidth-1:0] limit, input reg [HdrWidth-1:0] sum);
@@ -138,77 +157,171 @@ module ipn_tx_arbiter (
     end
   endfunction
 
+  wire [`IPN_RID_W-1:0] own_id = {
+    cfg_bus, cfg_device, {(`IPN_RID_W - `IPN_BUS_W - `IPN_DEVICE_W) {1'b0}}
+  };
+
   // Consumed counters
-  reg  [  HdrWidth-1:0] ph_consumed_reg;
-  reg  [ DataWidth-1:0] pd_consumed_reg;
-  reg  [  HdrWidth-1:0] nph_consumed_reg;
-  reg  [  HdrWidth-1:0] cplh_consumed_reg;
-  reg  [ DataWidth-1:0] cpld_consumed_reg;
+  reg [HdrWidth-1:0] ph_consumed_reg;
+  reg [DataWidth-1:0] pd_consumed_reg;
+  reg [HdrWidth-1:0] nph_consumed_reg;
+  reg [HdrWidth-1:0] cplh_consumed_reg;
+  reg [DataWidth-1:0] cpld_consumed_reg;
+
+  // MPS, registered where it enters
+  // A piece samples MPS when it becomes the candidate, and the flag tells whether the
+  // candidate of this cycle was cut with the same MPS as the one before it.
+  reg [`IPN_MPS_W-1:0] mps_reg;
+  reg mps_steady_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mps_reg <= `IPN_MPS_128;
+      mps_steady_reg <= 1'b0;
+    end else begin
+      mps_reg <= cfg_mps;
+      mps_steady_reg <= cfg_mps == mps_reg;
+    end
+  end
 
   // Write being split
-  reg                   write_active_reg;
-  reg                   write_wait_reg;
-  reg  [          11:0] write_addr_lo_reg;
-  reg  [          10:0] write_left_reg;
-  reg  [          10:0] write_offset_reg;
+  reg write_active_reg;
+  reg write_wait_reg;
+  reg [PageWidth-1:2] write_addr_lo_reg;
+  reg [LengthWidth-1:0] write_left_reg;
+  reg [LengthWidth-1:0] write_offset_reg;
 
-  // Next piece of the head write
-  wire [          11:0] split_addr_lo;
-  wire [          10:0] split_left;
-  wire [          10:0] split_offset;
-  wire [           6:0] split_room;
-  wire [          10:0] split_dws;
-  wire                  split_last;
-  wire [           3:0] split_first_be;
-  wire [           3:0] split_last_be;
-  wire [          63:0] split_addr;
-  wire                  split_4dw;
-  wire [           4:0] split_credits;
-  wire [          31:0] split_dw0;
-  wire [          31:0] split_dw1;
-  wire [`IPN_HDR_W-1:0] split_header;
+  // Next piece, cut twice
+  // One cutter continues the write being split and the other starts the write at the queue
+  // head. write_active_reg picks between them only at the end, so its fan-out stays off the
+  // compare and the sums. A piece that is not the last one always ends at the MPS boundary,
+  // so the rest of the write is counted from the room alone.
+  localparam integer Cutters = 2;
+  localparam integer CutWrite = 0;
+  localparam integer CutHead = 1;
 
-  assign split_addr_lo = write_active_reg ? write_addr_lo_reg : head_addr[11:0];
-  assign split_left = write_active_reg ? write_left_reg :
-      ((head_length == 0) ? 11'd1024 : {1'b0, head_length});
-  assign split_offset = write_active_reg ? write_offset_reg : 11'd0;
+  wire [Cutters*PageDwWidth-1:0] cut_addr_lo;
+  wire [Cutters*LengthWidth-1:0] cut_left;
+  wire [Cutters*LengthWidth-1:0] cut_offset;
+  wire [Cutters*`IPN_BE_W-1:0] cut_head_first_be;
+  wire [Cutters*PieceWidth-1:0] cut_dws;
+  wire [Cutters-1:0] cut_last;
+  wire [Cutters*`IPN_BE_W-1:0] cut_first_be;
+  wire [Cutters*`IPN_BE_W-1:0] cut_last_be;
+  wire [Cutters*CreditWidth-1:0] cut_credits;
+  wire [Cutters*DataWidth-1:0] cut_pd_sum;
+  wire [Cutters*PageDwWidth-1:0] cut_next_addr;
+  wire [Cutters*LengthWidth-1:0] cut_next_left;
+  wire [Cutters*LengthWidth-1:0] cut_next_offset;
+  wire [DataWidth-CreditWidth-1:0] pd_high_next;
 
-  // MPS 128 for encoding 0, 256 for everything else
-  assign split_room = (cfg_mps == `IPN_MPS_128) ? (7'd32 - {2'd0, split_addr_lo[6:2]}) :
-      (7'd64 - {1'b0, split_addr_lo[7:2]});
-  assign split_dws = (split_left < {4'd0, split_room}) ? split_left : {4'd0, split_room};
-  assign split_last = split_dws == split_left;
+  assign cut_addr_lo = {head_addr[PageWidth-1:2], write_addr_lo_reg};
+  assign cut_left = {(head_length == 0) ? MaxLength : {1'b0, head_length}, write_left_reg};
+  assign cut_offset = {{LengthWidth{1'b0}}, write_offset_reg};
+  assign cut_head_first_be = {head_first_be, {`IPN_BE_W{1'b1}}};
+  assign pd_high_next = pd_consumed_reg[DataWidth-1:CreditWidth] + 1'b1;
 
-  // A one-DW piece carries its only BE in First DW BE
-  assign split_first_be = !write_active_reg ? head_first_be :
-      (split_last && (split_dws == 11'd1)) ? head_last_be : 4'hF;
-  assign split_last_be = (split_dws == 11'd1) ? 4'h0 : split_last ? head_last_be : 4'hF;
+  genvar cut;
+  generate
+    for (cut = 0; cut < Cutters; cut = cut + 1) begin : g_cut
+      wire [  PageWidth-1:2] addr_lo = cut_addr_lo[cut*PageDwWidth+:PageDwWidth];
+      wire [LengthWidth-1:0] left = cut_left[cut*LengthWidth+:LengthWidth];
+      wire [LengthWidth-1:0] offset = cut_offset[cut*LengthWidth+:LengthWidth];
+      wire [  `IPN_BE_W-1:0] head_first = cut_head_first_be[cut*`IPN_BE_W+:`IPN_BE_W];
+      wire [ PieceWidth-1:0] room;
+      wire [  PageWidth-1:2] boundary;
+      wire                   left_first;
+      wire [ PieceWidth-1:0] dws;
+      wire                   last;
+      wire                   single;
+      wire [CreditWidth-1:0] left_credits;
+      wire [CreditWidth-1:0] room_credits;
+      wire [CreditWidth-1:0] credits;
+      wire [  CreditWidth:0] pd_sum_low;
 
-  assign split_addr = {head_addr[63:12], split_addr_lo[11:2], 2'b00};
-  assign split_4dw = head_addr[63:32] != 32'd0;
-  assign split_credits = split_dws[6:2] + {4'd0, split_dws[1:0] != 2'd0};
+      // MPS 128 for encoding 0, 256 for everything else
+      assign room = (mps_reg == `IPN_MPS_128) ?
+          (HalfPayloadDw - {{(PieceWidth + 2 - Mps128Shift) {1'b0}}, addr_lo[Mps128Shift-1:2]}) :
+          (MaxPayloadDw - {{(PieceWidth + 2 - Mps256Shift) {1'b0}}, addr_lo[Mps256Shift-1:2]});
+      assign boundary = (mps_reg == `IPN_MPS_128) ?
+          {addr_lo[PageWidth-1:Mps128Shift] + 1'b1, {(Mps128Shift - 2) {1'b0}}} :
+          {addr_lo[PageWidth-1:Mps256Shift] + 1'b1, {(Mps256Shift - 2) {1'b0}}};
+      assign left_first = (left[LengthWidth-1:PieceWidth] == 0) && (left[PieceWidth-1:0] < room);
+      assign dws = left_first ? left[PieceWidth-1:0] : room;
+      assign last = (left[LengthWidth-1:PieceWidth] == 0) && (left[PieceWidth-1:0] <= room);
+      assign single = dws == OneDw;
 
-  // The data credit sum is the longest path from the queue head, so it is split: the
-  // credits of both outcomes of the minimum above are counted beside the compare, and
-  // only the low bits are added after it. The upper bits take a precomputed increment.
-  // The left count is used only when it is below the room, so its low bits suffice.
-  wire                 split_left_first;
-  wire [          4:0] left_credits;
-  wire [          4:0] room_credits;
-  wire [          4:0] pick_credits;
-  wire [          5:0] pd_sum_low;
-  wire [DataWidth-6:0] pd_high_next;
-  wire [DataWidth-1:0] split_pd_sum;
+      // A one-DW piece carries its only BE in First DW BE
+      assign cut_first_be[cut*`IPN_BE_W+:`IPN_BE_W] = (cut == CutHead) ? head_first :
+          (last && single) ? head_last_be : {`IPN_BE_W{1'b1}};
+      assign cut_last_be[cut*`IPN_BE_W+:`IPN_BE_W] = single ? {`IPN_BE_W{1'b0}} :
+          last ? head_last_be : {`IPN_BE_W{1'b1}};
 
-  assign split_left_first = split_left < {4'd0, split_room};
-  assign left_credits = split_left[6:2] + {4'd0, split_left[1:0] != 2'd0};
-  assign room_credits = split_room[6:2] + {4'd0, split_room[1:0] != 2'd0};
-  assign pick_credits = split_left_first ? left_credits : room_credits;
-  assign pd_sum_low = {1'b0, pd_consumed_reg[4:0]} + {1'b0, pick_credits};
-  assign pd_high_next = pd_consumed_reg[DataWidth-1:5] + 1'b1;
-  assign split_pd_sum = {
-    pd_sum_low[5] ? pd_high_next : pd_consumed_reg[DataWidth-1:5], pd_sum_low[4:0]
-  };
+      // The credits of both outcomes of the minimum are counted beside the compare, and
+      // only the low bits of the sum are added after it. The upper bits take the shared
+      // precomputed increment.
+      assign left_credits = left[PieceWidth-1:2] + {{(CreditWidth - 1) {1'b0}}, left[1:0] != 2'd0};
+      assign room_credits = room[PieceWidth-1:2] + {{(CreditWidth - 1) {1'b0}}, room[1:0] != 2'd0};
+      assign credits = left_first ? left_credits : room_credits;
+      assign pd_sum_low = {1'b0, pd_consumed_reg[CreditWidth-1:0]} + {1'b0, credits};
+
+      assign cut_dws[cut*PieceWidth+:PieceWidth] = dws;
+      assign cut_last[cut] = last;
+      assign cut_credits[cut*CreditWidth+:CreditWidth] = credits;
+      assign cut_pd_sum[cut*DataWidth+:DataWidth] = {
+        pd_sum_low[CreditWidth] ? pd_high_next : pd_consumed_reg[DataWidth-1:CreditWidth],
+        pd_sum_low[CreditWidth-1:0]
+      };
+      assign cut_next_addr[cut*PageDwWidth+:PageDwWidth] = boundary;
+      assign cut_next_left[cut*LengthWidth+:LengthWidth] = left -
+          {{(LengthWidth - PieceWidth) {1'b0}}, room};
+      assign cut_next_offset[cut*LengthWidth+:LengthWidth] = offset +
+          {{(LengthWidth - PieceWidth) {1'b0}}, room};
+    end
+  endgenerate
+
+  // Piece of the source in force
+  wire [    PageWidth-1:2] split_addr_lo;
+  wire [   PieceWidth-1:0] split_dws;
+  wire                     split_last;
+  wire [    `IPN_BE_W-1:0] split_first_be;
+  wire [    `IPN_BE_W-1:0] split_last_be;
+  wire [  CreditWidth-1:0] split_credits;
+  wire [    DataWidth-1:0] split_pd_sum;
+  wire [    PageWidth-1:2] split_next_addr;
+  wire [  LengthWidth-1:0] split_next_left;
+  wire [  LengthWidth-1:0] split_next_offset;
+  wire [SourceDwWidth-1:0] split_src;
+  wire [  `IPN_ADDR_W-1:0] split_addr;
+  wire                     split_4dw;
+  wire [             31:0] split_dw0;
+  wire [             31:0] split_dw1;
+  wire [   `IPN_HDR_W-1:0] split_header;
+
+  assign split_addr_lo = write_active_reg ? write_addr_lo_reg : head_addr[PageWidth-1:2];
+  assign split_dws = write_active_reg ? cut_dws[CutWrite*PieceWidth+:PieceWidth] :
+      cut_dws[CutHead*PieceWidth+:PieceWidth];
+  assign split_last = write_active_reg ? cut_last[CutWrite] : cut_last[CutHead];
+  assign split_first_be = write_active_reg ? cut_first_be[CutWrite*`IPN_BE_W+:`IPN_BE_W] :
+      cut_first_be[CutHead*`IPN_BE_W+:`IPN_BE_W];
+  assign split_last_be = write_active_reg ? cut_last_be[CutWrite*`IPN_BE_W+:`IPN_BE_W] :
+      cut_last_be[CutHead*`IPN_BE_W+:`IPN_BE_W];
+  assign split_credits = write_active_reg ? cut_credits[CutWrite*CreditWidth+:CreditWidth] :
+      cut_credits[CutHead*CreditWidth+:CreditWidth];
+  assign split_pd_sum = write_active_reg ? cut_pd_sum[CutWrite*DataWidth+:DataWidth] :
+      cut_pd_sum[CutHead*DataWidth+:DataWidth];
+  assign split_next_addr = write_active_reg ? cut_next_addr[CutWrite*PageDwWidth+:PageDwWidth] :
+      cut_next_addr[CutHead*PageDwWidth+:PageDwWidth];
+  assign split_next_left = write_active_reg ? cut_next_left[CutWrite*LengthWidth+:LengthWidth] :
+      cut_next_left[CutHead*LengthWidth+:LengthWidth];
+  assign split_next_offset = write_active_reg ?
+      cut_next_offset[CutWrite*LengthWidth+:LengthWidth] :
+      cut_next_offset[CutHead*LengthWidth+:LengthWidth];
+  assign split_src = {head_row, {`IPN_DW_LANE_W{1'b0}}} + (write_active_reg ?
+      {{(SourceDwWidth - LengthWidth) {1'b0}}, write_offset_reg} : {SourceDwWidth{1'b0}});
+
+  assign split_addr = {head_addr[`IPN_ADDR_W-1:PageWidth], split_addr_lo[PageWidth-1:2], 2'b00};
+  assign split_4dw = head_addr[`IPN_ADDR_W-1:32] != 0;
 
   assign split_dw0 = {
     split_4dw ? `IPN_FMT_4DW_DATA : `IPN_FMT_3DW_DATA,
@@ -221,21 +334,21 @@ module ipn_tx_arbiter (
     1'b0,
     head_attr[1:0],
     2'b00,
-    split_dws[9:0]
+    {{(`IPN_LEN_W - PieceWidth) {1'b0}}, split_dws}
   };
-  assign split_dw1 = {cfg_bus, cfg_device, 3'b000, 8'h00, split_last_be, split_first_be};
+  assign split_dw1 = {own_id, 8'h00, split_last_be, split_first_be};
   assign split_header = split_4dw ?
       {split_addr[31:0], split_addr[63:32], split_dw1, split_dw0} :
-      {32'd0, split_addr[31:0], split_dw1, split_dw0};
+      {{(`IPN_HDR_W - 96) {1'b0}}, split_addr[31:0], split_dw1, split_dw0};
 
   // Local completion
-  wire [`IPN_SEQ_W-1:0] stamp_distance;
-  wire [`IPN_SEQ_W-1:0] queued_distance;
-  wire                  stamp_blocked;
-  wire [          31:0] cpl_dw0;
-  wire [          31:0] cpl_dw1;
-  wire [          31:0] cpl_dw2;
-  wire [           4:0] cpl_credits;
+  wire [ `IPN_SEQ_W-1:0] stamp_distance;
+  wire [ `IPN_SEQ_W-1:0] queued_distance;
+  wire                   stamp_blocked;
+  wire [           31:0] cpl_dw0;
+  wire [           31:0] cpl_dw1;
+  wire [           31:0] cpl_dw2;
+  wire [CreditWidth-1:0] cpl_credits;
 
   assign stamp_distance = cpl_stamp - retire_count;
   assign queued_distance = arrival_count - retire_count;
@@ -253,25 +366,25 @@ module ipn_tx_arbiter (
     1'b0,
     cpl_attr[1:0],
     2'b00,
-    8'd0,
+    {(`IPN_LEN_W - 2) {1'b0}},
     cpl_length
   };
-  assign cpl_dw1 = {cfg_bus, cfg_device, 3'b000, cpl_status, 1'b0, cpl_byte_count};
+  assign cpl_dw1 = {own_id, cpl_status, 1'b0, cpl_byte_count};
   assign cpl_dw2 = {cpl_requester_id, cpl_tag, 1'b0, cpl_lower_addr};
-  assign cpl_credits = (cpl_length != 2'd0) ? 5'd1 : 5'd0;
+  assign cpl_credits = {{(CreditWidth - 1) {1'b0}}, cpl_length != 2'd0};
 
   // Candidate registers
   reg                          posted_cand_reg;
   reg                          posted_cand_discard_reg;
   reg  [       `IPN_HDR_W-1:0] posted_cand_header_reg;
   reg                          posted_cand_4dw_reg;
-  reg  [                  6:0] posted_cand_dws_reg;
-  reg  [                 11:0] posted_cand_src_reg;
+  reg  [       PieceWidth-1:0] posted_cand_dws_reg;
+  reg  [    SourceDwWidth-1:0] posted_cand_src_reg;
   reg                          posted_cand_last_reg;
-  reg  [                  4:0] posted_cand_credits_reg;
-  reg  [                 11:0] posted_cand_next_addr_reg;
-  reg  [                 10:0] posted_cand_next_left_reg;
-  reg  [                 10:0] posted_cand_next_offset_reg;
+  reg  [      CreditWidth-1:0] posted_cand_credits_reg;
+  reg  [        PageWidth-1:2] posted_cand_next_addr_reg;
+  reg  [      LengthWidth-1:0] posted_cand_next_left_reg;
+  reg  [      LengthWidth-1:0] posted_cand_next_offset_reg;
   reg  [         HdrWidth-1:0] posted_cand_ph_sum_reg;
   reg  [        DataWidth-1:0] posted_cand_pd_sum_reg;
   reg                          cpl_cand_reg;
@@ -290,7 +403,8 @@ module ipn_tx_arbiter (
   wire                         piece_issue;
   wire                         return_issue;
   wire                         msix_issue;
-  wire                         posted_credit_ok;
+  reg                          posted_checked_reg;
+  reg                          posted_ok_reg;
   wire                         cpl_credit_ok;
   wire                         piece_credit_ok;
   wire                         return_credit_ok;
@@ -333,11 +447,26 @@ module ipn_tx_arbiter (
     end
   end
 
-  assign posted_credit_ok = (infinite_reg[`IPN_CRED_PH] || credit_ok_hdr(
-      limit_ph_reg, posted_cand_ph_sum_reg
-  )) && (infinite_reg[`IPN_CRED_PD] || credit_ok_data(
-      limit_pd_reg, posted_cand_pd_sum_reg
-  ));
+  // Posted credits
+  // The check of a candidate is registered, so a candidate requests from its second cycle
+  // on. posted_checked_reg says the check belongs to the candidate of this cycle: the one
+  // before was valid, and nothing that sizes it has changed since. The head, the split
+  // state and the consumed counters only move by an issue or a retirement, which drop the
+  // candidate for a cycle, or by a refund, which only lowers the need. MPS may change in
+  // any cycle, so a new MPS makes the candidate wait for a fresh check.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      posted_checked_reg <= 1'b0;
+      posted_ok_reg      <= 1'b0;
+    end else begin
+      posted_checked_reg <= posted_cand_reg && mps_steady_reg;
+      posted_ok_reg <= (infinite_reg[`IPN_CRED_PH] || credit_ok_hdr(
+          limit_ph_reg, posted_cand_ph_sum_reg
+      )) && (infinite_reg[`IPN_CRED_PD] || credit_ok_data(
+          limit_pd_reg, posted_cand_pd_sum_reg
+      ));
+    end
+  end
 
   // Returned completions
   localparam integer ReturnWidth = `IPN_CPL_STATUS_W + `IPN_BCNT_W + `IPN_LADDR_W +
@@ -435,9 +564,9 @@ module ipn_tx_arbiter (
 
   assign local_return_need = {1'b0, return_need} + {{`IPN_RCPL_DATA_CRED_W{1'b0}}, cpl_credits[0]};
   assign returns_need = {1'b0, return_need} + {1'b0, return_next_need};
-  assign cplh_sum_one = cplh_consumed_reg + 12'd1;
-  assign cplh_sum_two = cplh_consumed_reg + 12'd2;
-  assign cpld_sum_local = cpld_consumed_reg + {11'd0, cpl_credits};
+  assign cplh_sum_one = cplh_consumed_reg + OneHeader;
+  assign cplh_sum_two = cplh_consumed_reg + TwoHeaders;
+  assign cpld_sum_local = cpld_consumed_reg + {{(DataWidth - CreditWidth) {1'b0}}, cpl_credits};
   assign cpld_sum_return = cpld_consumed_reg + {
     {(DataWidth - `IPN_RCPL_DATA_CRED_W) {1'b0}}, return_need
   };
@@ -500,10 +629,10 @@ module ipn_tx_arbiter (
       npd_ok_reg     <= 1'b0;
     end else begin
       nph_ok_one_reg <= infinite_reg[`IPN_CRED_NPH] || credit_ok_hdr(
-          limit_nph_reg, nph_consumed_reg + 12'd1
+          limit_nph_reg, nph_consumed_reg + OneHeader
       );
       nph_ok_two_reg <= infinite_reg[`IPN_CRED_NPH] || credit_ok_hdr(
-          limit_nph_reg, nph_consumed_reg + 12'd2
+          limit_nph_reg, nph_consumed_reg + TwoHeaders
       );
       npd_ok_reg <= infinite_reg[`IPN_CRED_NPD] || credit_ok_data(limit_npd_reg, {DataWidth{1'b0}});
     end
@@ -534,9 +663,9 @@ module ipn_tx_arbiter (
       msix_full_reg <= msix_full_reg ? !msix_issue : msix_valid;
       msix_checked_reg <= msix_full_reg && !msix_issue && !posted_issue;
       msix_credit_ok_reg <= (infinite_reg[`IPN_CRED_PH] || credit_ok_hdr(
-          limit_ph_reg, ph_consumed_reg + (msix_issue_reg ? 12'd2 : 12'd1)
+          limit_ph_reg, ph_consumed_reg + (msix_issue_reg ? TwoHeaders : OneHeader)
       )) && (infinite_reg[`IPN_CRED_PD] || credit_ok_data(
-          limit_pd_reg, pd_consumed_reg + (msix_issue_reg ? 16'd2 : 16'd1)
+          limit_pd_reg, pd_consumed_reg + (msix_issue_reg ? TwoData : OneData)
       ));
     end
   end
@@ -593,8 +722,8 @@ module ipn_tx_arbiter (
   end
 
   // Requests
-  assign request[SourcePosted] = posted_cand_reg && !posted_cand_discard_reg && head_valid &&
-      !flush && posted_credit_ok;
+  assign request[SourcePosted] = posted_cand_reg && posted_checked_reg && posted_ok_reg &&
+      !posted_cand_discard_reg && head_valid && !flush;
   assign request[SourceCpl] = cpl_cand_reg && cpl_valid && cpl_credit_ok;
   assign request[SourcePiece] = piece_valid && piece_credit_ok && bus_master_reg;
   assign request[SourceReturn] = return_checked_reg && return_credit_ok;
@@ -612,19 +741,22 @@ module ipn_tx_arbiter (
 
   // Both outcomes of the consumed counters are summed ahead, because the grant comes late.
   // The refund step also takes in the MSI-X write issued in the cycle before.
-  wire [          2:0] ph_adjust;
-  wire [          6:0] pd_adjust;
-  wire [ HdrWidth-1:0] ph_after_refund;
-  wire [ HdrWidth-1:0] ph_after_issue;
-  wire [DataWidth-1:0] pd_after_refund;
-  wire [DataWidth-1:0] pd_after_issue;
+  wire [            2:0] ph_adjust;
+  wire [CreditWidth+1:0] pd_adjust;
+  wire [   HdrWidth-1:0] ph_after_refund;
+  wire [   HdrWidth-1:0] ph_after_issue;
+  wire [  DataWidth-1:0] pd_after_refund;
+  wire [  DataWidth-1:0] pd_after_issue;
 
   assign ph_adjust = {2'd0, msix_issue_reg} - (refund_valid ? {1'b0, refund_ph} : 3'd0);
-  assign pd_adjust = {6'd0, msix_issue_reg} - (refund_valid ? {1'b0, refund_pd} : 7'd0);
+  assign pd_adjust = {{(CreditWidth + 1) {1'b0}}, msix_issue_reg} -
+      (refund_valid ? {1'b0, refund_pd} : {(CreditWidth + 2) {1'b0}});
   assign ph_after_refund = ph_consumed_reg + {{(HdrWidth - 3) {ph_adjust[2]}}, ph_adjust};
-  assign ph_after_issue = ph_after_refund + 12'd1;
-  assign pd_after_refund = pd_consumed_reg + {{(DataWidth - 7) {pd_adjust[6]}}, pd_adjust};
-  assign pd_after_issue = pd_after_refund + {11'd0, posted_cand_credits_reg};
+  assign ph_after_issue = ph_after_refund + OneHeader;
+  assign pd_after_refund = pd_consumed_reg +
+      {{(DataWidth - CreditWidth - 2) {pd_adjust[CreditWidth+1]}}, pd_adjust};
+  assign pd_after_issue = pd_after_refund +
+      {{(DataWidth - CreditWidth) {1'b0}}, posted_cand_credits_reg};
   assign issue = cmd_valid && cmd_ready;
   assign posted_issue = issue && grant[SourcePosted];
   assign cpl_issue = issue && grant[SourceCpl];
@@ -643,21 +775,23 @@ module ipn_tx_arbiter (
   // Command of the granted source
   assign cmd_posted = grant[SourcePosted];
   assign cmd_header = ({`IPN_HDR_W{grant[SourcePosted]}} & posted_cand_header_reg) |
-      ({`IPN_HDR_W{grant[SourceCpl]}} & {32'd0, cpl_dw2, cpl_dw1, cpl_dw0}) |
+      ({`IPN_HDR_W{grant[SourceCpl]}} & {{(`IPN_HDR_W - 96) {1'b0}}, cpl_dw2, cpl_dw1, cpl_dw0}) |
       ({`IPN_HDR_W{grant[SourcePiece]}} & read_header) |
       ({`IPN_HDR_W{grant[SourceReturn]}} & return_header) |
       ({`IPN_HDR_W{grant[SourceMsix]}} & msix_header);
   assign cmd_header_4dw = (grant[SourcePosted] && posted_cand_4dw_reg) ||
       (grant[SourcePiece] && read_4dw) || (grant[SourceMsix] && msix_4dw);
-  assign cmd_length = ({7{grant[SourcePosted]}} & posted_cand_dws_reg) |
-      ({7{grant[SourceCpl]}} & {5'd0, cpl_length}) |
-      ({7{grant[SourceReturn]}} & return_length) | {6'd0, grant[SourceMsix]};
+  assign cmd_length = ({PieceWidth{grant[SourcePosted]}} & posted_cand_dws_reg) |
+      ({PieceWidth{grant[SourceCpl]}} & {{(PieceWidth - 2) {1'b0}}, cpl_length}) |
+      ({PieceWidth{grant[SourceReturn]}} & return_length) |
+      {{(PieceWidth - 1) {1'b0}}, grant[SourceMsix]};
   assign cmd_src_dw = posted_cand_src_reg;
   assign cmd_data = grant[SourceMsix] ? {32'd0, msix_data_reg} : cpl_data;
   assign cmd_last_piece = grant[SourcePosted] && posted_cand_last_reg;
-  assign cmd_data_credits = ({5{grant[SourcePosted]}} & posted_cand_credits_reg) |
-      ({5{grant[SourceCpl]}} & cpl_credits) | ({5{grant[SourceReturn]}} & return_need) |
-      {4'd0, grant[SourceMsix]};
+  assign cmd_data_credits = ({CreditWidth{grant[SourcePosted]}} & posted_cand_credits_reg) |
+      ({CreditWidth{grant[SourceCpl]}} & cpl_credits) |
+      ({CreditWidth{grant[SourceReturn]}} & return_need) |
+      {{(CreditWidth - 1) {1'b0}}, grant[SourceMsix]};
   assign cmd_return = grant[SourceReturn];
   assign cmd_poison = grant[SourceReturn] && return_poison;
   assign cmd_cbuf_row = return_row;
@@ -689,14 +823,14 @@ module ipn_tx_arbiter (
     posted_cand_discard_reg     <= !cfg_bus_master_en;
     posted_cand_header_reg      <= split_header;
     posted_cand_4dw_reg         <= split_4dw;
-    posted_cand_dws_reg         <= split_dws[6:0];
-    posted_cand_src_reg         <= {head_row, 4'd0} + {1'b0, split_offset};
+    posted_cand_dws_reg         <= split_dws;
+    posted_cand_src_reg         <= split_src;
     posted_cand_last_reg        <= split_last;
     posted_cand_credits_reg     <= split_credits;
-    posted_cand_next_addr_reg   <= split_addr_lo + {split_dws[9:0], 2'b00};
-    posted_cand_next_left_reg   <= split_left - split_dws;
-    posted_cand_next_offset_reg <= split_offset + split_dws;
-    posted_cand_ph_sum_reg      <= ph_consumed_reg + 12'd1;
+    posted_cand_next_addr_reg   <= split_next_addr;
+    posted_cand_next_left_reg   <= split_next_left;
+    posted_cand_next_offset_reg <= split_next_offset;
+    posted_cand_ph_sum_reg      <= ph_consumed_reg + OneHeader;
     posted_cand_pd_sum_reg      <= split_pd_sum;
   end
 
@@ -737,7 +871,7 @@ module ipn_tx_arbiter (
       ph_consumed_reg <= posted_issue ? ph_after_issue : ph_after_refund;
       pd_consumed_reg <= posted_issue ? pd_after_issue : pd_after_refund;
       if (piece_issue) begin
-        nph_consumed_reg <= nph_consumed_reg + 12'd1;
+        nph_consumed_reg <= nph_consumed_reg + OneHeader;
       end
       if (cpl_issue || return_issue) begin
         cplh_consumed_reg <= cplh_sum_one;

@@ -14,25 +14,25 @@ module ipn_tx_builder (
     input wire flush,
 
     // Arbiter
-    input  wire                       cmd_valid,
-    output wire                       cmd_ready,
-    input  wire                       cmd_posted,
-    input  wire [     `IPN_HDR_W-1:0] cmd_header,
-    input  wire                       cmd_header_4dw,
-    input  wire [                6:0] cmd_length,
-    input  wire [               11:0] cmd_src_dw,
-    input  wire [               63:0] cmd_data,
-    input  wire                       cmd_last_piece,
-    input  wire [                4:0] cmd_data_credits,
-    input  wire                       cmd_return,
-    input  wire                       cmd_poison,
-    input  wire [`IPN_CBUF_ROW_W-1:0] cmd_cbuf_row,
-    input  wire [ `IPN_DW_LANE_W-1:0] cmd_cbuf_dw,
-    input  wire                       discard_req,
-    output wire                       idle,
-    output wire                       refund_valid,
-    output wire [                1:0] refund_ph,
-    output wire [                5:0] refund_pd,
+    input  wire                                    cmd_valid,
+    output wire                                    cmd_ready,
+    input  wire                                    cmd_posted,
+    input  wire [                  `IPN_HDR_W-1:0] cmd_header,
+    input  wire                                    cmd_header_4dw,
+    input  wire [             `IPN_RCPL_LEN_W-1:0] cmd_length,
+    input  wire [`IPN_PQ_ROW_W+`IPN_DW_LANE_W-1:0] cmd_src_dw,
+    input  wire [                            63:0] cmd_data,
+    input  wire                                    cmd_last_piece,
+    input  wire [       `IPN_RCPL_DATA_CRED_W-1:0] cmd_data_credits,
+    input  wire                                    cmd_return,
+    input  wire                                    cmd_poison,
+    input  wire [             `IPN_CBUF_ROW_W-1:0] cmd_cbuf_row,
+    input  wire [              `IPN_DW_LANE_W-1:0] cmd_cbuf_dw,
+    input  wire                                    discard_req,
+    output wire                                    idle,
+    output wire                                    refund_valid,
+    output wire [                             1:0] refund_ph,
+    output wire [         `IPN_RCPL_DATA_CRED_W:0] refund_pd,
 
     // Posted queue
     output wire                     pay_rd_en,
@@ -61,6 +61,11 @@ module ipn_tx_builder (
   localparam integer Lanes = `IPN_DW_PER_BEAT;
   localparam integer RowFifo = 4;
   localparam integer RowWidth = (`IPN_CBUF_ROW_W > `IPN_PQ_ROW_W) ? `IPN_CBUF_ROW_W : `IPN_PQ_ROW_W;
+  localparam integer LengthWidth = `IPN_RCPL_LEN_W;
+  localparam integer CreditWidth = `IPN_RCPL_DATA_CRED_W;
+  localparam integer LaneWidth = `IPN_DW_LANE_W;
+  localparam integer SourceDwWidth = `IPN_PQ_ROW_W + `IPN_DW_LANE_W;
+  localparam integer RowPad = `IPN_PQ_ROW_W - 3;
 
   // Static part of a slot, packed
   localparam integer FieldPosted = 0;
@@ -70,31 +75,32 @@ module ipn_tx_builder (
   localparam integer FieldCbuf = 4;
   localparam integer FieldPoison = 5;
   localparam integer FieldLength = 6;
-  localparam integer FieldFirstRow = FieldLength + 7;
+  localparam integer FieldFirstRow = FieldLength + LengthWidth;
   localparam integer FieldRows = FieldFirstRow + RowWidth;
   localparam integer FieldShift = FieldRows + 3;
-  localparam integer FieldCredits = FieldShift + 4;
-  localparam integer FieldData = FieldCredits + 5;
+  localparam integer FieldCredits = FieldShift + LaneWidth;
+  localparam integer FieldData = FieldCredits + CreditWidth;
   localparam integer FieldHeader = FieldData + 64;
   localparam integer SlotWidth = FieldHeader + `IPN_HDR_W;
 
   // New command
   // Only the row part of the span counts
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          6:0] cmd_span;
+  wire [LengthWidth-1:0] cmd_span;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                 cmd_cbuf;
-  wire [          3:0] cmd_shift;
-  wire [ RowWidth-1:0] cmd_first_row;
-  wire [          2:0] cmd_rows;
-  wire [SlotWidth-1:0] cmd_slot;
-  wire                 cmd_fire;
+  wire                   cmd_cbuf;
+  wire [  LaneWidth-1:0] cmd_shift;
+  wire [   RowWidth-1:0] cmd_first_row;
+  wire [            2:0] cmd_rows;
+  wire [  SlotWidth-1:0] cmd_slot;
+  wire                   cmd_fire;
 
-  assign cmd_cbuf = cmd_return && (cmd_length != 7'd0);
-  assign cmd_shift = cmd_cbuf ? cmd_cbuf_dw : cmd_src_dw[3:0];
-  assign cmd_first_row = cmd_cbuf ? cmd_cbuf_row : {{(RowWidth - 8) {1'b0}}, cmd_src_dw[11:4]};
-  assign cmd_span = {3'd0, cmd_shift} + cmd_length - 7'd1;
-  assign cmd_rows = (cmd_posted || cmd_cbuf) ? (cmd_span[6:4] + 3'd1) : 3'd0;
+  assign cmd_cbuf = cmd_return && (cmd_length != {LengthWidth{1'b0}});
+  assign cmd_shift = cmd_cbuf ? cmd_cbuf_dw : cmd_src_dw[LaneWidth-1:0];
+  assign cmd_first_row = cmd_cbuf ? cmd_cbuf_row :
+      {{(RowWidth - `IPN_PQ_ROW_W) {1'b0}}, cmd_src_dw[SourceDwWidth-1:LaneWidth]};
+  assign cmd_span = {{(LengthWidth - LaneWidth) {1'b0}}, cmd_shift} + cmd_length - 1'b1;
+  assign cmd_rows = (cmd_posted || cmd_cbuf) ? (cmd_span[LengthWidth-1:LaneWidth] + 3'd1) : 3'd0;
   assign cmd_slot = {
     cmd_header,
     cmd_data,
@@ -126,24 +132,24 @@ module ipn_tx_builder (
   assign cmd_ready = !slot1_valid_reg;
   assign cmd_fire  = cmd_valid && cmd_ready;
 
-  wire                  s0_posted;
-  wire                  s0_4dw;
-  wire                  s0_last;
-  wire                  s0_return;
-  wire                  s0_cbuf;
-  wire                  s0_send_poisoned;
-  wire [           6:0] s0_length;
-  wire [  RowWidth-1:0] s0_first_row;
-  wire [           2:0] s0_rows;
-  wire [           3:0] s0_shift;
-  wire [           4:0] s0_credits;
-  wire [          63:0] s0_data;
-  wire [`IPN_HDR_W-1:0] s0_header;
-  wire                  s1_posted;
-  wire                  s1_cbuf;
-  wire [  RowWidth-1:0] s1_first_row;
-  wire [           2:0] s1_rows;
-  wire [           4:0] s1_credits;
+  wire                   s0_posted;
+  wire                   s0_4dw;
+  wire                   s0_last;
+  wire                   s0_return;
+  wire                   s0_cbuf;
+  wire                   s0_send_poisoned;
+  wire [LengthWidth-1:0] s0_length;
+  wire [   RowWidth-1:0] s0_first_row;
+  wire [            2:0] s0_rows;
+  wire [  LaneWidth-1:0] s0_shift;
+  wire [CreditWidth-1:0] s0_credits;
+  wire [           63:0] s0_data;
+  wire [ `IPN_HDR_W-1:0] s0_header;
+  wire                   s1_posted;
+  wire                   s1_cbuf;
+  wire [   RowWidth-1:0] s1_first_row;
+  wire [            2:0] s1_rows;
+  wire [CreditWidth-1:0] s1_credits;
 
   assign s0_posted        = slot0_reg[FieldPosted];
   assign s0_4dw           = slot0_reg[Field4dw];
@@ -151,18 +157,18 @@ module ipn_tx_builder (
   assign s0_return        = slot0_reg[FieldReturn];
   assign s0_cbuf          = slot0_reg[FieldCbuf];
   assign s0_send_poisoned = slot0_reg[FieldPoison];
-  assign s0_length        = slot0_reg[FieldLength+:7];
+  assign s0_length        = slot0_reg[FieldLength+:LengthWidth];
   assign s0_first_row     = slot0_reg[FieldFirstRow+:RowWidth];
   assign s0_rows          = slot0_reg[FieldRows+:3];
-  assign s0_shift         = slot0_reg[FieldShift+:4];
-  assign s0_credits       = slot0_reg[FieldCredits+:5];
+  assign s0_shift         = slot0_reg[FieldShift+:LaneWidth];
+  assign s0_credits       = slot0_reg[FieldCredits+:CreditWidth];
   assign s0_data          = slot0_reg[FieldData+:64];
   assign s0_header        = slot0_reg[FieldHeader+:`IPN_HDR_W];
   assign s1_posted        = slot1_reg[FieldPosted];
   assign s1_cbuf          = slot1_reg[FieldCbuf];
   assign s1_first_row     = slot1_reg[FieldFirstRow+:RowWidth];
   assign s1_rows          = slot1_reg[FieldRows+:3];
-  assign s1_credits       = slot1_reg[FieldCredits+:5];
+  assign s1_credits       = slot1_reg[FieldCredits+:CreditWidth];
 
   // Idle for the posted queue: no piece of a write is held, so the arbiter may discard
   // the head. Completions in the slots do not count, or a stream of them could hold it.
@@ -200,8 +206,10 @@ module ipn_tx_builder (
   assign read_cmd = read_fire && !fetch0 && !fetch1;
 
   assign pay_rd_en = read_fire;
-  assign pay_rd_row = fetch0 ? (s0_first_row[7:0] + {5'd0, slot0_fetched_reg}) :
-      fetch1 ? (s1_first_row[7:0] + {5'd0, slot1_fetched_reg}) : cmd_src_dw[11:4];
+  assign pay_rd_row = fetch0 ?
+      (s0_first_row[`IPN_PQ_ROW_W-1:0] + {{RowPad{1'b0}}, slot0_fetched_reg}) :
+      fetch1 ? (s1_first_row[`IPN_PQ_ROW_W-1:0] + {{RowPad{1'b0}}, slot1_fetched_reg}) :
+      cmd_src_dw[SourceDwWidth-1:LaneWidth];
 
   assign row_push = row_inflight_reg && !flush;
   assign row_head = row_fifo_reg[row_rd_ptr_reg];
@@ -254,11 +262,11 @@ module ipn_tx_builder (
   wire                   s0_fetch;
   wire                   single_row;
   wire [            2:0] header_dws;
-  wire [            6:0] total_dws;
+  wire [LengthWidth-1:0] total_dws;
   wire [            2:0] beats;
-  wire [            6:0] beat_left;
+  wire [LengthWidth-1:0] beat_left;
   wire                   preload_needed;
-  wire [            3:0] rotate;
+  wire [  LaneWidth-1:0] rotate;
   wire [            3:0] pop_index;
   wire                   need_pop;
   wire                   row_ready;
@@ -275,9 +283,9 @@ module ipn_tx_builder (
 
   assign s0_fetch = s0_posted || s0_cbuf;
   assign header_dws = s0_4dw ? 3'd4 : 3'd3;
-  assign total_dws = {4'd0, header_dws} + s0_length;
-  assign beats = total_dws[6:4] + {2'd0, total_dws[3:0] != 4'd0};
-  assign beat_left = total_dws - {beat_reg, 4'd0};
+  assign total_dws = {{(LengthWidth - 3) {1'b0}}, header_dws} + s0_length;
+  assign beats = total_dws[LengthWidth-1:LaneWidth] + {2'd0, total_dws[LaneWidth-1:0] != 0};
+  assign beat_left = total_dws - {beat_reg, {LaneWidth{1'b0}}};
   // A completion whose data lies in one row from lane 3 on is a single beat. It takes that
   // row as both halves of the pair, so it needs no preload cycle.
   assign single_row = s0_cbuf && (s0_rows == 3'd1) && (s0_shift >= {1'b0, header_dws});
@@ -374,7 +382,8 @@ module ipn_tx_builder (
   // Credits of dropped pieces go back to the arbiter
   assign refund_valid = drop0 || drop1;
   assign refund_ph = {1'b0, drop0} + {1'b0, drop1};
-  assign refund_pd = (drop0 ? {1'b0, s0_credits} : 6'd0) + (drop1 ? {1'b0, s1_credits} : 6'd0);
+  assign refund_pd = (drop0 ? {1'b0, s0_credits} : {(CreditWidth + 1) {1'b0}}) +
+      (drop1 ? {1'b0, s1_credits} : {(CreditWidth + 1) {1'b0}});
 
   // Slot movement
   wire       keep0;

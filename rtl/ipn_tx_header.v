@@ -65,14 +65,14 @@ module ipn_tx_header (
   function automatic [`IPN_HDR_W-1:0] request_header(input reg [31:0] dw0, input reg [31:0] dw1,
                                                      input reg [`IPN_ADDR_W-1:2] addr);
     begin
-      request_header = (addr[63:32] != 32'd0) ? {addr[31:2], 2'b00, addr[63:32], dw1, dw0} :
-          {32'd0, addr[31:2], 2'b00, dw1, dw0};
+      request_header = (addr[63:32] != 0) ? {addr[31:2], 2'b00, addr[63:32], dw1, dw0} :
+          {{(`IPN_HDR_W - 96) {1'b0}}, addr[31:2], 2'b00, dw1, dw0};
     end
   endfunction
 
   wire [`IPN_RID_W-1:0] own_id;
 
-  assign own_id = {cfg_bus, cfg_device, 3'b000};
+  assign own_id = {cfg_bus, cfg_device, {(`IPN_RID_W - `IPN_BUS_W - `IPN_DEVICE_W) {1'b0}}};
 
   // MRd
   wire [31:0] piece_dw0;
@@ -105,7 +105,7 @@ module ipn_tx_header (
   );
   assign return_dw1 = {own_id, return_status, 1'b0, return_byte_count};
   assign return_dw2 = {return_requester_id, return_tag, 1'b0, return_lower_addr};
-  assign return_header = {32'd0, return_dw2, return_dw1, return_dw0};
+  assign return_header = {{(`IPN_HDR_W - 96) {1'b0}}, return_dw2, return_dw1, return_dw0};
 
   // MWr of one DW, TC 0, no attributes
   wire [31:0] msix_dw0;

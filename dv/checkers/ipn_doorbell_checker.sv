@@ -114,8 +114,10 @@ bind ipn_doorbell ipn_doorbell_checker u_checker (
     .mask_reg         (mask_reg),
     .vector_mask      (vector_mask),
     .owed_reg         (owed_reg),
-    .candidates       (candidates),
-    .pick             (pick),
+    .candidates       (write_status ? g_outcome[2].candidates :
+                       write_mask ? g_outcome[1].candidates : g_outcome[0].candidates),
+    .pick             (write_status ? g_outcome[2].pick :
+                       write_mask ? g_outcome[1].pick : g_outcome[0].pick),
     .take             (take),
     .pending          (pending)
 );

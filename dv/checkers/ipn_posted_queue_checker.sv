@@ -28,7 +28,8 @@ module ipn_posted_queue_checker (
     input wire                              head_retire,
     input wire                              head_discard,
     input wire                              release_valid,
-    input wire [        `IPN_REL_HDR_W-1:0] release_ph
+    input wire [        `IPN_REL_HDR_W-1:0] release_ph,
+    input wire                              head_matches
 );
 
   // Occupancy bounds and consistency
@@ -63,6 +64,10 @@ module ipn_posted_queue_checker (
   a_prefetch_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       ({1'b0, fifo_count} + {3'd0, fetch_pending}) <= 4);
+
+  // The head registers hold the FIFO entry at the read pointer
+  a_head_register :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count != 0 |-> head_matches);
 
   // Egress handshake
   a_retire_needs_head :
@@ -102,5 +107,10 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
     .head_retire  (head_retire),
     .head_discard (head_discard),
     .release_valid(release_valid),
-    .release_ph   (release_ph)
+    .release_ph   (release_ph),
+    .head_matches (
+        {head_seq_reg, head_row_reg, head_rec_reg, head_kind_reg, head_rows_reg, head_credits_reg}
+        == {fifo_seq_reg[fifo_rd_ptr_reg], fifo_row_reg[fifo_rd_ptr_reg],
+            fifo_rec_reg[fifo_rd_ptr_reg], fifo_kind_reg[fifo_rd_ptr_reg],
+            fifo_rows_reg[fifo_rd_ptr_reg], fifo_credits_reg[fifo_rd_ptr_reg]})
 );

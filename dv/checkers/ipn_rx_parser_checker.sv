@@ -32,7 +32,9 @@ module ipn_rx_parser_checker (
     input wire [                    1:0] cpl_pushes,
     input wire                            cpl_pop,
     input wire                            tlp_open,
-    input wire [                    2:0] row_index
+    input wire [                    2:0] row_index,
+    input wire                            req_head_matches,
+    input wire                            cpl_head_matches
 );
 
   localparam int FIFO_DEPTH = 4;
@@ -96,6 +98,21 @@ module ipn_rx_parser_checker (
   else begin
     failures++;
     $error("a_cpl_fifo_underflow");
+  end
+
+  // The head register holds the FIFO entry at the read pointer
+  a_req_head_register:
+  assert property (@(posedge clk) disable iff (!rst_n) req_count != 3'd0 |-> req_head_matches)
+  else begin
+    failures++;
+    $error("a_req_head_register");
+  end
+
+  a_cpl_head_register:
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_count != 3'd0 |-> cpl_head_matches)
+  else begin
+    failures++;
+    $error("a_cpl_head_register");
   end
 
   // A record waits for its last row for one cycle at most
@@ -205,5 +222,7 @@ bind ipn_rx_parser ipn_rx_parser_checker u_checker (
     .cpl_pushes            (cpl_pushes),
     .cpl_pop               (cpl_pop),
     .tlp_open              (ctx_open_reg),
-    .row_index             (ctx_index_reg)
+    .row_index             (ctx_index_reg),
+    .req_head_matches      (req_head_reg == req_fifo_reg[req_rd_ptr_reg*RecWidth+:RecWidth]),
+    .cpl_head_matches      (cpl_head_reg == cpl_fifo_reg[cpl_rd_ptr_reg*CplRecWidth+:CplRecWidth])
 );
