@@ -17,8 +17,17 @@
 #define LOST_WINDOW 8
 #define RESET_SLACK 4
 #define EVENT_LATENCY 40
+#define ORPHAN_RACE_CYCLES 8
 #define CONTAIN_SLACK 8
 #define COMMIT_LIMIT 2000
+
+/* A commit's hold takes effect within HOLD_ONSET cycles of the COMMIT write, after the check,
+ * which may scan all 128 host segments. The requests it held are decided within HELD_SLACK
+ * cycles of the flip, because posted writes received meanwhile go first. */
+#define HOLD_ONSET 160
+#define HELD_SLACK 400
+#define HELD_TAG_BASE 0x20000000
+#define HOLD_OPEN (NEVER / 2)
 #define MAX_ALTS 8
 #define CFG_HISTORY 16
 #define ERR_QUEUE_DEPTH 16
@@ -231,6 +240,7 @@ typedef struct {
   uint32_t data[2];
   uint32_t data_mask[2];
   int bar0;
+  int offset;
 } completion_t;
 
 typedef struct {
@@ -239,6 +249,7 @@ typedef struct {
   uint32_t header[4];
   int optional;
   int unordered;
+  int held;
 } error_request_t;
 
 typedef struct {
@@ -283,6 +294,9 @@ typedef struct {
   int overflow_choices;
   int choice;
   int lost_possible;
+  int held;
+  int hold_tag;
+  long long hold_from;
 } tlp_t;
 
 /* ------------------------------------------------------------------------------------ */
@@ -325,6 +339,22 @@ static struct {
   int last_refused;
   int epoch;
   int commits_done;
+
+  /* Commit hold and the time to go live */
+  int written;
+  int affected;
+  int oneway_entry;
+  long long commit_start;
+  int flip_known;
+  long long previous_flip_hi;
+  long long drain_at;
+  int hold_chain[2];
+  int irq_level;
+  int irq_watched;
+  long long live_worst;
+  long long live_count;
+  long long drained_worst;
+  long long drained_count;
 
   tbool_t lock;
   tbool_t contained;
@@ -454,6 +484,18 @@ static void read_reset_all(void);
 static void read_port_reset(int port, long long cycle);
 static void read_cfg_change(int port, const port_cfg_t *before, const port_cfg_t *after,
                             long long cycle);
+
+/* Doorbell unit hooks */
+static void regs_enable(int on);
+static void regs_update(void);
+static void regs_reset_all(void);
+static void regs_reset_port(int port, long long cycle);
+static int regs_bar0_mask(int offset, uint32_t *mask);
+static void regs_bar0_write(const tlp_t *tlp, int certain);
+static int regs_bar0_read_check(int port, long long start, long long sent, int offset, int len,
+                                const uint32_t *data);
+static int regs_tx_msix(int port, long long start, const uint32_t *dws, int ndw, int poison);
+static void regs_final_check(void);
 
 /* ------------------------------------------------------------------------------------ */
 /* Choices */
@@ -987,6 +1029,7 @@ static void complete(outcome_t *out, int status, int err_type) {
 
 static uint32_t bar0_read_value(int port, int offset, uint32_t *mask) {
   *mask = 0xFFFFFFFFu;
+  if (regs_bar0_mask(offset, mask)) return 0;
   if (offset == BAR0_DROP_COUNT) {
     long long lo;
     long long hi;
@@ -1224,6 +1267,67 @@ contain:
 }
 
 /* ------------------------------------------------------------------------------------ */
+/* Commit hold */
+
+/* Window bits: direct and lookup-table window of port H, then those of port S */
+static int window_bit(int port, int bar_hit) {
+  if (bar_hit & 2) return 1 << (2 * port);
+  if (bar_hit & 4) return 2 << (2 * port);
+  return 0;
+}
+
+static void note_shadow_write(int offset) {
+  if (offset >= 0x80) {
+    m.written = 0xF;
+    return;
+  }
+  m.written |= ((offset & 0x3F) == 0x10 ? 2 : 1) << (2 * (offset >= 0x40));
+}
+
+/* Last cycle in which a held request may still be decided */
+static long long held_until(const tlp_t *tlp) {
+  long long until = tlp->end + DECIDE_SLACK;
+
+  if (!tlp->held) return -NEVER;
+  if (tlp->hold_tag == m.commit_tag)
+    until = m.flip_known ? m.flip_hi + HELD_SLACK : HOLD_OPEN;
+  else if (tlp->hold_tag == m.commit_tag - 1)
+    until = m.previous_flip_hi + HELD_SLACK;
+  return until > tlp->end + DECIDE_SLACK ? until : tlp->end + DECIDE_SLACK;
+}
+
+/* The set a held request is decided by, once the hold has surely taken effect */
+static const set_t *held_set(const tlp_t *tlp) {
+  if (!tlp->held || tlp->start <= tlp->hold_from + HOLD_ONSET) return NULL;
+  if (tlp->hold_tag == m.commit_tag) return &m.live;
+  if (tlp->hold_tag == m.commit_tag - 1) return &m.live_before;
+  return NULL;
+}
+
+static int held_tag(const tlp_t *tlp) {
+  return tlp->held ? HELD_TAG_BASE + tlp->hold_tag : 0;
+}
+
+/* A non-posted request waits when it hits an affected window's BAR, or behind one that waits,
+ * also after the flip until the waiting ones are decided. Malformed requests never wait. */
+static void hold_check(tlp_t *tlp) {
+  int port = tlp->port;
+
+  if (!m.commit_tag || m.commit_refused || tlp->cls != CLASS_NP) return;
+  if (tlp->kind == KIND_RESERVED || tlp->fmt == 4 || malformed_static(tlp)) return;
+  if (tlp->end + DECIDE_SLACK < m.commit_start) return;
+  if (m.flip_known && tlp->start > m.flip_hi + (m.hold_chain[port] ? HELD_SLACK : 0)) return;
+  if (!m.hold_chain[port] &&
+      (!(m.oneway_entry || (window_bit(port, tlp->bar_hit) & m.affected)) ||
+       (m.flip_known && tlp->start > m.flip_hi)))
+    return;
+  tlp->held = 1;
+  tlp->hold_tag = m.commit_tag;
+  tlp->hold_from = m.commit_start;
+  m.hold_chain[port] = 1;
+}
+
+/* ------------------------------------------------------------------------------------ */
 /* Expected output of one alternative */
 
 static void contain_enter(int certain, long long at, int type);
@@ -1302,6 +1406,7 @@ static void expect_completion(tlp_t *tlp, int choice, int alt, const outcome_t *
   cpl->data_mask[0] = out->data_mask[0];
   cpl->data_mask[1] = out->data_mask[1];
   cpl->bar0 = out->cpl_data;
+  cpl->offset = (int)(tlp->addr & 0x3FFC);
   if (m.reset_last[tlp->port] >= tlp->start) cpl->item.done = 1;
   queue_insert(&m.completions[tlp->port], &cpl->item);
 }
@@ -1342,7 +1447,7 @@ static error_request_t *expect_error(tlp_t *tlp, int choice, int alt, int type) 
 static void apply_alt(tlp_t *tlp, int choice, int alt) {
   const outcome_t *out = &m.choice[choice].alt[alt];
   long long lo = tlp->start + 1;
-  long long hi = tlp->end + EVENT_LATENCY;
+  long long hi = tlp->held ? held_until(tlp) + EVENT_LATENCY : tlp->end + EVENT_LATENCY;
   int i;
   int certain = alt_state(choice, alt) == STATE_CERTAIN;
 
@@ -1351,7 +1456,7 @@ static void apply_alt(tlp_t *tlp, int choice, int alt) {
     int counter = out->counters[i] % CNT_COUNT;
 
     if (counter == CNT_RX_TLP && !tlp->lost_possible) continue;
-    tally_add(&m.counter[port][counter], choice, alt, lo, hi, 1, 0, 0);
+    tally_add(&m.counter[port][counter], choice, alt, lo, hi, 1, 0, held_tag(tlp));
   }
 
   /* A write that saw its destination in reset was still in the bridge when the reset began, so
@@ -1373,8 +1478,8 @@ static void apply_alt(tlp_t *tlp, int choice, int alt) {
       tally_add(&m.credit[tlp->port][i], choice, alt, 0, tlp->end + REVISIT_HORIZON,
                 out->credits[i], 0, 0);
   if (out->err_type) {
-    expect_error(tlp, choice, alt, out->err_type);
-    tally_add(&m.irq[IRQ_ERR_HOST + tlp->port], choice, alt, lo, hi, 1, 0, 0);
+    expect_error(tlp, choice, alt, out->err_type)->held = tlp->held;
+    tally_add(&m.irq[IRQ_ERR_HOST + tlp->port], choice, alt, lo, hi, 1, 0, held_tag(tlp));
   }
   if (out->oneway_drop) {
     tally_add(&m.drop_count[1 - tlp->port], choice, alt, lo, hi, 1, 0, 0);
@@ -1383,6 +1488,8 @@ static void apply_alt(tlp_t *tlp, int choice, int alt) {
   if (out->kind == OUT_FORWARD && tlp->cls == CLASS_POSTED) expect_posted(tlp, choice, alt, out);
   if (out->kind == OUT_FORWARD && tlp->cls == CLASS_NP) expect_read(tlp, choice, alt, out);
   if (out->kind == OUT_COMPLETE) expect_completion(tlp, choice, alt, out);
+  if (out->rule == 3 && tlp->cls == CLASS_POSTED && out->reason == REASON_NONE)
+    regs_bar0_write(tlp, certain);
   if (out->contain) {
     int entering = tbool_choices(&m.contained, tlp->start, tlp->end + DECIDE_SLACK) & 1;
 
@@ -1404,9 +1511,8 @@ static int same_outcome(const outcome_t *a, const outcome_t *b) {
 /* Rule 6 is evaluated at the decision, and a TLP is counted there. One whose end beat came more
  * than LOST_WINDOW cycles before a reset of its own port must be counted, so the decision, and
  * with it the look at the destination's reset and Bus Master Enable, is no later than that. */
-static int dest_reset_choices(const tlp_t *tlp, long long a) {
+static int dest_reset_choices(const tlp_t *tlp, long long a, long long b) {
   const tbool_t *reset = &m.in_reset[1 - tlp->port];
-  long long b = tlp->end + LOST_WINDOW;
 
   /* The flag keeps only its last change, so a window that ended before the last reset began
    * is seen out of reset here */
@@ -1426,15 +1532,27 @@ static void decide_all(tlp_t *tlp) {
   int out_count;
   int contained = tbool_choices(&m.contained, a, b);
   int lock = tbool_choices(&m.lock, a, b);
-  int dest_reset = dest_reset_choices(tlp, a);
+  int dest_reset;
   int other = 1 - tlp->port;
   int first_new;
   int s, i, o, c, r, l, v, k;
+  long long out_end = tlp->end + LOST_WINDOW;
 
   if (tlp->choice >= 0 && m.choice[tlp->choice].observed) return;
 
+  /* A held request sees every context up to its late decision */
+  if (held_until(tlp) > b) {
+    b = held_until(tlp);
+    out_end = b;
+    contained = tbool_choices(&m.contained, a, b);
+    lock = tbool_choices(&m.lock, a, b);
+  }
+  dest_reset = dest_reset_choices(tlp, a, out_end);
+
   /* Live set either side of a flip */
-  if (b < m.flip_lo) {
+  if (held_set(tlp)) {
+    sets[set_count++] = held_set(tlp);
+  } else if (b < m.flip_lo) {
     sets[set_count++] = &m.live_before;
   } else if (a > m.flip_hi) {
     sets[set_count++] = &m.live;
@@ -1443,7 +1561,7 @@ static void decide_all(tlp_t *tlp) {
     sets[set_count++] = &m.live;
   }
   in_count = cfg_choices(tlp->port, a, b, in_cfgs, 4);
-  out_count = cfg_choices(other, a, tlp->end + LOST_WINDOW, out_cfgs, 4);
+  out_count = cfg_choices(other, a, out_end, out_cfgs, 4);
 
   if (tlp->choice < 0) tlp->choice = new_choice();
   first_new = m.choice[tlp->choice].alt_count;
@@ -1557,7 +1675,7 @@ static void revisit(void) {
   for (i = 0; i < m.recent_count; i++) {
     tlp_t *tlp = m.recent[i];
 
-    if (tlp->end + REVISIT_HORIZON < m.now) {
+    if (tlp->end + REVISIT_HORIZON < m.now && held_until(tlp) + REVISIT_HORIZON < m.now) {
       free(tlp->dw);
       free(tlp);
       continue;
@@ -1611,6 +1729,7 @@ static void advance(long long cycle) {
   if (cycle > m.now) m.now = cycle;
   for (port = 0; port < 2; port++) check_releases(port, m.now - LONGEST_TLP);
   read_timeouts();
+  regs_update();
 
   /* A reset ends in the first cycle without a call */
   for (port = 0; port < 2; port++) {
@@ -1624,11 +1743,6 @@ static void advance(long long cycle) {
     }
   }
 
-  /* Commit without a busy 0 read */
-  if (m.commit_pending && m.now > m.flip_lo + COMMIT_LIMIT) {
-    m.commit_pending = 0;
-    m.flip_hi = m.flip_lo + COMMIT_LIMIT;
-  }
 }
 
 /* ------------------------------------------------------------------------------------ */
@@ -1676,6 +1790,17 @@ static void reset_state(long long cycle) {
   m.last_refused = 0;
   m.epoch = 0;
   m.commits_done = 0;
+  m.written = 0;
+  m.affected = 0;
+  m.oneway_entry = 0;
+  m.flip_known = 0;
+  m.previous_flip_hi = -NEVER;
+  m.hold_chain[0] = m.hold_chain[1] = 0;
+  m.irq_watched = 0;
+  m.irq_level = 0;
+
+  /* A commit cut short by the reset never counts */
+  m.counted_tag = m.commit_tag;
   memset(&m.lock, 0, sizeof(m.lock));
   m.lock.lo = m.lock.hi = -NEVER;
   memset(&m.contained, 0, sizeof(m.contained));
@@ -1689,6 +1814,7 @@ static void reset_state(long long cycle) {
   m.irq_enable = 0;
   m.read_check.pending = 0;
   read_reset_all();
+  regs_reset_all();
   (void)cycle;
 }
 
@@ -1716,8 +1842,7 @@ void ipn_model_set_features(int lut_window, int doorbell, int read_path) {
   m.model_lut = lut_window;
   m.model_read = read_path;
 
-  /* Asking for a unit the model cannot predict fails the test instead of passing it */
-  if (doorbell) model_error("the doorbell, scratchpad and MSI-X unit is not modelled");
+  regs_enable(doorbell);
 }
 
 void ipn_model_global_reset(long long cycle) {
@@ -1827,6 +1952,8 @@ void ipn_model_port_reset(int port, long long cycle) {
       if (toward) maybe_leaving = 0;
     }
   }
+
+  regs_reset_port(port, cycle);
 
   /* Local completions and error requests of the port */
   queue = &m.completions[port];
@@ -1968,6 +2095,7 @@ void ipn_model_rx_tlp(int port, long long start_cycle, long long cycle, const ui
     m.recent = (tlp_t **)realloc(m.recent, (size_t)m.recent_capacity * sizeof(tlp_t *));
   }
   m.recent[m.recent_count++] = tlp;
+  hold_check(tlp);
   decide_all(tlp);
   settle_revisits();
 }
@@ -2264,6 +2392,9 @@ static int tx_completion(int port, long long start, long long end, const uint32_
         choice_keep(cpl->item.choice, cpl->item.alt);
         cpl->item.done = 1;
         if (cpl->bar0) status = check_stamp(cpl, port, end);
+        if (cpl->bar0 &&
+            regs_bar0_read_check(port, cpl->start, start, cpl->offset, cpl->len, dws + 3))
+          status = IPN_MODEL_MISMATCH;
         queue_trim(queue);
         return status;
       }
@@ -2356,6 +2487,7 @@ struct read_s {
   int discarded;
   long long discarded_at;
   int finished;
+  int window;
 
   /* Certain end: status, and the DWs that may still be returned before it */
   int ended;
@@ -2560,6 +2692,7 @@ static void expect_read(tlp_t *tlp, int choice, int alt, const outcome_t *out) {
   read->ready = (long long *)calloc((size_t)read->len, sizeof(long long));
   read->tie_choice = -1;
   read->bme_fall = NEVER;
+  read->window = window_bit(tlp->port, tlp->bar_hit);
   count = cfg_choices(read->egress, tlp->start, m.now, cfgs, 4);
   for (i = 0; i < count; i++) read->mrrs_mask |= 1u << cfgs[i]->mrrs;
   read->mrrs_mask |= 1u << cfg_now(read->egress)->mrrs;
@@ -2624,6 +2757,8 @@ static void orphan_pieces(read_t *read, int from) {
       rp.live[port][tag]->orphan = 1;
 }
 
+static void note_drain(const read_t *read, long long at);
+
 /* Ends a read early; a bridge CA counts on the requester's port once the completion shows */
 static void end_read(read_t *read, int status, int bridge, int fail_lo, int fail_hi, long long at) {
   if (read->ended || read->finished || read->discarded) return;
@@ -2635,6 +2770,7 @@ static void end_read(read_t *read, int status, int bridge, int fail_lo, int fail
   read->fail_lo = fail_lo;
   read->fail_hi = fail_hi;
   read->end_at = at;
+  note_drain(read, at);
   orphan_pieces(read, fail_hi);
 
   /* An earlier piece still in flight may either be waited for or given up */
@@ -2817,6 +2953,7 @@ static void read_port_reset(int port, long long cycle) {
     read->discarded = 1;
     read->discarded_at = cycle;
     orphan_pieces(read, 0);
+    note_drain(read, cycle);
 
     /* A CA already decided for it may have been counted */
     if (tally_remove_tag(&m.counter[port][CNT_CA], read_tag_of(read), &maybe))
@@ -3220,6 +3357,17 @@ static int intake_take(tlp_t *tlp, piece_t *piece, int choice, int alt) {
     }
     return 1;
   }
+  /* A poisoned completion that reaches the bridge within a few cycles of the end of its
+   * read may still be taken for its piece and reported */
+  if (!keep && poisoned && read->ended && !read->discarded &&
+      tlp->start <= read->end_at + ORPHAN_RACE_CYCLES) {
+    long long lo = tlp->start + 1;
+    long long hi = tlp->end + EVENT_LATENCY;
+
+    count_event(tlp->port, CNT_POISONED, choice, alt, lo, hi, 1, 0);
+    expect_error(tlp, choice, alt, ERR_POISONED)->optional |= 1;
+    tally_add(&m.irq[IRQ_ERR_HOST + tlp->port], choice, alt, lo, hi, 1, 1, 0);
+  }
   if (keep) {
     for (i = 0; i < tlp->len; i++) {
       int dw = piece->first_dw + piece->next + i;
@@ -3230,6 +3378,7 @@ static int intake_take(tlp_t *tlp, piece_t *piece, int choice, int alt) {
       read->arrival[dw] = tlp->start;
       read->ready[dw] = tlp->end;
     }
+    if (first_incomplete(read) >= read->len) note_drain(read, tlp->end);
     if (poisoned) {
       long long lo = tlp->start + 1;
       long long hi = tlp->end + EVENT_LATENCY;
@@ -3677,7 +3826,8 @@ int ipn_model_tx_tlp(int port, long long start_cycle, long long cycle, const uin
     if (read_model()) status = tx_read_return(port, start_cycle, cycle, dws, ndw, poison, &handled);
     if (!handled) status = tx_completion(port, start_cycle, cycle, dws, ndw, poison);
   } else if (type == 0x00 && (fmt == 2 || fmt == 3)) {
-    status = tx_posted(port, start_cycle, cycle, dws, ndw, poison);
+    status = regs_tx_msix(port, start_cycle, dws, ndw, poison);
+    if (status < 0) status = tx_posted(port, start_cycle, cycle, dws, ndw, poison);
   } else if (type == 0x00 && (fmt == 0 || fmt == 1) && read_model()) {
     status = tx_read_piece(port, start_cycle, cycle, dws, ndw);
   }
@@ -3717,6 +3867,7 @@ int ipn_model_err_req(int port, long long cycle, int type, const uint32_t *heade
         if (earlier->item.done || alt_state(earlier->item.choice, earlier->item.alt) == STATE_DEAD)
           continue;
         if (earlier->unordered) continue;
+        if (earlier->held && !error->held) continue;
         if (!choice_drop(earlier->item.choice, earlier->item.alt)) earlier->item.done = 1;
       }
       choice_keep(error->item.choice, error->item.alt);
@@ -3724,7 +3875,8 @@ int ipn_model_err_req(int port, long long cycle, int type, const uint32_t *heade
       queue_trim(queue);
       return IPN_MODEL_OK;
     }
-    if (state == STATE_CERTAIN && !error->optional && !error->unordered && type != ERR_UNEXPECTED_CPL &&
+    if (state == STATE_CERTAIN && !error->optional && !error->unordered && !error->held &&
+        type != ERR_UNEXPECTED_CPL &&
         !(type == ERR_POISONED && error->type != ERR_POISONED))
       break;
   }
@@ -3862,21 +4014,45 @@ static void start_commit(long long cycle) {
   m.commit_refused = commit_refused();
   m.commit_pending = 1;
   m.commit_tag++;
+  m.previous_flip_hi = m.flip_hi;
+  m.flip_known = 0;
+  m.irq_watched = m.irq_enable == 1 && !m.irq_level;
   if (m.commit_refused) {
-    tally_add(&m.irq[IRQ_COMMIT_REFUSED], -1, 0, cycle + 1, cycle + COMMIT_LIMIT + 1, 1, 0,
-              m.commit_tag);
+    tally_add(&m.irq[IRQ_COMMIT_REFUSED], -1, 0, cycle + 1, HOLD_OPEN, 1, 0, m.commit_tag);
     m.flip_lo = cycle;
     m.flip_hi = -NEVER;
     m.live_before = m.live;
     return;
   }
-  tally_add(&m.irq[IRQ_COMMIT_DONE], -1, 0, cycle + 1, cycle + COMMIT_LIMIT + 1, 1, 0, m.commit_tag);
+  tally_add(&m.irq[IRQ_COMMIT_DONE], -1, 0, cycle + 1, HOLD_OPEN, 1, 0, m.commit_tag);
+  m.affected = m.written;
+  m.written = 0;
+  m.oneway_entry = oneway_mode(&m.shadow) && !oneway_mode(&m.live);
+  m.commit_start = cycle;
+  m.drain_at = cycle;
+  m.hold_chain[0] = m.hold_chain[1] = 0;
   m.live_before = m.live;
   m.live = m.shadow;
   if (!segments_present()) memset(m.live.segment, 0, sizeof(m.live.segment));
   m.flip_lo = cycle;
-  m.flip_hi = cycle + COMMIT_LIMIT;
+  m.flip_hi = HOLD_OPEN;
+  if (m.trace)
+    printf("IPN_MODEL TRACE: commit %d starts in cycle %lld, windows 0x%x affected\n", m.commit_tag,
+           cycle, m.affected);
   revisit();
+}
+
+/* Once the flip is bounded, so are the events of the requests it held */
+static void flip_bounded(void) {
+  int tag = HELD_TAG_BASE + m.commit_tag;
+  long long hi = m.flip_hi + HELD_SLACK + EVENT_LATENCY;
+  int port;
+  int i;
+
+  m.flip_known = 1;
+  for (port = 0; port < 2; port++)
+    for (i = 0; i < CNT_COUNT; i++) tally_set_hi(&m.counter[port][i], tag, hi);
+  for (i = 0; i < IRQ_COUNT; i++) tally_set_hi(&m.irq[i], tag, hi);
 }
 
 /* Commit results that only show once the commit has finished */
@@ -3885,6 +4061,74 @@ static void settle_commit(long long cycle) {
   if (m.flip_hi > cycle) m.flip_hi = cycle;
   tally_set_hi(&m.irq[IRQ_COMMIT_DONE], m.commit_tag, cycle);
   tally_set_hi(&m.irq[IRQ_COMMIT_REFUSED], m.commit_tag, cycle);
+  if (!m.commit_refused && !m.flip_known) flip_bounded();
+}
+
+/* A read through an affected window that was decided before the commit must have drained */
+static void note_drain(const read_t *read, long long at) {
+  if (!m.commit_pending || m.commit_refused || m.flip_known || !(read->window & m.affected)) return;
+  if (at > m.drain_at) m.drain_at = at;
+}
+
+static void flip_seen(long long flip) {
+  long long late = flip - m.drain_at;
+  int port;
+  int i;
+
+  m.flip_lo = flip - 1;
+  m.flip_hi = flip;
+  flip_bounded();
+  m.live_count++;
+  if (late > m.live_worst) m.live_worst = late;
+  if (m.drain_at > m.commit_start) {
+    m.drained_count++;
+    if (late > m.drained_worst) m.drained_worst = late;
+  }
+  if (m.trace)
+    printf("IPN_MODEL TRACE: commit %d live in cycle %lld, %lld cycles after the drain\n",
+           m.commit_tag, flip, late);
+  if (late > COMMIT_LIMIT)
+    model_error("cycle %lld: commit went live %lld cycles after its last affected read drained "
+                "in cycle %lld", flip, late, m.drain_at);
+
+  /* Reads decided before the commit through an affected window */
+  for (port = 0; port < 2; port++) {
+    queue_t *queue = &rp.reads[port];
+
+    for (i = queue->head; i < queue->count; i++) {
+      read_t *read = (read_t *)queue->slot[i];
+
+      if (!(read->window & m.affected) || read_state(read) != STATE_CERTAIN) continue;
+      if (read->end + DECIDE_SLACK >= m.commit_start) continue;
+      if (read->discarded || read->ended || first_incomplete(read) >= read->len) continue;
+      model_error("cycle %lld: commit went live while the read of cycle %lld through an affected "
+                  "window still waited for data",
+                  flip, read->start);
+    }
+  }
+}
+
+void ipn_model_irq(long long cycle, int level) {
+  int rose = level && !m.irq_level;
+
+  advance(cycle);
+  m.irq_level = level;
+
+  /* With only the commit-done interrupt enabled, irq rises in the cycle after the flip, which
+   * is the first cycle in which the commit no longer runs */
+  if (rose && m.irq_watched && m.irq_enable == 1 && m.commit_pending && !m.commit_refused &&
+      !m.flip_known) {
+    flip_seen(cycle - 1);
+    settle_commit(cycle);
+  }
+}
+
+long long ipn_model_commits_live(void) {
+  return m.live_count;
+}
+
+long long ipn_model_commit_worst(void) {
+  return m.live_worst;
 }
 
 static void commit_counts(void) {
@@ -3928,6 +4172,7 @@ int ipn_model_axi_write(long long cycle, int addr, int data, int strb) {
     if (!field) return 0;
     if (m.commit_pending) return 2;
     *field = value & write_mask;
+    note_shadow_write(addr - REG_SHADOW);
     return 0;
   }
   if (addr >= REG_SEGMENTS && addr < REG_SEGMENTS + 0x800) {
@@ -3938,6 +4183,7 @@ int ipn_model_axi_write(long long cycle, int addr, int data, int strb) {
     if (!segments_present()) return 0;
     if (m.commit_pending) return 2;
     m.shadow.segment[side][segment][word] = value & (word ? 0xFFFFFFFFu : 0xFFFFE001u);
+    m.written |= 2 << (2 * side);
     return 0;
   }
 
@@ -4043,7 +4289,6 @@ int ipn_model_axi_read(long long cycle, int addr, int *data, int *mask) {
     int word = (addr / 4) & 1;
 
     value = segments_present() ? m.shadow.segment[side][segment][word] : 0;
-    if (!word) known = 0xFFFFE001u;
   } else {
     switch (addr) {
     case REG_ID:
@@ -4174,6 +4419,11 @@ int ipn_model_final_check(long long cycle) {
   advance(cycle);
   errors_before = m.errors;
 
+  /* Commits seen going live through the interrupt */
+  if (m.live_count)
+    printf("PERF reconfig_cycles commits=%lld worst=%lld drained=%lld worst_after_read=%lld\n",
+           m.live_count, m.live_worst, m.drained_count, m.drained_worst);
+
   for (port = 0; port < 2; port++) {
     queue_t *queue = &m.posted[port];
 
@@ -4222,6 +4472,7 @@ int ipn_model_final_check(long long cycle) {
   }
 
   read_final_check();
+  regs_final_check();
   printf("IPN_MODEL: AXI reads predicted exactly %lld, by range %lld, with bits masked %lld\n",
          m.reads_exact, m.reads_ranged, m.reads_masked);
   printf("IPN_MODEL: final check at cycle %lld, %d errors in total, %d found now\n", cycle,
@@ -4232,3 +4483,5 @@ int ipn_model_final_check(long long cycle) {
 int ipn_model_error_count(void) {
   return m.errors;
 }
+
+#include "ipn_model_regs.c"

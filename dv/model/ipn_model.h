@@ -70,12 +70,21 @@ int ipn_model_error_count(void);
  * expects the design to contain, independent of the build parameters given to
  * ipn_model_init (which only set the BUILD register). Each argument is 1 when the unit is
  * built. Until this is called the model expects none of the three (lookup-table window,
- * doorbells/scratchpads/MSI-X, read path). The read path is modelled; asking for the
- * doorbell unit counts as a model error. */
+ * doorbells/scratchpads/MSI-X, read path). All three are modelled; the doorbell model is in
+ * ipn_model_regs.c. */
 void ipn_model_set_features(int lut_window, int doorbell, int read_path);
 
 /* Forwarded reads whose outcome has not yet left the bridge (0 without the read path). */
 int ipn_model_open_reads(void);
+
+/* Level of irq, called when it changes. With IRQ_ENABLE 1 and the interrupt low when COMMIT was
+ * written, its rise shows the cycle in which the commit went live. */
+void ipn_model_irq(long long cycle, int level);
+
+/* Commits seen going live on irq, and the most cycles any of them took after its last
+ * affected read had drained (or after the COMMIT write when none had to drain). */
+long long ipn_model_commits_live(void);
+long long ipn_model_commit_worst(void);
 
 #ifdef __cplusplus
 }

@@ -417,6 +417,84 @@ static void test_commit_either_set(void) {
   check(ipn_model_final_check(now) == before + 3, "commit test counts three errors");
 }
 
+/* A commit holds a read to the window it changes: the read is decided under the new set after
+ * the flip, and its report may follow that of a later write. Other reports keep their order. */
+static void test_commit_hold(void) {
+  uint32_t read[8];
+  uint32_t write[8];
+  uint32_t cpl[8];
+  uint32_t header[4];
+  int n;
+  int ok;
+  int before;
+
+  start();
+  open_windows(0x12300000ull, 0x00500000ull, 3);
+  axi_write(0x0044, 1);
+  axi_write(0x0040, 1);
+  before = ipn_model_error_count();
+
+  /* From this commit on, H's window refuses non-posted requests */
+  axi_write(0x0400, 1 | 1u << 1 | 20u << 8);
+  axi_write(0x0010, 1);
+  now += 200;
+  n = build_mrd(read, HOST_BAR2 + 0x40, 1, 0xF, 0, 0x0A00, 7);
+  ipn_model_rx_tlp(HOST, now, now, read, n, 2, 0);
+  now += 3;
+  n = build_mwr(write, 0x70000000ull, 1, 0xF, 0, HOST_RID, 3, 0, 0);
+  ipn_model_rx_tlp(HOST, now, now, write, n, 0, 0);
+  now += 20;
+  memcpy(header, write, 3 * sizeof(uint32_t));
+  header[3] = 0;
+  check(ipn_model_err_req(HOST, now, 20, header) == IPN_MODEL_OK,
+        "report of a later write passes the held read");
+  now += 100;
+  ipn_model_irq(now, 1);
+  now += 10;
+  n = build_cpl(cpl, HOST_RID, 4, 4, 0x0A00, 7, 0x40, NULL, 0);
+  check(ipn_model_tx_tlp(HOST, now, now, cpl, n, 0) == IPN_MODEL_OK,
+        "held read under the new set accepted");
+  memcpy(header, read, 3 * sizeof(uint32_t));
+  header[3] = 0;
+  check(ipn_model_err_req(HOST, now, 15, header) == IPN_MODEL_OK, "held read reported after");
+  ipn_model_rx_release(HOST, now, 1, 1, 1, 0);
+  now += 10;
+  axi_read(0x0014, 0x00020000, &ok);
+  check(ok, "commit status after the flip seen on irq");
+
+  /* Once the held requests are surely decided, reports come in arrival order again */
+  now += 500;
+  n = build_mrd(read, 0x70000100ull, 1, 0xF, 0, 0x0A00, 8);
+  ipn_model_rx_tlp(HOST, now, now, read, n, 0, 0);
+  now += 3;
+  n = build_mwr(write, 0x70000200ull, 1, 0xF, 0, HOST_RID, 4, 0, 0);
+  ipn_model_rx_tlp(HOST, now, now, write, n, 0, 0);
+  now += 20;
+  memcpy(header, write, 3 * sizeof(uint32_t));
+  header[3] = 0;
+  check(ipn_model_err_req(HOST, now, 20, header) == IPN_MODEL_MISMATCH,
+        "write report before the read's refused");
+  now += 100;
+  check(ipn_model_final_check(now) > before + 1, "misordered reports counted");
+
+  /* A read held by the next commit, which allows non-posted traffic again, is not answered
+   * under the old set */
+  axi_write(0x0040, 1);
+  ipn_model_irq(now, 0);
+  now += 10;
+  axi_write(0x0400, 1 | 3u << 1 | 20u << 8);
+  axi_write(0x0010, 1);
+  now += 200;
+  n = build_mrd(read, HOST_BAR2 + 0x80, 1, 0xF, 0, 0x0A00, 9);
+  ipn_model_rx_tlp(HOST, now, now, read, n, 2, 0);
+  now += 100;
+  ipn_model_irq(now, 1);
+  now += 10;
+  n = build_cpl(cpl, HOST_RID, 4, 4, 0x0A00, 9, 0x00, NULL, 0);
+  check(ipn_model_tx_tlp(HOST, now, now, cpl, n, 0) == IPN_MODEL_MISMATCH,
+        "held read answered under the old set refused");
+}
+
 static void test_mps_change(void) {
   uint32_t in[80];
   uint32_t out[80];
@@ -1524,6 +1602,7 @@ int main(void) {
   test_bar0_stamp();
   test_malformed_containment();
   test_commit_either_set();
+  test_commit_hold();
   test_mps_change();
   test_bme_discard();
   test_port_reset();

@@ -12,6 +12,7 @@ package ipn_tb_env_pkg;
   localparam int REG_TICK_DIV = 'h0024;
   localparam int REG_CONTAIN_STATUS = 'h0030;
   localparam int REG_CONTAIN_MASK = 'h0034;
+  localparam int REG_IRQ_STATUS = 'h0040;
   localparam int REG_IRQ_ENABLE = 'h0044;
   localparam int REG_COUNTERS = 'h0200;
   localparam int REG_SHADOW = 'h0400;
@@ -209,10 +210,12 @@ package ipn_tb_env_pkg;
       axil.write_reg(address + 'hC, int'(limit[63:32]));
     endtask
 
-    // Starts a commit and polls until it is no longer busy; returns the last status
+    // Starts a commit and polls until it is no longer busy; returns the last status. The
+    // commit-done interrupt is cleared first, so that the model sees the flip on irq.
     task automatic commit(output int status);
       int data;
       int polls = 0;
+      axil.write_reg(REG_IRQ_STATUS, 1);
       axil.write_reg(REG_COMMIT, 1);
       do begin
         axil.read(REG_COMMIT_STATUS, data);
@@ -462,6 +465,7 @@ package ipn_tb_env_pkg;
       axil.read(REG_ID, data);
       axil.read(REG_BUILD, data);
       for (int p = 0; p < 2; p++) program_window(p);
+      axil.write_reg(REG_IRQ_ENABLE, 1);
       commit_expect(0);
     endtask
 
@@ -537,6 +541,7 @@ package ipn_tb_env_pkg;
       int lut_en = 1;
       int doorbell_en = 1;
       int read_path_en = 1;
+      int doorbell_model = 0;
       int tx_ready;
       if (!$value$plusargs("test=%s", test_name)) test_name = "posted_basic";
       if (!$value$plusargs("layout=%d", layout)) layout = 0;
@@ -546,8 +551,9 @@ package ipn_tb_env_pkg;
       read_path_en = build_read_path;
       read_unit = 1;
       void'($value$plusargs("read_unit=%d", read_unit));
+      void'($value$plusargs("doorbell_model=%d", doorbell_model));
       ipn_model_init(lut_en, doorbell_en, read_path_en);
-      ipn_model_set_features(0, 0, read_unit);
+      ipn_model_set_features(1, doorbell_model, read_unit);
       if ($value$plusargs("tx_ready=%d", tx_ready))
         for (int p = 0; p < 2; p++) sink[p].ready_percent = tx_ready;
       mgmt.rst_n = 1'b0;
@@ -616,6 +622,39 @@ package ipn_tb_env_pkg;
         "model_oneway_weak_drain": test_model_oneway_weak_drain();
         "perf_read": test_perf_read();
         "no_read": test_no_read();
+        "lut_segments": test_lut_segments();
+        "lut_sizes": test_lut_sizes();
+        "lut_invalid": test_lut_invalid();
+        "lut_boundary": test_lut_boundary();
+        "lut_remap": test_lut_remap();
+        "lut_traffic": test_lut_traffic();
+        "lut_direct": test_lut_direct();
+        "lut_lock": test_lut_lock();
+        "lut_regs": test_lut_regs();
+        "commit_read_remap": test_commit_read_remap();
+        "commit_mps": test_commit_mps();
+        "commit_dr1": test_commit_dr1();
+        "commit_lock": test_commit_lock();
+        "commit_containment": test_commit_containment();
+        "commit_reset_port": test_commit_reset_port();
+        "commit_reset_global": test_commit_reset_global();
+        "commit_shadow_race": test_commit_shadow_race();
+        "commit_back_to_back": test_commit_back_to_back();
+        "commit_random": test_commit_random();
+        "doorbell": test_doorbell();
+        "dr6": test_dr6();
+        "scratch_race": test_scratch_race();
+        "msix_mask": test_msix_mask();
+        "msix_table": test_msix_table();
+        "doorbell_reset_host": test_doorbell_reset(PORT_HOST);
+        "doorbell_reset_secure": test_doorbell_reset(PORT_SECURE);
+        "dr10": test_dr10();
+        "audit_pop": test_audit_pop();
+        "audit_errors": test_audit_errors();
+        "contain_causes": test_contain_causes();
+        "audit_reset_host": test_audit_reset(PORT_HOST);
+        "audit_reset_secure": test_audit_reset(PORT_SECURE);
+        "audit_reset_global": test_audit_reset(2);
         default: begin
           $display("unknown test %s", test_name);
           $display("TEST FAILED");
@@ -1131,8 +1170,8 @@ package ipn_tb_env_pkg;
         commit_expect(0);
       end
       fork
-        posted_stream(0, 100);
-        posted_stream(1, 100);
+        posted_stream(0, 200);
+        posted_stream(1, 200);
       join
       min_tx = 400;
       min_rx = 400;
@@ -1309,7 +1348,10 @@ package ipn_tb_env_pkg;
           end
         end
       join
-      min_tx = 1500;
+      // Every fifth commit toggles a side's posted policy, so the share of the 2400 writes
+      // that are refused depends on how the commits fall against the traffic. Half of them
+      // leaving is enough to show the remaps were exercised.
+      min_tx = 1200;
       min_rx = 2400;
     endtask
 
@@ -1859,6 +1901,483 @@ package ipn_tb_env_pkg;
       min_tx = 160;
     endtask
 
+    // Commit sequencer tests
+
+    // Writes COMMIT without waiting for it; the commit-done interrupt is cleared first
+    task automatic commit_start();
+      axil.write_reg(REG_IRQ_STATUS, 1);
+      axil.write_reg(REG_COMMIT, 1);
+    endtask
+
+    // Polls COMMIT_STATUS until the commit no longer runs
+    task automatic commit_wait(output int status);
+      int polls = 0;
+      do begin
+        axil.read(REG_COMMIT_STATUS, status);
+        polls++;
+      end while (status[0] && polls < 20000);
+      if (status[0]) tb_fail("commit still busy after 20000 polls");
+    endtask
+
+    // Programs a direct window with its own size, leaving the traffic generators alone
+    task automatic program_window_as(int side, bit enable, bit posted, bit np, int size,
+                                     bit [63:0] target);
+      int ctrl = (enable ? 1 : 0) | (posted ? 2 : 0) | (np ? 4 : 0) | (size << 8);
+      axil.write_reg(shadow_base(side) + 'h08, int'(target[31:0]));
+      axil.write_reg(shadow_base(side) + 'h0C, int'(target[63:32]));
+      axil.write_reg(shadow_base(side), ctrl);
+    endtask
+
+    function automatic void move_target(int side);
+      win_target[side] ^= 64'(1) << $urandom_range(win_exp[side] + 3, win_exp[side]);
+    endfunction
+
+    task automatic expect_no_failed_reads(string what);
+      for (int p = 0; p < 2; p++)
+        if (monitor.ports[p].reader_failed != 0)
+          tb_fail($sformatf("%s: %s requester got %0d failed reads", what, port_name(p),
+                            monitor.ports[p].reader_failed));
+    endtask
+
+    // A remap while reads through the window are half complete: the commit waits, the
+    // remaining pieces and completions follow the old translation back to the requester
+    task automatic test_commit_read_remap();
+      int status;
+      bring_up(layout);
+      set_timeout(50000, 20);
+      for (int p = 0; p < 2; p++) begin
+        set_mrrs(p, 1);
+        memory[p].delay_min = 100;
+        memory[p].delay_max = 300;
+        memory[p].gap_max = 100;
+        memory[p].split_mode = 1;
+      end
+      for (int round = 0; round < 6; round++) begin
+        int side = round % 2;
+        for (int i = 0; i < 6; i++) read(side, 64'h4000 * i + 64'h1000 * round, 512, 4'hF, 4'hF);
+        posted_stream(side, 20);
+        cycles($urandom_range(300, 200));
+        move_target(side);
+        program_window(side);
+        if (reads_open(side) == 0) tb_fail("no read left open at the remap");
+        fork
+          commit(status);
+          begin
+            cycles($urandom_range(200, 20));
+            for (int i = 0; i < 4; i++) random_read(side, 256);
+            posted_stream(side, 20);
+          end
+        join
+        if (status[1]) tb_fail("remap refused");
+        wait_all_idle();
+        wait_reads(60000);
+      end
+      expect_no_failed_reads("remap");
+      min_tx = 400;
+    endtask
+
+    // Egress MPS falls and rises during commits while long writes are queued behind a slow
+    // TX stream, so that some writes are split on both sides of the change
+    task automatic test_commit_mps();
+      int status;
+      bring_up(layout);
+
+      // Completions stay within 128 bytes, so that none in flight is malformed by the change
+      for (int p = 0; p < 2; p++) begin
+        sink[p].ready_percent = 35;
+        memory[p].split_mode = 2;
+      end
+      for (int round = 0; round < 8; round++) begin
+        int side = round % 2;
+        int egress = 1 - side;
+        fork
+          posted_stream(side, 60, 256);
+          posted_stream(egress, 20, 128);
+          begin
+            random_read(side, 64);
+            cycles($urandom_range(60, 10));
+            move_target(side);
+            program_window(side);
+            commit_start();
+            cycles($urandom_range(120, 5));
+            set_mps(egress, round % 4 < 2 ? 0 : 1);
+            commit_wait(status);
+            cycles($urandom_range(60, 5));
+            set_mps(egress, 1);
+
+            // The bridge may see the larger MPS up to 8 cycles late
+            cycles(16);
+          end
+        join
+        wait_all_idle();
+      end
+      for (int p = 0; p < 2; p++) sink[p].ready_percent = 100;
+      min_tx = 800;
+    endtask
+
+    // DR1: a commit touching windows on both sides with reads outstanding both ways while
+    // one partner withholds posted credits, so the other partner's completions wait behind
+    // its own posted writes. The commit must not hold posted writes, and no read may time out.
+    task automatic test_commit_dr1();
+      int status;
+      bring_up(layout);
+      set_timeout(2000, 20);
+      for (int p = 0; p < 2; p++) set_mrrs(p, 0);
+      for (int round = 0; round < 3; round++) begin
+        int blocked = round % 2;
+        sink[blocked].withhold[CLASS_P] = 1;
+        fork
+          posted_stream(1 - blocked, 120, 256);
+          for (int i = 0; i < 24; i++) random_read(0, 128);
+          for (int i = 0; i < 24; i++) random_read(1, 128);
+        join
+        cycles(300);
+        move_target(0);
+        move_target(1);
+        fork
+          begin
+            program_window(0);
+            program_window(1);
+            commit(status);
+          end
+          begin
+            cycles(1500);
+            sink[blocked].withhold[CLASS_P] = 0;
+          end
+        join
+        if (status[1]) tb_fail("DR1 commit refused");
+        wait_all_idle();
+        wait_reads(60000);
+      end
+      expect_no_failed_reads("DR1");
+      min_tx = 300;
+    endtask
+
+    // A commit refused by the lock while traffic runs through the live windows
+    task automatic test_commit_lock();
+      bit [63:0] saved;
+      bring_up(layout);
+      set_secure_range(0, 1, 64'h0000_0777_0000_0000, 64'h0000_0777_0FFF_F000);
+      commit_expect(0);
+      axil.write_reg(REG_LOCK, 1);
+      for (int round = 0; round < 4; round++) begin
+        fork
+          posted_stream(0, 150);
+          posted_stream(1, 150);
+          for (int i = 0; i < 10; i++) random_read(0, 64);
+          for (int i = 0; i < 10; i++) random_read(1, 64);
+          begin
+            cycles($urandom_range(200, 20));
+            saved = win_target[0];
+            if (round % 2 == 0) begin
+              // The host window onto the secure range
+              win_target[0] = 64'h0000_0777_0000_0000 + (64'd1 << win_exp[0]);
+              if (win_exp[0] > 27) win_target[0] = 64'h0000_0777_0000_0000;
+              program_window(0);
+            end else begin
+              set_secure_range(1, 1, 64'h0000_0888_0000_0000, 64'h0000_0888_0000_0000);
+            end
+            commit_expect(1);
+            cycles($urandom_range(100, 10));
+            win_target[0] = saved;
+            move_target(0);
+            program_window(0);
+            set_secure_range(1, 0, 0, 0);
+            commit_expect(0);
+          end
+        join
+        wait_all_idle();
+        wait_reads(20000);
+      end
+      min_tx = 900;
+    endtask
+
+    // A commit entered while the bridge is contained, and containment entered while a commit
+    // waits for reads: refused requests depend on the window set, and the reads end with CA
+    task automatic test_commit_containment();
+      ipn_tlp tlp;
+      int status;
+      bring_up(layout);
+      for (int round = 0; round < 4; round++) begin
+        int port = round % 2;
+        if (round < 2) begin
+          tlp = window_write(port);
+          tlp.extra_dws = 1;
+          send(port, tlp);
+          cycles(60);
+          fork
+            posted_stream(1 - port, 80);
+            for (int i = 0; i < 8; i++) send(port, window_read(port));
+            begin
+              move_target(port);
+              program_window(port);
+              commit(status);
+            end
+          join
+        end else begin
+          memory[1 - port].hold = 1;
+          for (int i = 0; i < 6; i++) random_read(port, 256);
+          cycles(200);
+          move_target(port);
+          program_window(port);
+          fork
+            commit(status);
+            begin
+              cycles($urandom_range(400, 100));
+              tlp = window_write(1 - port);
+              tlp.extra_dws = -1;
+              send(1 - port, tlp);
+            end
+          join
+          memory[1 - port].hold = 0;
+        end
+        if (status[1]) tb_fail("commit in containment refused");
+        wait_all_idle();
+        wait_reads(30000);
+        cycles(100);
+        leave_containment();
+        fork
+          posted_stream(0, 60);
+          posted_stream(1, 60);
+          for (int i = 0; i < 4; i++) send(port, window_read(port));
+        join
+        wait_all_idle();
+        wait_reads(30000);
+      end
+      min_tx = 400;
+    endtask
+
+    // Port reset in the middle of a commit that waits for reads toward the reset port and
+    // from it, then traffic in the first cycle after the reset
+    task automatic test_commit_reset_port();
+      int status;
+      bring_up(layout);
+      for (int round = 0; round < 4; round++) begin
+        int requester = round % 2;
+        int completer = 1 - requester;
+        int reset_port = round < 2 ? completer : requester;
+        memory[completer].hold = 1;
+        for (int i = 0; i < 6; i++) random_read(requester, 256);
+        posted_stream(requester, 30);
+        cycles(200);
+        move_target(requester);
+        program_window(requester);
+        commit_start();
+        cycles($urandom_range(300, 40));
+        @(negedge mgmt.clk);
+        vif[reset_port].rst_n <= 1'b0;
+        cycles($urandom_range(30, 4));
+        rx[reset_port].pending.delete();
+        send(reset_port, bar0_read(reset_port, 'hC, 1));
+        send(reset_port, window_write(reset_port));
+        send(1 - reset_port, window_write(1 - reset_port));
+        vif[reset_port].rst_n <= 1'b1;
+        if (reset_port == requester) forget_reads(requester);
+        cycles(20);
+        memory[completer].hold = 0;
+        commit_wait(status);
+        if (status[1]) tb_fail("commit refused");
+        posted_stream(0, 40);
+        posted_stream(1, 40);
+        wait_all_idle();
+        wait_reads(30000);
+        cycles(200);
+      end
+      min_tx = 300;
+    endtask
+
+    // Global reset in the middle of a commit, then an access in the first cycle after it
+    task automatic test_commit_reset_global();
+      int data;
+      bring_up(layout);
+      for (int round = 0; round < 3; round++) begin
+        memory[1].hold = 1;
+        for (int i = 0; i < 4; i++) random_read(0, 256);
+        fork
+          posted_stream(0, 80);
+          posted_stream(1, 80);
+        join
+        move_target(0);
+        program_window(0);
+        commit_start();
+        cycles($urandom_range(200, 20));
+        @(negedge mgmt.clk);
+        mgmt.rst_n <= 1'b0;
+        cycles($urandom_range(20, 4));
+        for (int p = 0; p < 2; p++) begin
+          rx[p].pending.delete();
+          send(p, bar0_read(p, 'hC, 1));
+          send(p, window_write(p));
+          send(p, window_read(p));
+        end
+        memory[1].hold = 0;
+        forget_reads(0);
+        mgmt.rst_n <= 1'b1;
+        axil.read(REG_COMMIT_STATUS, data);
+        axil.read(REG_ID, data);
+        wait_all_idle();
+        set_layout(layout);
+        for (int p = 0; p < 2; p++) program_window(p);
+        axil.write_reg(REG_IRQ_ENABLE, 1);
+        commit_expect(0);
+        fork
+          posted_stream(0, 60);
+          posted_stream(1, 60);
+        join
+        wait_all_idle();
+        wait_reads(30000);
+      end
+      min_tx = 200;
+    endtask
+
+    // Shadow writes back to back across the flip: each is refused while the commit runs and
+    // taken from the first cycle after it. COMMIT writes race the flip the same way.
+    task automatic test_commit_shadow_race();
+      int status;
+      int resp;
+      int taken;
+      bring_up(layout);
+      for (int round = 0; round < 6; round++) begin
+        int side = round % 2;
+        int writes = 0;
+        memory[1 - side].hold = 1;
+        for (int i = 0; i < 3; i++) random_read(side, 64);
+        fork
+          posted_stream(side, 40);
+          posted_stream(1 - side, 40);
+        join_none
+        cycles(200);
+        move_target(side);
+        program_window(side);
+        commit_start();
+        cycles($urandom_range(300, 200));
+        memory[1 - side].hold = 0;
+        taken = 0;
+        while (!taken && writes < 4000) begin
+          if (round < 4) begin
+            axil.write(shadow_base(side) + 'h0C, int'(win_target[side][63:32]), resp);
+          end else begin
+            axil.write(REG_COMMIT, 1, resp);
+          end
+          writes++;
+          taken = resp == 0;
+        end
+        if (!taken) tb_fail("shadow writes still refused after 4000 tries");
+        commit_wait(status);
+        wait_all_idle();
+        wait_reads(30000);
+        program_window(side);
+        commit_expect(0);
+      end
+      min_tx = 200;
+    endtask
+
+    // Two commits back to back, the second written in the first cycle the first allows,
+    // with reads and writes through both windows
+    task automatic test_commit_back_to_back();
+      int status;
+      int resp;
+      bring_up(layout);
+      for (int round = 0; round < 6; round++) begin
+        int side = round % 2;
+        fork
+          posted_stream(0, 100);
+          posted_stream(1, 100);
+          for (int i = 0; i < 8; i++) random_read(0, 128);
+          for (int i = 0; i < 8; i++) random_read(1, 128);
+          begin
+            cycles($urandom_range(100, 10));
+            move_target(side);
+            program_window(side);
+            commit_start();
+            move_target(side);
+            do axil.write(shadow_base(side) + 'h08, int'(win_target[side][31:0]), resp);
+            while (resp != 0);
+            axil.write(shadow_base(side) + 'h0C, int'(win_target[side][63:32]), resp);
+            axil.write(REG_COMMIT, 1, resp);
+            if (resp != 0) tb_fail("second COMMIT refused");
+            commit_wait(status);
+          end
+        join
+        wait_all_idle();
+        wait_reads(30000);
+      end
+      min_tx = 800;
+    endtask
+
+    // Random commits under traffic both ways: moves, resizes, policy changes, enables and
+    // disables of the windows the traffic goes through. The model checks every TLP against
+    // the set it was translated under and times each commit from its drain to the flip.
+    task automatic test_commit_random();
+      int commits = 40;
+      int done = 0;
+      int status;
+      bit traffic_done = 0;
+      int generators = 2;
+      void'($value$plusargs("commits=%d", commits));
+      watchdog_cycles = 4000 * longint'(commits) + 200000;
+      bring_up(layout);
+      set_timeout(50000, 20);
+      for (int p = 0; p < 2; p++) begin
+        set_mrrs(p, $urandom_range(2));
+        memory[p].delay_max = 80;
+      end
+      fork
+        for (int p = 0; p < 2; p++)
+          fork
+            automatic int port = p;
+            begin
+              while (!traffic_done) begin
+                if ($urandom_range(3) == 0) random_read(port, 256, 48);
+                else send(port, window_write(port));
+                while (rx[port].pending.size() > 8) @(negedge mgmt.clk);
+              end
+              generators--;
+            end
+          join_none
+        begin
+          for (done = 0; done < commits; done++) begin
+            int side = $urandom_range(1);
+            int size = win_exp[side];
+            bit enable = 1;
+            bit posted = 1;
+            bit np = 1;
+            cycles($urandom_range(300, 20));
+            case ($urandom_range(5))
+              0, 1: move_target(side);
+              2: size = $urandom_range(win_exp[side], 20);
+              3: begin
+                posted = $urandom_range(3) != 0;
+                np = $urandom_range(3) != 0;
+              end
+              4: enable = 0;
+              default: begin
+                move_target(0);
+                move_target(1);
+                program_window_as(1 - side, 1, 1, 1, win_exp[1 - side], win_target[1 - side]);
+              end
+            endcase
+            program_window_as(side, enable, posted, np, size, win_target[side]);
+            commit(status);
+            if (status[1]) tb_fail("random commit refused");
+            if (done % 50 == 49) $display("%0d: %0d commits done", tb_cycle, done + 1);
+          end
+          traffic_done = 1;
+        end
+      join
+      while (generators != 0) @(negedge mgmt.clk);
+      wait_all_idle();
+      wait_reads(60000);
+      for (int p = 0; p < 2; p++) program_window(p);
+      commit_expect(0);
+      $display("PERF reconfig commits=%0d live_seen=%0d worst_cycles_after_drain=%0d", commits,
+               ipn_model_commits_live(), ipn_model_commit_worst());
+      if (ipn_model_commits_live() < commits)
+        tb_fail($sformatf("only %0d of %0d commits were seen going live",
+                          ipn_model_commits_live(), commits));
+      min_tx = 20 * commits;
+    endtask
+
     // Read payload throughput with 128 reads outstanding per direction
     task automatic test_perf_read();
       real rate[2];
@@ -1969,6 +2488,1521 @@ package ipn_tb_env_pkg;
         wait_reads(20000);
       end
       min_tx = 4 * 20;
+    endtask
+
+    // Lookup-table windows
+
+    int lut_exp[2];
+    bit lut_enable[2];
+    bit lut_posted[2];
+    bit lut_np[2];
+    bit seg_valid[2][128];
+    bit [63:0] seg_target[2][128];
+
+    function automatic int lut_ctrl(int side);
+      return (lut_enable[side] ? 1 : 0) | (lut_posted[side] ? 2 : 0) | (lut_np[side] ? 4 : 0) |
+          (lut_exp[side] << 8);
+    endfunction
+
+    function automatic int segment_register(int side, int index);
+      return 'h1000 + 'h400 * side + 8 * index;
+    endfunction
+
+    function automatic bit [63:0] segment_bytes(int side);
+      return 64'd1 << (lut_exp[side] - 7);
+    endfunction
+
+    // Places BAR4 so that the window covers half of it, leaving room beyond the window
+    function automatic void lut_place(int side, int size);
+      lut_exp[side] = size;
+      bar4_exp[side] = size + 1;
+      if (size > 30) bar4_base[side] = side == 0 ? 64'h0000_6000_0000_0000 : 64'h0000_8000_0000_0000;
+      else bar4_base[side] = side == 0 ? 64'h0000_0000_E000_0000 : 64'h0000_0000_E800_0000;
+      lut_enable[side] = 1;
+      lut_posted[side] = 1;
+      lut_np[side] = 1;
+      drive_cfg(side);
+    endfunction
+
+    // Bits below the segment size and bits 12:1 of the low word carry junk, which the
+    // bridge must ignore
+    function automatic bit [63:0] random_segment_target(bit wide);
+      bit [63:0] target = urandom64();
+      if (!wide) target[63:32] = 0;
+      return target;
+    endfunction
+
+    task automatic write_segment(int side, int index);
+      bit [31:0] low = {seg_target[side][index][31:13], 12'($urandom()), seg_valid[side][index]};
+      axil.write_reg(segment_register(side, index), int'(low));
+      axil.write_reg(segment_register(side, index) + 4, int'(seg_target[side][index][63:32]));
+    endtask
+
+    task automatic program_lut(int side);
+      axil.write_reg(shadow_base(side) + 'h10, lut_ctrl(side));
+    endtask
+
+    // Every segment of a side valid (unless sparse) with a random target
+    task automatic fill_segments(int side, int valid_percent = 100);
+      for (int i = 0; i < 128; i++) begin
+        seg_valid[side][i] = $urandom_range(99) < valid_percent;
+        seg_target[side][i] = random_segment_target($urandom_range(1));
+        write_segment(side, i);
+      end
+    endtask
+
+    task automatic read_segments(int side);
+      int data;
+      for (int i = 0; i < 128; i++) begin
+        axil.read(segment_register(side, i), data);
+        axil.read(segment_register(side, i) + 4, data);
+      end
+    endtask
+
+    function automatic bit [63:0] lut_address(int port, int index, bit [63:0] offset);
+      bit [63:0] base = bar4_base[port] & ~((64'd1 << lut_exp[port]) - 1);
+      return base + 64'(index) * segment_bytes(port) + offset;
+    endfunction
+
+    function automatic bit [63:0] segment_offset(int port);
+      bit [63:0] offset = urandom64() & (segment_bytes(port) - 1);
+      case ($urandom_range(3))
+        0: offset &= ~64'hFF;
+        1: offset &= ~64'h3F;
+        default: offset &= ~64'h3;
+      endcase
+      return offset;
+    endfunction
+
+    function automatic int page_room(bit [63:0] addr);
+      return (4096 - int'(addr[11:0])) / 4;
+    endfunction
+
+    // A legal write into one segment, at most the ingress MPS and inside its page
+    function automatic ipn_tlp lut_write(int port, int index, bit [63:0] offset, int length = 0);
+      bit [63:0] addr = lut_address(port, index, offset);
+      int room = page_room(addr);
+      int max_dws = mps_bytes(port) / 4 < room ? mps_bytes(port) / 4 : room;
+      bit [3:0] first_be;
+      bit [3:0] last_be;
+      if (length == 0 || length > max_dws) length = pick_length(max_dws);
+      random_be(length, first_be, last_be);
+      return mem_write(port, addr, length, first_be, last_be);
+    endfunction
+
+    function automatic ipn_tlp lut_plain_read(int port, int index, bit [63:0] offset, int length);
+      bit [63:0] addr = lut_address(port, index, offset);
+      bit [3:0] first_be;
+      bit [3:0] last_be;
+      random_be(length, first_be, last_be);
+      return mem_read(port, addr, length, first_be, last_be);
+    endfunction
+
+    // A read by the port's reader through one segment, at most max_dws (exactly, when
+    // full is set) and inside its page
+    task automatic lut_read(int port, int index, bit [63:0] offset, int max_dws = 256,
+                            int limit = 200, bit full = 0);
+      bit [63:0] addr = lut_address(port, index, offset);
+      int room = page_room(addr);
+      int length = room < max_dws ? room : max_dws;
+      if (!full) length = pick_length(length);
+      ipn_tlp tlp = lut_plain_read(port, index, offset, length);
+      tlp.rid = 16'(reader_rid(port));
+      tlp.tag = 8'(reader_tag[port]);
+      reader_tag[port]++;
+      while (reads_open(port) >= limit) @(negedge mgmt.clk);
+      send(port, tlp);
+      reads_sent[port]++;
+    endtask
+
+    function automatic int random_valid_segment(int port);
+      int index;
+      do index = $urandom_range(127); while (!seg_valid[port][index]);
+      return index;
+    endfunction
+
+    // Both lookup-table windows open with every segment valid, then committed
+    task automatic lut_bring_up(int host_size, int secure_size, int valid_percent = 100);
+      bring_up(layout);
+      lut_place(0, host_size);
+      lut_place(1, secure_size);
+      for (int side = 0; side < 2; side++) begin
+        fill_segments(side, valid_percent);
+        program_lut(side);
+      end
+      commit_expect(0);
+    endtask
+
+    // Every segment of both windows written and read, in index order and then shuffled
+    task automatic test_lut_segments();
+      int order[128];
+      lut_bring_up(20, 20);
+      for (int p = 0; p < 2; p++) sink[p].ready_percent = 70;
+      fork
+        for (int i = 0; i < 128; i++) begin
+          send(0, lut_write(0, i, segment_offset(0)));
+          lut_read(0, i, segment_offset(0), 64, 64);
+        end
+        for (int i = 0; i < 128; i++) begin
+          send(1, lut_write(1, i, segment_offset(1)));
+          lut_read(1, i, segment_offset(1), 64, 64);
+        end
+      join
+      wait_all_idle();
+      wait_reads(20000);
+
+      // New targets for every segment, visited in random order
+      for (int side = 0; side < 2; side++) fill_segments(side);
+      commit_expect(0);
+      foreach (order[i]) order[i] = i;
+      order.shuffle();
+      for (int i = 0; i < 128; i++)
+        for (int p = 0; p < 2; p++) begin
+          send(p, lut_write(p, order[i], segment_offset(p)));
+          send(p, lut_write(p, 127 - order[i], segment_offset(p), 1));
+        end
+      wait_all_idle();
+      min_tx = 2 * 128 * 4;
+      min_reads = 40;
+    endtask
+
+    // Window sizes 20 and 36 on each side: first and last segments, first and last bytes
+    task automatic test_lut_sizes();
+      for (int phase = 0; phase < 2; phase++) begin
+        int size[2];
+        size[0] = phase == 0 ? 20 : 36;
+        size[1] = phase == 0 ? 36 : 20;
+        if (phase == 0) begin
+          lut_bring_up(size[0], size[1], 90);
+        end else begin
+          for (int side = 0; side < 2; side++) begin
+            lut_place(side, size[side]);
+            fill_segments(side, 90);
+            program_lut(side);
+          end
+          commit_expect(0);
+        end
+        seg_valid[0][0] = 1;
+        seg_valid[0][127] = 1;
+        seg_valid[1][0] = 1;
+        seg_valid[1][127] = 1;
+        for (int side = 0; side < 2; side++) begin
+          write_segment(side, 0);
+          write_segment(side, 127);
+        end
+        commit_expect(0);
+        for (int p = 0; p < 2; p++) begin
+          bit [63:0] last = segment_bytes(p) - 4;
+          send(p, lut_write(p, 0, 0, 1));
+          send(p, lut_write(p, 0, 0, 64));
+          send(p, lut_write(p, 127, last, 1));
+          send(p, lut_write(p, 127, last - 252, 64));
+          lut_read(p, 0, 0, 1);
+          lut_read(p, 127, last - 'hFFC, 1024, 200, 1);
+          send(p, mem_write(p, lut_address(p, 0, 0) + (64'd1 << lut_exp[p]), 2, 4'hF, 4'hF));
+          send(p, mem_read(p, lut_address(p, 127, last) + 64'd4, 1, 4'hF, 4'h0));
+        end
+        fork
+          for (int i = 0; i < 150; i++) begin
+            int index = $urandom_range(127);
+            send(0, lut_write(0, index, segment_offset(0)));
+            if (i % 3 == 0) lut_read(0, index, segment_offset(0), 128, 64);
+          end
+          for (int i = 0; i < 150; i++) begin
+            int index = $urandom_range(127);
+            send(1, lut_write(1, index, segment_offset(1)));
+            if (i % 3 == 0) lut_read(1, index, segment_offset(1), 128, 64);
+          end
+        join
+        wait_all_idle();
+        wait_reads(20000);
+      end
+      min_tx = 2 * 2 * 140;
+      min_err = 2 * 2 * 2;
+    endtask
+
+    // Invalid segments, a disabled window and sizes outside 20 to 36 are outside the window
+    task automatic test_lut_invalid();
+      lut_bring_up(20, 23, 50);
+      for (int round = 0; round < 2; round++) begin
+        for (int i = 0; i < 128; i++)
+          for (int p = 0; p < 2; p++) begin
+            if (seg_valid[p][i]) begin
+              send(p, lut_write(p, i, segment_offset(p)));
+            end else begin
+              send(p, lut_write(p, i, segment_offset(p)));
+              send(p, lut_plain_read(p, i, segment_offset(p) & ~64'hFF, $urandom_range(16, 1)));
+            end
+          end
+        wait_all_idle();
+
+        // Flip every valid bit. Traffic keeps the live tables until the commit.
+        for (int side = 0; side < 2; side++)
+          for (int i = 0; i < 128; i++) begin
+            seg_valid[side][i] = !seg_valid[side][i];
+            write_segment(side, i);
+          end
+        for (int i = 0; i < 128; i++)
+          for (int p = 0; p < 2; p++) send(p, lut_write(p, i, segment_offset(p), 1));
+        wait_all_idle();
+        commit_expect(0);
+      end
+
+      // Window disabled, then sizes 19 and 37
+      for (int phase = 0; phase < 3; phase++) begin
+        for (int side = 0; side < 2; side++) begin
+          lut_enable[side] = phase != 0;
+          lut_exp[side] = phase == 0 ? 20 : phase == 1 ? 19 : 37;
+          program_lut(side);
+        end
+        commit_expect(0);
+        for (int i = 0; i < 30; i++)
+          for (int p = 0; p < 2; p++) begin
+            bit [63:0] addr = bar4_base[p] + (urandom64() & 64'h7_FFFC);
+            send(p, mem_write(p, addr, 1, 4'hF, 4'h0));
+            send(p, mem_read(p, addr, 1, 4'hF, 4'h0));
+          end
+        wait_all_idle();
+      end
+
+      // Open again
+      for (int side = 0; side < 2; side++) begin
+        lut_place(side, side == 0 ? 20 : 23);
+        program_lut(side);
+      end
+      commit_expect(0);
+      for (int i = 0; i < 100; i++)
+        for (int p = 0; p < 2; p++) send(p, lut_write(p, random_valid_segment(p), segment_offset(p)));
+      wait_all_idle();
+      min_tx = 2 * 64 + 2 * 128 + 200;
+      min_err = 2 * 2 * 64 + 2 * 128 + 2 * 3 * 60;
+    endtask
+
+    // The last byte of a segment and the first of the next go to their own targets
+    task automatic test_lut_boundary();
+      lut_bring_up(20, 22);
+      for (int i = 0; i < 127; i++)
+        for (int p = 0; p < 2; p++) begin
+          bit [63:0] last = segment_bytes(p) - 4;
+          send(p, mem_write(p, lut_address(p, i, last), 1, 4'h8, 4'h0));
+          send(p, mem_write(p, lut_address(p, i + 1, 0), 1, 4'h1, 4'h0));
+          if (i % 8 == 0) begin
+            send(p, mem_write(p, lut_address(p, i, last - 252), 64, 4'hF, 4'hF));
+            send(p, mem_write(p, lut_address(p, i + 1, 0), 64, 4'hF, 4'hF));
+          end
+          if (i % 4 == 1) begin
+            lut_read(p, i, last, 1, 64, 1);
+            lut_read(p, i + 1, 0, 1, 64, 1);
+          end
+          if (i % 16 == 3) begin
+            lut_read(p, i, segment_bytes(p) - 4096, 1024, 64, 1);
+            lut_read(p, i + 1, 0, 1024, 64, 1);
+          end
+        end
+      wait_all_idle();
+      wait_reads(40000);
+
+      // A valid segment followed by an invalid one
+      for (int side = 0; side < 2; side++)
+        for (int i = 1; i < 128; i += 2) begin
+          seg_valid[side][i] = 0;
+          write_segment(side, i);
+        end
+      commit_expect(0);
+      for (int i = 0; i < 126; i += 2)
+        for (int p = 0; p < 2; p++) begin
+          bit [63:0] last = segment_bytes(p) - 4;
+          send(p, mem_write(p, lut_address(p, i, last), 1, 4'hF, 4'h0));
+          send(p, mem_write(p, lut_address(p, i + 1, 0), 1, 4'hF, 4'h0));
+          send(p, mem_write(p, lut_address(p, i + 2, 0), 1, 4'hF, 4'h0));
+        end
+      wait_all_idle();
+      min_tx = 2 * 127 * 2 + 2 * 126;
+      min_err = 2 * 63;
+    endtask
+
+    // Segments remapped and invalidated by commits under posted and read traffic
+    task automatic test_lut_remap();
+      bit traffic_done = 0;
+      lut_bring_up(20, 21, 90);
+      fork
+        begin
+          fork
+            for (int i = 0; i < 800; i++) begin
+              int index = $urandom_range(127);
+              send(0, lut_write(0, index, segment_offset(0)));
+              if (i % 6 == 0) send(0, window_write(0));
+              if (i % 10 == 0 && seg_valid[0][index]) lut_read(0, index, segment_offset(0), 64, 32);
+              if (rx[0].pending.size() > 32) cycles(8);
+            end
+            for (int i = 0; i < 800; i++) begin
+              int index = $urandom_range(127);
+              send(1, lut_write(1, index, segment_offset(1)));
+              if (i % 10 == 0 && seg_valid[1][index]) lut_read(1, index, segment_offset(1), 64, 32);
+              if (rx[1].pending.size() > 32) cycles(8);
+            end
+          join
+          traffic_done = 1;
+        end
+        begin
+          int round = 0;
+          while (!traffic_done) begin
+            int side = round % 2;
+            cycles($urandom_range(300, 40));
+            for (int k = 0; k < 6; k++) begin
+              int index = $urandom_range(127);
+              seg_target[side][index] = random_segment_target($urandom_range(1));
+              if (k == 0) seg_valid[side][index] = !seg_valid[side][index];
+              write_segment(side, index);
+            end
+            commit_expect(0);
+            round++;
+          end
+        end
+      join
+      min_tx = 1400;
+      min_rx = 1600;
+    endtask
+
+    // Posted and read traffic through segments both ways, with backpressure and MRRS changes
+    task automatic test_lut_traffic();
+      lut_bring_up(21, 20, 95);
+      for (int phase = 0; phase < 4; phase++) begin
+        for (int p = 0; p < 2; p++) begin
+          set_mrrs(p, (phase + 2 * p) % 6);
+          set_mps(p, (phase + p) % 2);
+          sink[p].ready_percent = phase == 0 ? 100 : $urandom_range(90, 40);
+          memory[p].split_mode = (phase + p) % 4;
+          memory[p].delay_max = 10 + 30 * phase;
+        end
+        cycles(20);
+        fork
+          for (int i = 0; i < 120; i++) begin
+            int index = random_valid_segment(0);
+            send(0, lut_write(0, index, segment_offset(0)));
+            if (i % 2 == 0) lut_read(0, random_valid_segment(0), segment_offset(0), 1024, 48);
+          end
+          for (int i = 0; i < 120; i++) begin
+            int index = random_valid_segment(1);
+            send(1, lut_write(1, index, segment_offset(1)));
+            if (i % 2 == 1) lut_read(1, random_valid_segment(1), segment_offset(1), 1024, 48);
+          end
+        join
+        wait_all_idle();
+        wait_reads(40000);
+      end
+      if (monitor.ports[0].reader_failed != 0 || monitor.ports[1].reader_failed != 0)
+        tb_fail($sformatf("reads through valid segments failed: %0d on H, %0d on S",
+                          monitor.ports[0].reader_failed, monitor.ports[1].reader_failed));
+      min_tx = 4 * 2 * 180;
+      min_err = 0;
+    endtask
+
+    // Direct and lookup-table windows used at once, and a commit changing both
+    task automatic test_lut_direct();
+      lut_bring_up(20, 20, 100);
+      for (int round = 0; round < 3; round++) begin
+        fork
+          for (int i = 0; i < 200; i++) begin
+            send(0, i % 2 ? window_write(0) : lut_write(0, $urandom_range(127), segment_offset(0)));
+            if (i % 8 == 0) random_read(0, 64, 48);
+            if (i % 8 == 4) lut_read(0, $urandom_range(127), segment_offset(0), 64, 48);
+          end
+          for (int i = 0; i < 200; i++) begin
+            send(1, i % 2 ? lut_write(1, $urandom_range(127), segment_offset(1)) : window_write(1));
+            if (i % 8 == 2) random_read(1, 64, 48);
+            if (i % 8 == 6) lut_read(1, $urandom_range(127), segment_offset(1), 64, 48);
+          end
+        join
+        wait_all_idle();
+        wait_reads(20000);
+
+        // Both windows of one side move in one commit, and the lookup-table window's
+        // segments point into the direct window's target range
+        for (int side = 0; side < 2; side++) begin
+          bit [63:0] direct = win_target[side] & ~((64'd1 << win_exp[side]) - 1);
+          win_target[side] ^= 64'h0000_0000_0100_0000;
+          program_window(side);
+          for (int k = 0; k < 8; k++) begin
+            int index = $urandom_range(127);
+            seg_target[side][index] = direct + 64'(k) * segment_bytes(side);
+            write_segment(side, index);
+          end
+        end
+        commit_expect(0);
+      end
+      min_tx = 3 * 2 * 230;
+      min_err = 0;
+    endtask
+
+    // Lock check against host segments: exactly one segment overlapping a secure range by
+    // one page refuses the commit, while segments that cannot carry traffic do not
+    task automatic test_lut_lock();
+      int bad;
+      bit [63:0] range_base;
+      bit [63:0] range_limit;
+      bit [63:0] saved;
+
+      // Layout 2 keeps both direct windows at 1 MB, clear of the secure range
+      layout = 2;
+      lut_bring_up(20, 20, 100);
+      range_base = 64'h0000_0000_7000_1000;
+      range_limit = 64'h0000_0000_7003_E000;
+      for (int side = 0; side < 2; side++)
+        for (int i = 0; i < 128; i++) begin
+          seg_target[side][i] = 64'h0000_0000_2000_0000 + 64'(i) * 64'h4_0000 + 64'h1234;
+          write_segment(side, i);
+        end
+      set_secure_range(0, 1, range_base, range_limit);
+      commit_expect(0);
+
+      // Unlocked: a live segment on the range forwards writes but refuses reads
+      bad = 37;
+      saved = seg_target[0][bad];
+      seg_target[0][bad] = range_limit;
+      write_segment(0, bad);
+      commit_expect(0);
+      for (int i = 0; i < 20; i++) begin
+        send(0, lut_write(0, bad, segment_offset(0) & 64'hFFC));
+        send(0, lut_plain_read(0, bad, segment_offset(0) & 64'hF00, 1));
+        send(0, lut_write(0, bad + 1, segment_offset(0)));
+      end
+      wait_all_idle();
+
+      // Setting the lock drops writes through that live segment
+      axil.write_reg(REG_LOCK, 1);
+      cycles(8);
+      for (int i = 0; i < 20; i++) begin
+        send(0, lut_write(0, bad, segment_offset(0) & 64'hFFC));
+        send(0, lut_write(0, bad - 1, segment_offset(0)));
+      end
+      wait_all_idle();
+
+      // Any commit is now refused because of that one segment, also when only its last page
+      // meets the first page of the range or its first page the last. The range starts on an
+      // odd page so that an 8 KB segment can meet it by one page.
+      seg_target[0][bad] = range_base - 64'h1000;
+      write_segment(0, bad);
+      commit_expect(1);
+      seg_target[0][bad] = range_limit;
+      write_segment(0, bad);
+      commit_expect(1);
+      seg_target[0][bad] = range_base - 64'h3000;
+      write_segment(0, bad);
+      commit_expect(0);
+      seg_target[0][bad] = range_limit + 64'h2000;
+      write_segment(0, bad);
+      commit_expect(0);
+      seg_target[0][bad] = saved;
+      write_segment(0, bad);
+      commit_expect(0);
+
+      // Overlapping segments that carry nothing: invalid, on the secure side, in a window
+      // that allows neither class or is disabled
+      seg_valid[0][bad] = 0;
+      seg_target[0][bad] = range_base;
+      write_segment(0, bad);
+      commit_expect(0);
+      seg_target[1][bad] = range_base;
+      write_segment(1, bad);
+      commit_expect(0);
+      for (int i = 0; i < 10; i++) begin
+        send(1, lut_write(1, bad, segment_offset(1) & 64'hFFC));
+        lut_read(1, bad, segment_offset(1) & 64'hF00, 16);
+      end
+      seg_valid[0][bad] = 1;
+      write_segment(0, bad);
+      lut_posted[0] = 0;
+      lut_np[0] = 0;
+      program_lut(0);
+      commit_expect(0);
+      lut_posted[0] = 1;
+      program_lut(0);
+      commit_expect(1);
+      lut_posted[0] = 0;
+      lut_np[0] = 1;
+      program_lut(0);
+      commit_expect(1);
+      lut_enable[0] = 0;
+      program_lut(0);
+      commit_expect(0);
+      lut_enable[0] = 1;
+      lut_posted[0] = 1;
+      lut_exp[0] = 37;
+      program_lut(0);
+      commit_expect(0);
+      lut_exp[0] = 20;
+      program_lut(0);
+      commit_expect(1);
+      seg_target[0][bad] = saved;
+      write_segment(0, bad);
+      commit_expect(0);
+      fork
+        for (int i = 0; i < 100; i++) send(0, lut_write(0, $urandom_range(127), segment_offset(0)));
+        for (int i = 0; i < 100; i++) send(1, lut_write(1, $urandom_range(127), segment_offset(1)));
+      join
+      wait_all_idle();
+
+      // 512 MB segments: the range lies inside one segment whose target points below it
+      lut_place(0, 36);
+      for (int i = 0; i < 128; i++) begin
+        seg_target[0][i] = 64'h0000_0001_0000_0000 + 64'(i) * 64'h2000_0000;
+        write_segment(0, i);
+      end
+      program_lut(0);
+      commit_expect(0);
+      seg_target[0][bad] = 64'h0000_0000_6000_0000;
+      write_segment(0, bad);
+      commit_expect(1);
+      seg_target[0][bad] = 64'h0000_0000_4000_0000;
+      write_segment(0, bad);
+      commit_expect(0);
+      for (int i = 0; i < 40; i++) send(0, lut_write(0, $urandom_range(127), segment_offset(0)));
+      wait_all_idle();
+      min_tx = 20 + 20 + 20 + 20 + 200 + 40;
+      min_err = 20;
+    endtask
+
+    // Window open over segments never written: every request is outside the window
+    task automatic unwritten_segments_outside();
+      for (int side = 0; side < 2; side++) begin
+        lut_place(side, 20);
+        program_lut(side);
+      end
+      commit_expect(0);
+      for (int i = 0; i < 128; i++)
+        for (int p = 0; p < 2; p++) begin
+          send(p, lut_write(p, i, segment_offset(p), 1));
+          if (i % 8 == 0) send(p, lut_plain_read(p, i, segment_offset(p) & ~64'hFF, 1));
+        end
+      wait_all_idle();
+    endtask
+
+    // Segment registers: zero from reset, each word kept on its own, ignored bits zero
+    task automatic test_lut_regs();
+      int data;
+      int response;
+      bring_up(layout);
+      for (int side = 0; side < 2; side++) read_segments(side);
+      unwritten_segments_outside();
+
+      // Only one word of some segments written
+      for (int side = 0; side < 2; side++)
+        for (int i = 0; i < 128; i++) begin
+          int pick = $urandom_range(3);
+          if (pick == 0) continue;
+          if (pick != 2) axil.write_reg(segment_register(side, i), $urandom());
+          if (pick != 1) axil.write_reg(segment_register(side, i) + 4, $urandom());
+        end
+      for (int side = 0; side < 2; side++) read_segments(side);
+      for (int side = 0; side < 2; side++) begin
+        lut_place(side, 20 + 8 * side);
+        program_lut(side);
+        axil.read(shadow_base(side) + 'h10, data);
+      end
+      commit_expect(0);
+      for (int side = 0; side < 2; side++) axil.read(shadow_base(side) + 'h410, data);
+
+      // Traffic through whatever the writes left
+      for (int i = 0; i < 128; i++)
+        for (int p = 0; p < 2; p++) send(p, lut_write(p, i, segment_offset(p), 1));
+      wait_all_idle();
+
+      // A global reset clears the tables again
+      global_reset(10);
+      cycles(4);
+      for (int side = 0; side < 2; side++) read_segments(side);
+      for (int side = 0; side < 2; side++) program_window(side);
+      unwritten_segments_outside();
+      for (int side = 0; side < 2; side++) begin
+        fill_segments(side, 50);
+        program_lut(side);
+      end
+      commit_expect(0);
+      for (int side = 0; side < 2; side++) read_segments(side);
+      for (int i = 0; i < 128; i++)
+        for (int p = 0; p < 2; p++) send(p, lut_write(p, i, segment_offset(p), 1));
+      wait_all_idle();
+
+      // Segment and window writes are refused while a commit waits for a read through the
+      // host window to drain
+      seg_valid[0][9] = 1;
+      write_segment(0, 9);
+      commit_expect(0);
+      memory[1].hold = 1;
+      lut_read(0, 9, 0, 16);
+      cycles(200);
+      seg_target[0][9] ^= 64'h0000_0000_0040_0000;
+      write_segment(0, 9);
+      axil.write_reg(REG_COMMIT, 1);
+      cycles(20);
+      axil.write(segment_register(0, 10), $urandom(), response);
+      if (response != 2) tb_fail($sformatf("segment write during a commit answered %0d", response));
+      axil.write(shadow_base(0) + 'h10, lut_ctrl(0), response);
+      if (response != 2) tb_fail($sformatf("LWIN_CTRL write during a commit answered %0d", response));
+      memory[1].hold = 0;
+      do axil.read(REG_COMMIT_STATUS, data); while (data[0]);
+      wait_reads(20000);
+      read_segments(0);
+      min_reads = 9 * 256;
+      min_tx = 128;
+      min_err = 128 + 2 * 2 * (128 + 16);
+    endtask
+
+    // Doorbells, scratchpads and MSI-X
+
+    localparam int BAR0_DB_STATUS = 'h0000;
+    localparam int BAR0_DB_MASK = 'h0004;
+    localparam int BAR0_DB_RING = 'h0008;
+    localparam int BAR0_SCRATCH = 'h0100;
+    localparam int BAR0_MSIX_TABLE = 'h2000;
+    localparam int BAR0_MSIX_PBA = 'h3000;
+
+    int msix_generation;
+
+    function automatic ipn_tlp bar0_write(int port, int offset, bit [31:0] data,
+                                          bit [3:0] first_be = 4'hF);
+      ipn_tlp tlp = mem_write(port, bar0_base[port] + 64'(offset), 1, first_be, 4'h0);
+      tlp.payload[0] = data;
+      return tlp;
+    endfunction
+
+    function automatic ipn_tlp bar0_write2(int port, int offset, bit [31:0] low, bit [31:0] high,
+                                           bit [3:0] first_be = 4'hF, bit [3:0] last_be = 4'hF);
+      ipn_tlp tlp = mem_write(port, bar0_base[port] + 64'(offset), 2, first_be, last_be);
+      tlp.payload[0] = low;
+      tlp.payload[1] = high;
+      return tlp;
+    endfunction
+
+    // Even vectors get 32-bit addresses, odd ones addresses above 64 GB
+    function automatic bit [63:0] msix_address(int port, int vector);
+      if (vector % 2 == 0) return 64'hFEE0_0000 + 64'(port * 'h1000 + vector * 'h10);
+      return 64'h0000_00F0_0000_0000 + 64'(port * 'h10000 + vector * 'h10);
+    endfunction
+
+    function automatic bit [31:0] msix_data(int port, int vector);
+      return {8'hD0, 8'(msix_generation), 8'(port), 8'(vector)};
+    endfunction
+
+    // Programs every entry of a port's table and leaves the vectors unmasked
+    function automatic void msix_program(int port, bit masked = 0);
+      msix_generation++;
+      for (int n = 0; n < 32; n++) begin
+        bit [63:0] address = msix_address(port, n);
+        int entry = BAR0_MSIX_TABLE + 16 * n;
+        if (n % 2) begin
+          send(port, bar0_write2(port, entry, address[31:0], address[63:32]));
+          send(port, bar0_write2(port, entry + 8, msix_data(port, n), 32'(masked)));
+        end else begin
+          send(port, bar0_write(port, entry, address[31:0]));
+          send(port, bar0_write(port, entry + 4, address[63:32]));
+          send(port, bar0_write(port, entry + 8, msix_data(port, n)));
+          send(port, bar0_write(port, entry + 12, 32'(masked)));
+        end
+      end
+    endfunction
+
+    function automatic void msix_config(int port, bit enable, bit function_mask, bit bus_master);
+      cfg_msix_en[port] = enable;
+      cfg_msix_mask[port] = function_mask;
+      cfg_bme[port] = bus_master;
+      drive_cfg(port);
+    endfunction
+
+    function automatic void doorbell_reads(int port);
+      send(port, bar0_read(port, BAR0_DB_STATUS, 2));
+      send(port, bar0_read(port, BAR0_DB_RING, 1));
+      send(port, bar0_read(port, BAR0_MSIX_PBA, 2));
+    endfunction
+
+    task automatic doorbell_bring_up();
+      bring_up(layout);
+      for (int p = 0; p < 2; p++) begin
+        msix_program(p);
+        msix_config(p, 1, 0, 1);
+        send(p, bar0_write(p, BAR0_DB_MASK, 0));
+      end
+      wait_all_idle();
+      cycles(100);
+    endtask
+
+    // Every doorbell bit rung from each side, masked and unmasked, with data in between
+    task automatic test_doorbell();
+      doorbell_bring_up();
+      for (int round = 0; round < 3; round++)
+        for (int ringer = 0; ringer < 2; ringer++) begin
+          int target = 1 - ringer;
+          bit [31:0] mask = round == 0 ? 32'h0 : (round == 1 ? 32'hAAAA_AAAA : 32'h0F0F_0F0F);
+          send(target, bar0_write(target, BAR0_DB_MASK, mask));
+          wait_all_idle();
+          cycles(60);
+          for (int n = 0; n < 32; n++) begin
+            if (n % 4 == 0) send(ringer, window_write(ringer));
+            send(ringer, bar0_write(ringer, BAR0_DB_RING, 32'h1 << n));
+          end
+          send(ringer, bar0_write2(ringer, BAR0_DB_RING, 32'hFFFF_FFFF, 32'h0));
+          wait_all_idle();
+          cycles(300);
+          doorbell_reads(target);
+          cycles(100);
+          send(target, bar0_write(target, BAR0_DB_MASK, 32'h0));
+          cycles(300);
+          send(target, bar0_write(target, BAR0_DB_STATUS, 32'h5555_5555));
+          cycles(100);
+          doorbell_reads(target);
+          send(target, bar0_write2(target, BAR0_DB_STATUS, 32'hFFFF_FFFF, 32'h0));
+          cycles(100);
+          doorbell_reads(target);
+          cycles(100);
+        end
+
+      // Ring against a status clear or an unmask of the same bit, swept over the meeting cycle
+      for (int delay = 0; delay < 48; delay++) begin
+        int ringer = delay % 2;
+        int target = 1 - ringer;
+        int n = delay % 32;
+        send(target, bar0_write(target, BAR0_DB_MASK, delay % 4 < 2 ? 32'h0 : 32'h1 << n));
+        wait_all_idle();
+        cycles(100);
+        fork
+          send(ringer, bar0_write(ringer, BAR0_DB_RING, 32'h1 << n));
+          begin
+            cycles(delay % 24);
+            if (delay % 4 < 2) send(target, bar0_write(target, BAR0_DB_STATUS, 32'h1 << n));
+            else send(target, bar0_write(target, BAR0_DB_MASK, 32'h0));
+          end
+        join
+        wait_all_idle();
+        cycles(200);
+        doorbell_reads(target);
+        send(target, bar0_write(target, BAR0_DB_STATUS, 32'hFFFF_FFFF));
+        cycles(100);
+      end
+      min_tx = 2 * 3 * 33;
+    endtask
+
+    // Producer and consumer through a scratchpad flag and a doorbell (DR6)
+    task automatic test_dr6();
+      doorbell_bring_up();
+      for (int round = 0; round < 8; round++) begin
+        int producer = round % 2;
+        int consumer = 1 - producer;
+        int flag = BAR0_SCRATCH + 4 * (round % 16);
+        sink[consumer].withhold[CLASS_P] = 1;
+        posted_stream(producer, 40 + 3 * round, 256);
+        send(producer, bar0_write(producer, flag, 32'hF1A6_0000 + 32'(round)));
+        send(producer, bar0_write(producer, BAR0_DB_RING, 32'h1 << (round % 32)));
+        wait_rx_idle(producer);
+
+        // The consumer polls the flag while the data is still held
+        for (int poll = 0; poll < 6; poll++) begin
+          send(consumer, bar0_read(consumer, flag, 1));
+          cycles(30);
+        end
+        send(consumer, bar0_read(consumer, flag & ~7, 2));
+        cycles(200);
+        sink[consumer].withhold[CLASS_P] = 0;
+        wait_all_idle();
+        cycles(300);
+        send(consumer, bar0_read(consumer, flag, 1));
+        doorbell_reads(consumer);
+        send(consumer, bar0_write(consumer, BAR0_DB_STATUS, 32'hFFFF_FFFF));
+        wait_all_idle();
+        cycles(100);
+      end
+      min_tx = 8 * 40 + 8 * 8;
+    endtask
+
+    // Both sides writing one scratchpad in one cycle, all byte-enable mixes
+    task automatic test_scratch_race();
+      doorbell_bring_up();
+      for (int round = 0; round < 64; round++) begin
+        int pad = BAR0_SCRATCH + 4 * (round % 16);
+        bit [3:0] host_be = 4'(round % 16);
+        bit [3:0] secure_be = 4'(15 - round % 16) | 4'(round / 16);
+        wait_all_idle();
+        cycles(50);
+        send(0, bar0_write(0, pad, $urandom(), host_be));
+        send(1, bar0_write(1, pad, $urandom(), secure_be));
+        wait_all_idle();
+        cycles(60);
+        send(0, bar0_read(0, pad, 1));
+        send(1, bar0_read(1, pad, 1));
+        if (round % 8 == 0) begin
+          send(0, bar0_read(0, pad & ~7, 2));
+          send(1, bar0_write2(1, pad & ~7, $urandom(), $urandom(), 4'h3, 4'hC));
+          send(0, bar0_write2(0, pad & ~7, $urandom(), $urandom(), 4'hF, 4'hF));
+          cycles(80);
+          send(1, bar0_read(1, pad & ~7, 2));
+        end
+      end
+      min_tx = 2 * 64;
+    endtask
+
+    // Vectors masked then unmasked, and Function Mask, MSI-X Enable and Bus Master Enable cleared
+    // with vectors owed
+    task automatic test_msix_mask();
+      doorbell_bring_up();
+      for (int round = 0; round < 8; round++) begin
+        int ringer = round % 2;
+        int target = 1 - ringer;
+        int cause = round / 2;
+        if (cause == 0)
+          for (int n = 0; n < 32; n += 3)
+            send(target, bar0_write(target, BAR0_MSIX_TABLE + 16 * n + 12, 1));
+        else msix_config(target, cause != 2, cause == 1, cause != 3);
+        wait_all_idle();
+        cycles(60);
+        for (int repeat_ring = 0; repeat_ring < 3; repeat_ring++) begin
+          for (int n = 0; n < 32; n++) send(ringer, bar0_write(ringer, BAR0_DB_RING, 32'h1 << n));
+          wait_rx_idle(ringer);
+          cycles(100);
+        end
+        cycles(200);
+        doorbell_reads(target);
+        cycles(200);
+        if (cause == 0)
+          for (int n = 0; n < 32; n += 3)
+            send(target, bar0_write(target, BAR0_MSIX_TABLE + 16 * n + 12, 0));
+        else msix_config(target, 1, 0, 1);
+        cycles(400);
+        doorbell_reads(target);
+        send(target, bar0_write(target, BAR0_DB_STATUS, 32'hFFFF_FFFF));
+        wait_all_idle();
+        cycles(100);
+      end
+      min_tx = 8 * 32;
+    endtask
+
+    // MSI-X table and PBA reads and writes of every allowed size and byte-enable pattern
+    task automatic test_msix_table();
+      doorbell_bring_up();
+      for (int i = 0; i < 400; i++) begin
+        int p = i % 2;
+        int n = $urandom_range(31);
+        int word = $urandom_range(3);
+        int entry = BAR0_MSIX_TABLE + 16 * n;
+        case ($urandom_range(3))
+          0: send(p, bar0_write(p, entry + 4 * word, $urandom(), 4'($urandom_range(15))));
+          1: send(p, bar0_write2(p, entry + 8 * (word % 2), $urandom(), $urandom(),
+                                 4'($urandom_range(15, 1)), 4'($urandom_range(15, 1))));
+          2: send(p, bar0_read(p, entry + 4 * word, 1));
+          default: send(p, bar0_read(p, entry + 8 * (word % 2), 2));
+        endcase
+        if (i % 16 == 0) send(p, bar0_read(p, BAR0_MSIX_PBA + 4 * (i / 16 % 2), 1));
+        if (i % 50 == 0) begin
+          wait_all_idle();
+          cycles(60);
+        end
+      end
+      wait_all_idle();
+      cycles(100);
+
+      // Restore the table, then ring every vector once to see the entries in use
+      for (int p = 0; p < 2; p++) msix_program(p);
+      wait_all_idle();
+      cycles(100);
+      for (int p = 0; p < 2; p++)
+        for (int n = 0; n < 32; n++) send(p, bar0_write(p, BAR0_DB_RING, 32'h1 << n));
+      min_tx = 250;
+    endtask
+
+    // Port reset in mid-traffic with doorbells set and vectors owed, and an access in the first
+    // cycle after it
+    task automatic test_doorbell_reset(int port);
+      int other = 1 - port;
+      doorbell_bring_up();
+      for (int round = 0; round < 4; round++) begin
+        msix_config(port, 1, 1, 1);
+        send(port, bar0_write(port, BAR0_DB_MASK, 32'h0));
+        wait_all_idle();
+        cycles(40);
+        fork
+          posted_stream(other, 40);
+          posted_stream(port, 40);
+          for (int n = 0; n < 32; n++) send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << n));
+        join
+        cycles($urandom_range(300, 20));
+        @(negedge mgmt.clk);
+        vif[port].rst_n <= 1'b0;
+        cycles($urandom_range(30, 1));
+        rx[port].pending.delete();
+        send(port, bar0_read(port, BAR0_DB_STATUS, 2));
+        send(port, bar0_read(port, BAR0_MSIX_PBA, 1));
+        send(port, bar0_read(port, BAR0_MSIX_TABLE + 16 * round, 2));
+        send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << round));
+        vif[port].rst_n <= 1'b1;
+        msix_config(port, 1, 0, 1);
+        wait_all_idle();
+        cycles(200);
+        doorbell_reads(port);
+        msix_program(port);
+        send(port, bar0_write(port, BAR0_DB_MASK, 32'h0));
+        wait_all_idle();
+        cycles(100);
+        for (int n = 0; n < 32; n += 5) send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << n));
+        wait_all_idle();
+        cycles(300);
+        doorbell_reads(port);
+        send(port, bar0_write(port, BAR0_DB_STATUS, 32'hFFFF_FFFF));
+        wait_all_idle();
+        cycles(100);
+      end
+      min_tx = 4 * 40;
+      min_rx = 4 * 100;
+    endtask
+
+    // Audit log
+
+    localparam int REG_LOG_STATUS = 'h0050;
+    localparam int REG_LOG_POP = 'h0054;
+    localparam int REG_TIME_US = 'h0058;
+    localparam int REG_LOG_DATA = 'h0060;
+
+    typedef struct {
+      bit [31:0] word[5];
+    } audit_record_t;
+
+    // Record of a TLP rejected on arrival, from what was sent
+    function automatic audit_record_t audit_expect(ipn_tlp tlp, int port, int reason, int err_type,
+                                                   int epoch);
+      audit_record_t record;
+      int unsigned dws[$];
+      tlp.words(dws);
+      for (int i = 0; i < 4; i++) record.word[i] = i < tlp.header_dws() ? dws[i] : 0;
+      record.word[4] = 32'(reason) | 32'(err_type) << 4 | 32'(port) << 9 | 32'(epoch) << 10 |
+                       32'(tlp_class(dws[0]) == CLASS_P) << 11;
+      return record;
+    endfunction
+
+    task automatic audit_read(output audit_record_t record, output int time_us);
+      int data;
+      for (int i = 0; i < 5; i++) begin
+        axil.read(REG_LOG_DATA + 4 * i, data);
+        record.word[i] = data;
+      end
+      axil.read(REG_LOG_DATA + 20, time_us);
+      for (int i = 6; i < 8; i++) begin
+        axil.read(REG_LOG_DATA + 4 * i, data);
+        if (data != 0) tb_fail($sformatf("LOG_DATA%0d reads %08h, expected zero", i, data));
+      end
+    endtask
+
+    function automatic void audit_compare(string what, audit_record_t seen,
+                                           audit_record_t expected);
+      for (int i = 0; i < 5; i++)
+        if (seen.word[i] != expected.word[i])
+          tb_fail($sformatf("%s: LOG_DATA%0d reads %08h, expected %08h", what, i, seen.word[i],
+                            expected.word[i]));
+    endfunction
+
+    task automatic audit_status(output int held, output int dropped);
+      int data;
+      axil.read(REG_LOG_STATUS, data);
+      held = data & 'h1FF;
+      dropped = (data >> 16) & 'hFFFF;
+    endtask
+
+    task automatic live_epoch(output int epoch);
+      int data;
+      axil.read(REG_COMMIT_STATUS, data);
+      epoch = (data >> 2) & 1;
+    endtask
+
+    // Empties the log. The commit of bring-up is the only record expected.
+    task automatic audit_flush(int commits);
+      int held;
+      int dropped;
+      int epoch;
+      int time_us;
+      audit_record_t seen;
+      audit_record_t expected;
+      live_epoch(epoch);
+      audit_status(held, dropped);
+      if (held != commits || dropped != 0)
+        tb_fail($sformatf("LOG_STATUS holds %0d records and %0d drops, expected %0d and 0", held,
+                          dropped, commits));
+      for (int i = 0; i < held; i++) begin
+        audit_read(seen, time_us);
+        expected.word = '{0, 0, 0, 0, 32'(epoch) << 10};
+        if (i == held - 1) audit_compare("commit record", seen, expected);
+        axil.write_reg(REG_LOG_POP, 0);
+      end
+    endtask
+
+    // Malformed one-DW writes, one per cycle and port
+    function automatic ipn_tlp audit_malformed(int port);
+      ipn_tlp tlp = window_write(port, 4, 1);
+      tlp.extra_dws = 1;
+      return tlp;
+    endfunction
+
+    // Both ports send malformed TLPs every cycle for longer than the log holds (DR10)
+    task automatic test_dr10();
+      ipn_tlp sent[2][$];
+      int next[2];
+      int held;
+      int dropped;
+      int epoch;
+      int time_before;
+      int time_after;
+      int time_us;
+      int total;
+      bring_up(layout);
+      axil.write_reg(REG_CONTAIN_MASK, 0);
+      audit_flush(1);
+      live_epoch(epoch);
+      axil.read(REG_TIME_US, time_before);
+      for (int i = 0; i < 300; i++)
+        for (int p = 0; p < 2; p++) sent[p].push_back(audit_malformed(p));
+      @(negedge mgmt.clk);
+      for (int i = 0; i < 300; i++)
+        for (int p = 0; p < 2; p++) send(p, sent[p][i]);
+      wait_all_idle();
+      cycles(100);
+      axil.read(REG_TIME_US, time_after);
+      total = sent[0].size() + sent[1].size();
+      audit_status(held, dropped);
+      if (held != 256 || dropped != total - 256)
+        tb_fail($sformatf("after %0d TLPs the log holds %0d with %0d drops, not %0d and %0d",
+                          total, held, dropped, 256, total - 256));
+
+      // The oldest records of each port, in arrival order
+      next = '{0, 0};
+      for (int i = 0; i < held; i++) begin
+        audit_record_t seen;
+        int port;
+        audit_read(seen, time_us);
+        port = seen.word[4][9];
+        if (next[port] >= sent[port].size()) begin
+          tb_fail($sformatf("record %0d: more records of port %s than TLPs", i, port_name(port)));
+        end else begin
+          audit_compare($sformatf("record %0d, TLP %0d of port %s", i, next[port], port_name(port)),
+                        seen, audit_expect(sent[port][next[port]], port, 1, 18, epoch));
+          next[port]++;
+        end
+        if (time_us < time_before || time_us > time_after)
+          tb_fail($sformatf("record %0d: TIME_US %0d outside %0d to %0d", i, time_us, time_before,
+                            time_after));
+        axil.write_reg(REG_LOG_POP, 0);
+      end
+      if (next[0] < 100 || next[1] < 100)
+        tb_fail($sformatf("log kept %0d records of port H and %0d of port S", next[0], next[1]));
+      audit_status(held, dropped);
+      if (held != 0 || dropped != total - 256)
+        tb_fail($sformatf("after popping LOG_STATUS holds %0d with %0d drops", held, dropped));
+      fork
+        posted_stream(0, 60);
+        posted_stream(1, 60);
+      join
+      min_tx = 100;
+      min_reads = 256 * 8;
+    endtask
+
+    // Pops of an empty log, then the log read and popped while both ports fill it
+    task automatic test_audit_pop();
+      ipn_tlp sent[2][$];
+      int next[2];
+      int held;
+      int dropped;
+      int epoch;
+      int time_us;
+      int popped;
+      audit_record_t seen;
+      audit_record_t zero;
+      bring_up(layout);
+      axil.write_reg(REG_CONTAIN_MASK, 0);
+      audit_flush(1);
+      live_epoch(epoch);
+      zero.word = '{0, 0, 0, 0, 0};
+      for (int i = 0; i < 4; i++) begin
+        axil.write_reg(REG_LOG_POP, $urandom());
+        audit_status(held, dropped);
+        if (held != 0 || dropped != 0) tb_fail($sformatf("empty log popped: %0d held", held));
+        audit_read(seen, time_us);
+        audit_compare("empty log", seen, zero);
+      end
+
+      // One record after the empty pops
+      sent[0].push_back(audit_malformed(0));
+      send(0, sent[0][0]);
+      wait_all_idle();
+      cycles(60);
+      audit_status(held, dropped);
+      if (held != 1) tb_fail($sformatf("one record expected, %0d held", held));
+      audit_read(seen, time_us);
+      audit_compare("record after empty pops", seen, audit_expect(sent[0][0], 0, 1, 18, epoch));
+      axil.write_reg(REG_LOG_POP, 0);
+      sent[0].delete();
+
+      // Reader and writers at once: every record is read once, in order per port, or counted
+      for (int i = 0; i < 400; i++)
+        for (int p = 0; p < 2; p++) sent[p].push_back(audit_malformed(p));
+      next = '{0, 0};
+      popped = 0;
+      fork
+        for (int i = 0; i < 400; i++) begin
+          for (int p = 0; p < 2; p++) send(p, sent[p][i]);
+          if (i % 100 == 99) cycles(30);
+        end
+        begin
+          cycles(5);
+          for (int k = 0; k < 400; k++) begin
+            audit_status(held, dropped);
+            if (held == 0) begin
+              cycles(3);
+              continue;
+            end
+            audit_read(seen, time_us);
+            axil.write_reg(REG_LOG_POP, 0);
+            popped++;
+            begin
+              int port = seen.word[4][9];
+              while (next[port] < sent[port].size() &&
+                     seen.word != audit_expect(sent[port][next[port]], port, 1, 18, epoch).word)
+                next[port]++;
+              if (next[port] >= sent[port].size())
+                tb_fail($sformatf("popped record %0d of port %s matches no later TLP", popped,
+                                  port_name(port)));
+              else
+                audit_compare("record read under traffic", seen,
+                              audit_expect(sent[port][next[port]], port, 1, 18, epoch));
+              next[port]++;
+            end
+          end
+        end
+      join
+      wait_all_idle();
+      cycles(60);
+      audit_status(held, dropped);
+      while (held > 0) begin
+        audit_read(seen, time_us);
+        axil.write_reg(REG_LOG_POP, 0);
+        popped++;
+        audit_status(held, dropped);
+      end
+      if (popped + dropped != 800)
+        tb_fail($sformatf("%0d records popped and %0d dropped of 800", popped, dropped));
+      min_tx = 0;
+      min_reads = 100;
+    endtask
+
+    // Pops every record and returns them
+    task automatic audit_collect(ref audit_record_t records[$]);
+      int held;
+      int dropped;
+      int time_us;
+      audit_record_t seen;
+      audit_status(held, dropped);
+      while (held > 0) begin
+        audit_read(seen, time_us);
+        records.push_back(seen);
+        axil.write_reg(REG_LOG_POP, 0);
+        audit_status(held, dropped);
+      end
+    endtask
+
+    // Sends one TLP into an empty log and compares the one record it must write (none for a
+    // negative reason). The epoch of an unexpected completion belongs to a piece, and there is
+    // none here, so that bit is left out for reason 13.
+    task automatic audit_one(string what, int port, ipn_tlp tlp, int reason, int err_type);
+      audit_record_t records[$];
+      audit_record_t expected;
+      int epoch;
+      live_epoch(epoch);
+      send(port, tlp);
+      wait_all_idle();
+      cycles(80);
+      audit_collect(records);
+      if (reason < 0) begin
+        if (records.size() != 0) tb_fail($sformatf("%s on port %s: %0d records, expected none",
+                                                   what, port_name(port), records.size()));
+        return;
+      end
+      if (records.size() != 1) begin
+        tb_fail($sformatf("%s on port %s: %0d records, expected one", what, port_name(port),
+                          records.size()));
+        return;
+      end
+      expected = audit_expect(tlp, port, reason, err_type, epoch);
+      if (reason == 13) expected.word[4][10] = records[0].word[4][10];
+      audit_compare($sformatf("%s on port %s", what, port_name(port)), records[0], expected);
+    endtask
+
+    // Every error type's request and record from each port
+    task automatic test_audit_errors();
+      ipn_tlp tlp;
+      bring_up(layout);
+      axil.write_reg(REG_CONTAIN_MASK, 0);
+      audit_flush(1);
+      for (int round = 0; round < 2; round++)
+        for (int p = 0; p < 2; p++) begin
+          bit [63:0] addr = bar2_base[p] + window_offset(p);
+          bit [63:0] beyond = bar2_base[p] + (64'd1 << win_exp[p]) + 64'h40;
+          addr[11:0] = 12'h200;
+          audit_one("malformed write", p, audit_malformed(p), 1, 18);
+          tlp = window_read(p);
+          tlp.extra_dws = 1;
+          audit_one("malformed read", p, tlp, 1, 18);
+          tlp = window_write(p);
+          tlp.ep = 1;
+          audit_one("poisoned write", p, tlp, 2, 12);
+          tlp = window_write(p);
+          tlp.poison_sideband = 1;
+          audit_one("write poisoned by the sideband", p, tlp, 2, 12);
+          tlp = request(p, mem_fmt(addr, 1), TYPE_FETCH_ADD, addr, 1, 4'hF, 4'h0);
+          tlp.ep = 1;
+          audit_one("poisoned AtomicOp", p, tlp, 2, 12);
+          audit_one("IO read", p, request(p, FMT_3DW, TYPE_IO, 64'h1000, 1, 4'hF, 4'h0), 3, 20);
+          audit_one("configuration write", p,
+                    request(p, FMT_3DW_DATA, TYPE_CFG0, 64'h0100_0040, 1, 4'hF, 4'h0), 3, 20);
+          tlp = request(p, FMT_4DW, TYPE_MSG_LOCAL, 64'h0, 0, 4'h0, 4'h0);
+          tlp.msg_code = 8'h14;
+          audit_one("message", p, tlp, 3, 20);
+          tlp = request(p, FMT_4DW_DATA, TYPE_MSG_ROUTED, addr, 2, 4'h0, 4'h0);
+          tlp.msg_code = 8'h7F;
+          audit_one("Vendor Defined Type 1", p, tlp, -1, 0);
+          tlp = window_write(p);
+          tlp.at = 2'b01;
+          audit_one("write with AT set", p, tlp, 3, 20);
+          audit_one("BAR0 read of 3 DWs", p, bar0_read(p, 'h10, 3), 5, 20);
+          tlp = mem_write(p, bar0_base[p] + 64'h14, 2, 4'hF, 4'hF);
+          audit_one("BAR0 write at an odd DW", p, tlp, 5, 20);
+          audit_one("read beyond the window", p, mem_read(p, beyond, 1, 4'hF, 4'h0), 6, 20);
+          audit_one("write beyond the window", p, mem_write(p, beyond, 2, 4'hF, 4'h3), 6, 20);
+          audit_one("unexpected completion", p,
+                    memory[p].completion(16'h0123, 8'(round), 0, 8, 0, 64'h1000, 2, 3'h0, 3'h0),
+                    13, 16);
+
+          // Destination without Bus Master Enable
+          cfg_bme[1 - p] = 0;
+          drive_cfg(1 - p);
+          cycles(20);
+          audit_one("write toward a port without Bus Master Enable", p, window_write(p), 8, 0);
+          audit_one("read toward a port without Bus Master Enable", p, window_read(p), 8, 20);
+          cfg_bme[1 - p] = 1;
+          drive_cfg(1 - p);
+          cycles(20);
+
+          // Containment entered by a malformed TLP, then requests refused by rule 7
+          begin
+            audit_record_t records[$];
+            audit_record_t expected[2];
+            int epoch;
+            live_epoch(epoch);
+            axil.write_reg(REG_CONTAIN_MASK, 1 << 18);
+            tlp = audit_malformed(p);
+            send(p, tlp);
+            wait_all_idle();
+            cycles(80);
+            audit_collect(records);
+            expected[0] = audit_expect(tlp, p, 1, 18, epoch);
+            expected[1].word = '{0, 0, 0, 0, 32'd9 | 32'd18 << 4 | 32'(p) << 9};
+            if (records.size() != 2) begin
+              tb_fail($sformatf("containment entry from port %s: %0d records, expected two",
+                                port_name(p), records.size()));
+            end else begin
+              int entry = records[0].word[3:0] == expected[1].word[3:0] &&
+                          records[0].word[4] == expected[1].word[4] ? 0 : 1;
+              audit_compare("containment entry", records[entry], expected[1]);
+              audit_compare("malformed TLP that entered containment", records[1 - entry],
+                            expected[0]);
+            end
+            audit_one("read in containment", p, window_read(p), 9, 15);
+            audit_one("write in containment", p, window_write(p), 9, 0);
+            audit_one("BAR0 read in containment", p, bar0_read(p, 'hC, 1), -1, 0);
+            leave_containment();
+            axil.write_reg(REG_CONTAIN_MASK, 0);
+            cycles(20);
+          end
+        end
+      min_err = 2 * 2 * 15;
+      min_tx = 2 * 2 * 6;
+    endtask
+
+    // Containment entered by each enabled cause with writes queued and reads live both ways,
+    // requests refused while in it, and left under traffic
+    task automatic test_contain_causes();
+      ipn_tlp cause;
+      audit_record_t records[$];
+      int types[4] = '{18, 20, 12, 16};
+      bring_up(layout);
+      audit_flush(1);
+      for (int round = 0; round < 8; round++) begin
+        int p = round % 2;
+        int err_type = types[round / 2];
+        int entries = 0;
+        bit [31:0] entry_word = 32'd9 | 32'(err_type) << 4 | 32'(p) << 9;
+        axil.write_reg(REG_CONTAIN_MASK, 1 << err_type);
+        records.delete();
+        audit_collect(records);
+        records.delete();
+        for (int q = 0; q < 2; q++) begin
+          sink[q].withhold[CLASS_P] = 1;
+          memory[q].delay_min = 300;
+          memory[q].delay_max = 600;
+        end
+        fork
+          posted_stream(0, 20);
+          posted_stream(1, 20);
+          for (int i = 0; i < 8; i++) random_read(0, 256, 64);
+          for (int i = 0; i < 8; i++) random_read(1, 256, 64);
+        join
+        wait_all_idle();
+        cycles(100);
+        case (err_type)
+          18: cause = audit_malformed(p);
+          20: cause = mem_read(p, bar2_base[p] + (64'd1 << win_exp[p]), 1, 4'hF, 4'h0);
+          12: begin
+            cause = window_write(p);
+            cause.ep = 1;
+          end
+          default: cause = memory[p].completion(16'h0456, 8'(round), 0, 8, 0, 64'h1000, 2, 3'h0,
+                                                3'h0);
+        endcase
+        send(p, cause);
+        wait_all_idle();
+        cycles(40);
+        for (int i = 0; i < 6; i++)
+          for (int q = 0; q < 2; q++) begin
+            send(q, window_write(q));
+            send(q, window_read(q));
+            send(q, bar0_read(q, 'hC, 1));
+          end
+        wait_all_idle();
+        cycles(100);
+        for (int q = 0; q < 2; q++) begin
+          sink[q].withhold[CLASS_P] = 0;
+          memory[q].delay_min = 4;
+          memory[q].delay_max = 40;
+        end
+        wait_all_idle();
+        wait_reads(20000);
+        cycles(200);
+        audit_collect(records);
+        foreach (records[i])
+          if (records[i].word[4] == entry_word && records[i].word[0] == 0 &&
+              records[i].word[1] == 0 && records[i].word[2] == 0 && records[i].word[3] == 0)
+            entries++;
+        if (entries != 1)
+          tb_fail($sformatf("containment by type %0d from port %s: %0d entry records, expected one",
+                            err_type, port_name(p), entries));
+        fork
+          posted_stream(0, 30);
+          posted_stream(1, 30);
+          begin
+            cycles(10);
+            leave_containment();
+          end
+        join
+        wait_all_idle();
+        wait_reads(20000);
+        cycles(100);
+        axil.write_reg(REG_CONTAIN_MASK, 0);
+      end
+      min_tx = 8 * 60;
+      min_err = 8;
+    endtask
+
+    // One reset while both ports fill the log, and an access in the first cycle after it. A port
+    // reset keeps the log, so the other port's records are all there and the reset port's form an
+    // ordered subsequence. Discard records add up to the port's RESET_DISCARD.
+    task automatic test_audit_reset(int which);
+      bring_up(layout);
+      axil.write_reg(REG_CONTAIN_MASK, 0);
+      audit_flush(1);
+      for (int round = 0; round < 3; round++) begin
+        ipn_tlp sent[2][$];
+        audit_record_t records[$];
+        audit_record_t expected;
+        int next[2];
+        int epoch;
+        int held;
+        int dropped;
+        int discard_before;
+        int discard_after;
+        int discarded = 0;
+        int port = which == 2 ? 0 : which;
+        int other = 1 - port;
+        live_epoch(epoch);
+        if (which < 2) axil.read(REG_COUNTERS + 'h80 * port + 'h30, discard_before);
+        for (int i = 0; i < 100; i++)
+          for (int p = 0; p < 2; p++) sent[p].push_back(audit_malformed(p));
+        sink[port].withhold[CLASS_P] = 1;
+        posted_stream(other, 40, 64);
+        wait_all_idle();
+        cycles(20);
+        fork
+          for (int i = 0; i < 100; i++)
+            for (int p = 0; p < 2; p++) send(p, sent[p][i]);
+          begin
+            cycles($urandom_range(90, 30));
+            @(negedge mgmt.clk);
+            if (which == 2) mgmt.rst_n <= 1'b0;
+            else vif[port].rst_n <= 1'b0;
+            cycles($urandom_range(20, 1));
+            rx[port].pending.delete();
+            if (which == 2) rx[other].pending.delete();
+            if (which == 2) begin
+              mgmt.rst_n <= 1'b1;
+            end else begin
+              send(port, bar0_read(port, 'hC, 1));
+              vif[port].rst_n <= 1'b1;
+            end
+          end
+        join
+        sink[port].withhold[CLASS_P] = 0;
+        audit_status(held, dropped);
+        if (which == 2) begin
+          // Everything is gone, the windows included
+          if (held != 0 || dropped != 0)
+            tb_fail($sformatf("after the global reset the log holds %0d with %0d drops", held,
+                              dropped));
+          wait_all_idle();
+          cycles(50);
+          bring_up(layout);
+          axil.write_reg(REG_CONTAIN_MASK, 0);
+          audit_flush(1);
+          continue;
+        end
+        wait_all_idle();
+        cycles(200);
+        axil.read(REG_COUNTERS + 'h80 * port + 'h30, discard_after);
+        audit_collect(records);
+        next = '{0, 0};
+        foreach (records[i]) begin
+          int record_port = records[i].word[4][9];
+          if (records[i].word[4][3:0] == 15) begin
+            expected.word = '{records[i].word[0] & 'hFF, 0, 0, 0,
+                              32'd15 | 32'(record_port) << 9 | 32'd1 << 11};
+            audit_compare("discard record", records[i], expected);
+            if (record_port != port) tb_fail("discard record of the port that was not reset");
+            if (records[i].word[0][7:0] == 0) tb_fail("discard record of no records");
+            discarded += records[i].word[0][7:0];
+            continue;
+          end
+          while (next[record_port] < sent[record_port].size() &&
+                 records[i].word != audit_expect(sent[record_port][next[record_port]], record_port,
+                                                 1, 18, epoch).word) begin
+            if (record_port == other)
+              tb_fail($sformatf("record of TLP %0d of port %s missing", next[record_port],
+                                port_name(record_port)));
+            next[record_port]++;
+          end
+          if (next[record_port] >= sent[record_port].size())
+            tb_fail($sformatf("record %0d matches no later TLP of port %s", i,
+                              port_name(record_port)));
+          next[record_port]++;
+        end
+        if (next[other] != sent[other].size())
+          tb_fail($sformatf("%0d of %0d records of port %s", next[other], sent[other].size(),
+                            port_name(other)));
+        if (discarded != discard_after - discard_before)
+          tb_fail($sformatf("discard records count %0d, RESET_DISCARD grew by %0d", discarded,
+                            discard_after - discard_before));
+      end
+      min_tx = 20;
     endtask
   endclass
 

@@ -91,6 +91,12 @@ package ipn_tb_pkg;
   import "DPI-C" function int ipn_model_final_check(input longint cycle);
   import "DPI-C" function int ipn_model_error_count();
   import "DPI-C" function int ipn_model_open_reads();
+  import "DPI-C" function void ipn_model_irq(
+    input longint cycle,
+    input int level
+  );
+  import "DPI-C" function longint ipn_model_commits_live();
+  import "DPI-C" function longint ipn_model_commit_worst();
 
   // READ_PATH_EN of the design under test, set by the testbench top
   int build_read_path = 1;
@@ -383,17 +389,17 @@ package ipn_tb_pkg;
           int index = 0;
           next.words(dws);
 
-          // A completion may pass non-posted requests that wait for credit, never a posted one
-          if (!credits_allow(next, dws)) begin
+          // Posted writes and completions may pass non-posted requests that wait for credit,
+          // and keep their own order. A commit's hold can keep every non-posted credit.
+          if (!credits_allow(next, dws) &&
+              tlp_class({next.fmt, next.typ, 24'h0}) == CLASS_NP) begin
             for (int i = 1; i < pending.size(); i++) begin
               int cls = tlp_class({pending[i].fmt, pending[i].typ, 24'h0});
-              if (cls == CLASS_P) break;
-              if (cls == CLASS_CPL) begin
-                index = i;
-                next = pending[i];
-                next.words(dws);
-                break;
-              end
+              if (cls == CLASS_NP) continue;
+              index = i;
+              next = pending[i];
+              next.words(dws);
+              break;
             end
           end
           if ((!paced || budget > 0) && credits_allow(next, dws)) begin
@@ -1035,6 +1041,7 @@ package ipn_tb_pkg;
     longint axi_reads;
     longint axi_writes;
     longint quiet_cycles;
+    bit irq_level;
 
     function new(virtual ipn_mgmt_if mgmt, virtual ipn_port_if host, virtual ipn_port_if secure);
       this.mgmt = mgmt;
@@ -1065,6 +1072,11 @@ package ipn_tb_pkg;
       for (int p = 0; p < 2; p++) ports[p].sample_rx(cycle);
       for (int p = 0; p < 2; p++) ports[p].sample_tx(cycle);
       for (int p = 0; p < 2; p++) ports[p].sample_err(cycle);
+      if (mgmt.rst_n && (mgmt.irq === 1'b1) != irq_level) begin
+        irq_level = mgmt.irq === 1'b1;
+        ipn_model_irq(cycle, int'(irq_level));
+      end
+      if (!mgmt.rst_n) irq_level = 0;
       if (mgmt.rst_n) sample_axi(cycle);
       busy = ports[0].tx_busy() || ports[1].tx_busy() || ports[0].rx_open || ports[1].rx_open;
       quiet_cycles = busy ? 0 : quiet_cycles + 1;

@@ -98,6 +98,11 @@ module tb;
   logic [127:0] m_host_err_header, m_secure_err_header;
   logic [31:0] host_drop_count, secure_drop_count;
 
+  logic [`IPN_WINDOWS-1:0] host_win_busy = '0;
+  logic [`IPN_WINDOWS-1:0] secure_win_busy = '0;
+  logic [`IPN_WINDOWS-1:0] host_hold;
+  logic [`IPN_WINDOWS-1:0] secure_hold;
+
   wire host_logic_rst_n = rst_n & host_port_rst_n;
   wire secure_logic_rst_n = rst_n & secure_port_rst_n;
 
@@ -140,6 +145,14 @@ module tb;
       .secure_range_base       (secure_range_base),
       .secure_range_limit      (secure_range_limit),
       .lock                    (lock),
+      .host_win_busy           (host_win_busy),
+      .host_seg_lookup_en      (1'b0),
+      .host_seg_lookup_addr    ('0),
+      .secure_seg_lookup_en    (1'b0),
+      .secure_seg_lookup_addr  ('0),
+      .secure_win_busy         (secure_win_busy),
+      .host_hold               (host_hold),
+      .secure_hold             (secure_hold),
       .cpl_timeout_us          (cpl_timeout_us),
       .tick_div                (tick_div),
       .pacer_credits           (pacer_credits),
@@ -1459,6 +1472,7 @@ module tb;
     secure_expected.delete();
     host_model_fill = 0;
     secure_model_fill = 0;
+    segments_reset();
     // An access in the first cycle after reset
     read_expect(`IPN_REG_COMMIT_STATUS, 0);
     check_plain_registers();
@@ -1467,8 +1481,192 @@ module tb;
     check_counters();
   endtask
 
+  // ------------------------------------------------------------------
+  // Segment tables and the commit's hold and drain
+
+  // Word 0 keeps bit 0 (valid) and bits 31:13 of the target, word 1 bits 63:32
+  localparam logic [31:0] SegmentLowMask = 32'hFFFF_E001;
+
+  logic [31:0] segment_model[2][`IPN_SEGMENTS][2];
+
+  function automatic logic [15:0] segment_address(input int side, input int index, input int word);
+    return (side ? `IPN_REG_SEGMENTS_SECURE : `IPN_REG_SEGMENTS_HOST) + 16'(8 * index + 4 * word);
+  endfunction
+
+  task automatic segments_reset();
+    for (int side = 0; side < 2; side++)
+      for (int index = 0; index < `IPN_SEGMENTS; index++) segment_model[side][index] = '{0, 0};
+  endtask
+
+  task automatic write_segment(input int side, input int index, input int word,
+                               input logic [31:0] data);
+    write_expect(segment_address(side, index, word), data);
+    segment_model[side][index][word] = word ? data : data & SegmentLowMask;
+  endtask
+
+  task automatic check_segment(input int side, input int index);
+    for (int word = 0; word < 2; word++)
+      read_expect(segment_address(side, index, word), segment_model[side][index][word]);
+  endtask
+
+  // Hold and busy seen during a commit
+  bit hold_watch = 0;
+  logic [`IPN_WINDOWS-1:0] host_hold_seen, secure_hold_seen;
+  int hold_first_cycle;
+
+  always @(posedge clk) begin
+    if (hold_watch) begin
+      if ((host_hold | secure_hold) != 0 && hold_first_cycle < 0) hold_first_cycle = cycle;
+      host_hold_seen <= host_hold_seen | host_hold;
+      secure_hold_seen <= secure_hold_seen | secure_hold;
+    end
+  end
+
+  // Starts a commit while the given windows report reads, holds them for a while, then
+  // lets them drain and waits for the flip. expect_host and expect_secure are the windows
+  // the specification calls affected.
+  task automatic commit_with_reads(input logic [`IPN_WINDOWS-1:0] busy_host,
+                                   input logic [`IPN_WINDOWS-1:0] busy_secure,
+                                   input logic [`IPN_WINDOWS-1:0] expect_host,
+                                   input logic [`IPN_WINDOWS-1:0] expect_secure,
+                                   input string what);
+    logic [31:0] status;
+    bit waits = ((busy_host & expect_host) | (busy_secure & expect_secure)) != 0;
+    bit old_epoch = model_epoch;
+    int released;
+    int polls = 0;
+
+    host_hold_seen = '0;
+    secure_hold_seen = '0;
+    hold_first_cycle = -1;
+    host_win_busy = busy_host;
+    secure_win_busy = busy_secure;
+    hold_watch = 1;
+    write_expect(`IPN_REG_COMMIT, 32'h1);
+
+    // Affected reads outstanding: nothing goes live, writes are refused
+    if (waits) begin
+      wait_cycles(600);
+      read_expect(`IPN_REG_COMMIT_STATUS, {model_commits, 13'd0, model_epoch, model_refused, 1'b1});
+      expect_equal({what, ": epoch during the drain"}, live_epoch, old_epoch);
+      write_expect(segment_address(0, 5, 0), 32'hFFFF_FFFF, `IPN_AXI_RESP_SLVERR);
+      write_expect(segment_address(1, 9, 1), 32'hFFFF_FFFF, `IPN_AXI_RESP_SLVERR);
+      write_expect(16'h0408, 32'hFFFF_FFFF, `IPN_AXI_RESP_SLVERR);
+      write_expect(`IPN_REG_COMMIT, 32'h1, `IPN_AXI_RESP_SLVERR);
+      expect_equal({what, ": host hold while draining"}, host_hold, expect_host);
+      expect_equal({what, ": secure hold while draining"}, secure_hold, expect_secure);
+    end
+
+    // Reads through affected windows drain; those of other windows stay
+    host_win_busy = busy_host & ~expect_host;
+    secure_win_busy = busy_secure & ~expect_secure;
+    released = cycle;
+    do begin
+      axi_read(`IPN_REG_COMMIT_STATUS, status);
+      polls++;
+    end while (status[0] && polls < 1000);
+    hold_watch = 0;
+    checks++;
+    if (status[0]) fail({what, ": commit never went live"});
+    else if (cycle - released > 2000)
+      fail($sformatf("%s: live %0d cycles after the drain", what, cycle - released));
+    live_model = shadow_model;
+    model_epoch = !model_epoch;
+    model_refused = 0;
+    model_commits++;
+    model_irq_status[`IPN_IRQ_COMMIT_DONE] = 1;
+    expect_equal({what, ": COMMIT_STATUS"}, status,
+                 {model_commits, 13'd0, model_epoch, model_refused, 1'b0});
+    expect_equal({what, ": host windows held"}, host_hold_seen, expect_host);
+    expect_equal({what, ": secure windows held"}, secure_hold_seen, expect_secure);
+    expect_equal({what, ": host hold after the flip"}, host_hold, 0);
+    expect_equal({what, ": secure hold after the flip"}, secure_hold, 0);
+    check_live_outputs();
+    host_win_busy = '0;
+    secure_win_busy = '0;
+  endtask
+
+  task automatic test_segments();
+    int index;
+
+    // Every segment of both sides, low word only on some, and read back
+    for (int side = 0; side < 2; side++)
+      for (int i = 0; i < `IPN_SEGMENTS; i++) begin
+        if (i % 3 != 2) write_segment(side, i, 0, $urandom);
+        if (i % 3 != 1) write_segment(side, i, 1, $urandom);
+      end
+    for (int side = 0; side < 2; side++)
+      for (int i = 0; i < `IPN_SEGMENTS; i++) check_segment(side, i);
+
+    // Bad strobes are refused and change nothing
+    index = $urandom_range(0, `IPN_SEGMENTS - 1);
+    write_expect(segment_address(1, index, 0), 32'h1234_5679, `IPN_AXI_RESP_SLVERR, 4'b1110);
+    check_segment(1, index);
+
+    // A commit copies them with the rest of the shadow; the shadow reads back unchanged
+    run_commit();
+    for (int side = 0; side < 2; side++)
+      for (int i = 0; i < `IPN_SEGMENTS; i += 17) check_segment(side, i);
+  endtask
+
+  task automatic test_hold_and_drain();
+    write_expect(`IPN_REG_IRQ_STATUS, 32'hFF);
+    model_write(`IPN_REG_IRQ_STATUS, 32'hFF, 0);
+
+    // Nothing written since the last live commit: no hold, and reads anywhere do not matter
+    commit_with_reads(2'b11, 2'b11, 2'b00, 2'b00, "nothing written");
+
+    // Each window alone
+    write_shadow('h08, 32'h4010_0000);
+    commit_with_reads(2'b11, 2'b11, 2'b01, 2'b00, "host direct target");
+    write_shadow('h10, 32'h0000_1407);
+    commit_with_reads(2'b11, 2'b11, 2'b10, 2'b00, "host lookup-table control");
+    write_shadow('h4C, 32'h0000_0002);
+    commit_with_reads(2'b11, 2'b11, 2'b00, 2'b01, "secure direct target");
+    write_segment(1, 77, 1, 32'h0000_0042);
+    commit_with_reads(2'b11, 2'b11, 2'b00, 2'b10, "secure segment");
+    write_segment(0, 3, 0, 32'h0AB0_2001);
+    commit_with_reads(2'b11, 2'b00, 2'b10, 2'b00, "host segment");
+
+    // Only the busy windows that are affected delay the flip
+    write_shadow('h40, 32'h0000_1507);
+    commit_with_reads(2'b00, 2'b10, 2'b00, 2'b01, "secure direct, reads elsewhere");
+
+    // A write of the same value still makes the window affected
+    write_shadow('h0C, shadow_model.dwin_target[0][63:32]);
+    commit_with_reads(2'b01, 2'b00, 2'b01, 2'b00, "host direct, same value");
+
+    // MODE and a secure range affect every window
+    write_shadow('h80, 32'h0000_0000);
+    commit_with_reads(2'b10, 2'b01, 2'b11, 2'b11, "MODE");
+    write_range(2, 1, 52'h0_0000_0777_0000, 52'h0_0000_0777_00FF);
+    commit_with_reads(2'b01, 2'b10, 2'b11, 2'b11, "secure range");
+
+    // Writes clear with the commit that went live
+    commit_with_reads(2'b11, 2'b11, 2'b00, 2'b00, "after a live commit");
+    check_sets();
+  endtask
+
+  task automatic test_segments_after_reset();
+    // A half never written since rst_n reads zero, whatever the table held before
+    rst_n = 0;
+    wait_cycles(2);
+    rst_n = 1;
+    model_reset();
+    segments_reset();
+    for (int i = 0; i < `IPN_SEGMENTS; i += 9) begin
+      write_segment(0, i, 0, 32'hFFFF_FFFF);
+      write_segment(1, i + 1, 1, 32'hFFFF_FFFF);
+    end
+    for (int i = 0; i < `IPN_SEGMENTS; i++) begin
+      check_segment(0, i);
+      check_segment(1, i);
+    end
+  endtask
+
   initial begin
     model_reset();
+    segments_reset();
     for (int i = 0; i < `IPN_CNT_COUNT; i++) begin
       host_model_counters[i] = 0;
       secure_model_counters[i] = 0;
@@ -1487,6 +1685,10 @@ module tb;
     $display("-- shadow_and_commit at cycle %0d", cycle);
     test_shadow_and_commit();
     random_backpressure = 0;
+    $display("-- segments at cycle %0d", cycle);
+    test_segments();
+    $display("-- hold_and_drain at cycle %0d", cycle);
+    test_hold_and_drain();
     $display("-- lock at cycle %0d", cycle);
     test_lock();
     $display("-- time at cycle %0d", cycle);
@@ -1509,6 +1711,8 @@ module tb;
     test_overflow_drop();
     $display("-- reset_mid_commit at cycle %0d", cycle);
     test_reset_mid_commit();
+    $display("-- segments_after_reset at cycle %0d", cycle);
+    test_segments_after_reset();
 
     if (errors == 0 && checks > 1000) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED (%0d errors, %0d checks)", errors, checks);

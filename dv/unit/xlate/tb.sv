@@ -5,8 +5,10 @@ module tb;
   logic clk = 0;
   logic host_done;
   logic secure_done;
+  logic no_lut_done;
   int   host_errors;
   int   secure_errors;
+  int   no_lut_errors;
 
   always #1 clk = ~clk;
 
@@ -30,10 +32,22 @@ module tb;
       .errors(secure_errors)
   );
 
+  // Host side of a build without the lookup-table window
+  xlate_harness #(
+      .SIDE         (0),
+      .LUT_WINDOW_EN(0),
+      .DOORBELL_EN  (1),
+      .READ_PATH_EN (1)
+  ) u_no_lut (
+      .clk   (clk),
+      .done  (no_lut_done),
+      .errors(no_lut_errors)
+  );
+
   initial begin
-    wait (host_done && secure_done);
-    if (host_errors == 0 && secure_errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", host_errors + secure_errors);
+    wait (host_done && secure_done && no_lut_done);
+    if (host_errors == 0 && secure_errors == 0 && no_lut_errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", host_errors + secure_errors + no_lut_errors);
     $finish;
   end
 

@@ -4,6 +4,7 @@
 
 module xlate_harness #(
     parameter integer SIDE        = 0,
+    parameter integer LUT_WINDOW_EN = 1,
     parameter integer DOORBELL_EN = 1,
     parameter integer READ_PATH_EN = 1,
     parameter integer PHASES      = 40
@@ -51,6 +52,10 @@ module xlate_harness #(
     logic [3:0]           range_enable;
     logic [3:0][51:0]     range_base;
     logic [3:0][51:0]     range_limit;
+    logic                 lwin_enable;
+    logic                 lwin_allow_posted;
+    logic                 lwin_allow_np;
+    logic [5:0]           lwin_size;
   } bank_t;
 
   typedef struct packed {
@@ -166,6 +171,8 @@ module xlate_harness #(
   logic [3:0]   np_last_be;
   logic [63:0]  np_addr;
   logic [8:0]   np_data_credits;
+  logic         np_window;
+  logic         np_epoch;
   logic         ev_valid;
   logic [4:0]   ev_err_type;
   logic [3:0]   ev_reason;
@@ -199,13 +206,34 @@ module xlate_harness #(
 
   logic [  2*`IPN_WIN_SIZE_W-1:0] dwin_size;
   logic [      2*`IPN_ADDR_W-1:0] dwin_target;
+  logic [  2*`IPN_WIN_SIZE_W-1:0] lwin_size;
+
+  // segment tables of both epochs, read through a registered port
+  logic                           seg_valid_table [2][`IPN_SEGMENTS];
+  logic [`IPN_SEG_TARGET_W-1:0]   seg_target_table[2][`IPN_SEGMENTS];
+  logic                           seg_lookup_en;
+  logic [  `IPN_SEG_ADDR_W-1:0]   seg_lookup_addr;
+  logic                           seg_lookup_valid;
+  logic [`IPN_SEG_TARGET_W-1:0]   seg_lookup_target;
+  int                             seg_lookups;
   logic [                    7:0] range_enable;
   logic [2*4*`IPN_PAGE_W-1:0]     range_base;
   logic [2*4*`IPN_PAGE_W-1:0]     range_limit;
 
   assign dwin_size   = {bank[1].size, bank[0].size};
   assign dwin_target = {bank[1].target, bank[0].target};
+  assign lwin_size   = {bank[1].lwin_size, bank[0].lwin_size};
+
   assign range_enable = {bank[1].range_enable, bank[0].range_enable};
+
+  // Lookups address {epoch, segment}. The output holds between reads, as the RAM's does.
+  always @(posedge clk) begin
+    if (seg_lookup_en) begin
+      seg_lookup_valid <= seg_valid_table[seg_lookup_addr[`IPN_SEGMENT_W]][seg_lookup_addr[`IPN_SEGMENT_W-1:0]];
+      seg_lookup_target <= seg_target_table[seg_lookup_addr[`IPN_SEGMENT_W]][seg_lookup_addr[`IPN_SEGMENT_W-1:0]];
+      seg_lookups++;
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
@@ -218,7 +246,7 @@ module xlate_harness #(
 
   ipn_xlate #(
       .SIDE         (SIDE),
-      .LUT_WINDOW_EN(1),
+      .LUT_WINDOW_EN(LUT_WINDOW_EN),
       .DOORBELL_EN  (DOORBELL_EN),
       .READ_PATH_EN (READ_PATH_EN)
   ) u_xlate (
@@ -250,6 +278,18 @@ module xlate_harness #(
       .dwin_allow_np      ({bank[1].allow_np, bank[0].allow_np}),
       .dwin_size          (dwin_size),
       .dwin_target        (dwin_target),
+      .lwin_enable        ({bank[1].lwin_enable, bank[0].lwin_enable}),
+      .lwin_allow_posted  ({bank[1].lwin_allow_posted, bank[0].lwin_allow_posted}),
+      .lwin_allow_np      ({bank[1].lwin_allow_np, bank[0].lwin_allow_np}),
+      .lwin_size          (lwin_size),
+      .seg_lookup_en      (seg_lookup_en),
+      .seg_lookup_addr    (seg_lookup_addr),
+      .seg_lookup_valid   (seg_lookup_valid),
+      .seg_lookup_target  (seg_lookup_target),
+      .req_stamp          ('0),
+      .np_stamp           (),
+      .np_window          (np_window),
+      .np_epoch           (np_epoch),
       .oneway_enable      ({bank[1].oneway_enable, bank[0].oneway_enable}),
       .oneway_dir         ({bank[1].oneway_dir, bank[0].oneway_dir}),
       .secure_range_enable(range_enable),
@@ -367,13 +407,19 @@ module xlate_harness #(
     return 0;
   endfunction
 
-  function automatic outcome_t decide(request_t r, bank_t b);
+  function automatic bit window_size_ok(logic [5:0] size);
+    return size >= 20 && size <= 36;
+  endfunction
+
+  function automatic outcome_t decide(request_t r, bank_t b, logic epoch);
     outcome_t o;
     bit forwardable;
     bit sender;
     bit receiver;
     bit hit;
     bit in_secure;
+    bit allow_posted;
+    bit allow_np;
     logic [63:0] low_mask;
     logic [63:0] translated;
     logic [51:0] page;
@@ -437,15 +483,34 @@ module xlate_harness #(
       return o;
     end
 
-    hit = r.bar_hit[1] && b.window_enable && b.size >= 20 && b.size <= 36 &&
-        ((r.addr >> b.size) == (bar2_base >> b.size));
+    hit = 0;
+    translated = 0;
+    allow_posted = 0;
+    allow_np = 0;
+    if (r.bar_hit[1] && b.window_enable && window_size_ok(b.size) &&
+        (r.addr >> b.size) == (bar2_base >> b.size)) begin
+      hit = 1;
+      low_mask = (64'd1 << b.size) - 1;
+      translated = (b.target & ~low_mask) | (r.addr & low_mask);
+      allow_posted = b.allow_posted;
+      allow_np = b.allow_np;
+    end else if (LUT_WINDOW_EN != 0 && r.bar_hit[2] && b.lwin_enable &&
+                 window_size_ok(b.lwin_size) &&
+                 (r.addr >> b.lwin_size) == (bar4_base >> b.lwin_size)) begin
+      int index = int'((r.addr >> (b.lwin_size - 7)) & 64'h7f);
+      hit = seg_valid_table[epoch][index];
+      low_mask = (64'd1 << (b.lwin_size - 7)) - 1;
+      translated = ({seg_target_table[epoch][index], 13'd0} & ~low_mask) | (r.addr & low_mask);
+      allow_posted = b.lwin_allow_posted;
+      allow_np = b.lwin_allow_np;
+      if (hit) lut_hits++;
+      else lut_invalid++;
+    end
     if (!hit) begin
       o.err_type = `IPN_ERR_UNSUPPORTED;
       o.reason   = `IPN_REASON_OUTSIDE_WINDOW;
       return o;
     end
-    low_mask   = (64'd1 << b.size) - 1;
-    translated = (b.target & ~low_mask) | (r.addr & low_mask);
 
     if (!r.posted && sender) begin
       o.np_action = `IPN_NP_CA;
@@ -464,7 +529,7 @@ module xlate_harness #(
       o.reason    = `IPN_REASON_ONEWAY_OR_CONTAINED;
       return o;
     end
-    if (r.posted ? !b.allow_posted : !b.allow_np) begin
+    if (r.posted ? !allow_posted : !allow_np) begin
       o.np_action = `IPN_NP_CA;
       o.err_type  = r.posted ? `IPN_ERR_NONE : `IPN_ERR_COMPLETER_ABORT;
       o.reason    = `IPN_REASON_POLICY;
@@ -487,6 +552,7 @@ module xlate_harness #(
       return o;
     end
 
+    if (r.bar_hit[2]) lut_forwarded++;
     if (r.posted) begin
       o.rec_kind  = `IPN_PREC_FORWARD;
       o.rec_addr  = translated;
@@ -648,21 +714,24 @@ module xlate_harness #(
       if (r.kind == `IPN_KIND_MWR || r.kind == `IPN_KIND_MRD) begin
         r.length = 10'(chance(80) ? 1 + $urandom % 2 : 1 + $urandom % 4);
       end
-    end else if (pick < 80) begin
+    end else if (pick < 58) begin
       logic [5:0] span = bank[live_epoch].size + 1;
       if (span < 20 || span > 37) span = 22;
       r.bar_hit = 3'b010;
       r.addr = bar2_base + (random64() & ((64'd1 << (chance(50) ? 21 : span)) - 1));
       r.addr[1:0] = 0;
-    end else if (pick < 90) begin
+    end else if (pick < 88) begin
+      logic [5:0] span = bank[live_epoch].lwin_size + (chance(85) ? 0 : 1);
+      if (span < 20 || span > 37) span = 22;
       r.bar_hit = 3'b100;
-      r.addr = bar2_base + (random64() & 64'hfffff);
+      r.addr = (bar4_base & ~((64'd1 << span) - 1)) | (random64() & ((64'd1 << span) - 1));
+      if (chance(5)) r.addr = bar2_base + (random64() & 64'hfffff);
       r.addr[1:0] = 0;
     end else begin
       r.bar_hit = 3'b000;
       r.addr = random64() & ~64'd3;
     end
-    if (!chance(60)) r.addr[63:32] = 0;
+    if (!chance(60) && r.bar_hit != 3'b100) r.addr[63:32] = 0;
     if (r.addr[63:32] == 0 && r.bar_hit == 3'b010) r.addr = bar2_base | r.addr;
 
     if (r.length == 1) begin
@@ -692,6 +761,14 @@ module xlate_harness #(
     b.target = random64();
     b.oneway_enable = chance(25);
     b.oneway_dir = 1'($urandom);
+    b.lwin_enable = chance(85);
+    b.lwin_allow_posted = chance(80);
+    b.lwin_allow_np = chance(80);
+    size_pick = $urandom % 100;
+    if (size_pick < 8) b.lwin_size = chance(50) ? 6'd19 : 6'd37;
+    else if (size_pick < 10) b.lwin_size = 6'($urandom);
+    else if (size_pick < 30) b.lwin_size = chance(50) ? 6'd20 : 6'd36;
+    else b.lwin_size = 6'(20 + $urandom % 17);
     for (int i = 0; i < 4; i++) begin
       logic [51:0] start_page = {b.target[63:12]} & ~((52'd1 << (b.size - 12)) - 1);
       b.range_enable[i] = chance(45);
@@ -713,6 +790,7 @@ module xlate_harness #(
   record_t         expected_records[$];
   register_write_t expected_register_writes[$];
   decision_t       expected_decisions[$];
+  logic [1:0]      expected_read_windows[$];
   completion_t     expected_completions[$];
   logic [8:0]      expected_releases[$];
   logic [11:0]     expected_reads[$];
@@ -724,6 +802,9 @@ module xlate_harness #(
   int              action_seen[8];
   int              kind_seen[4];
   int              cas_seen;
+  int              lut_hits;
+  int              lut_invalid;
+  int              lut_forwarded;
   int              cycle;
   int              completion_cycles[$];
   logic [31:0]     register_salt;
@@ -750,6 +831,7 @@ module xlate_harness #(
       expected_records.delete();
       expected_register_writes.delete();
       expected_decisions.delete();
+      expected_read_windows.delete();
       expected_completions.delete();
       expected_releases.delete();
       expected_reads.delete();
@@ -762,7 +844,7 @@ module xlate_harness #(
         outcome_t o;
         bank_t b;
         b = bank[live_epoch];
-        o = decide(req, b);
+        o = decide(req, b, live_epoch);
         expected_events.push_back('{o.err_type, o.reason, req.posted, o.forwarded, req.header,
                                     live_epoch});
         if (o.rec_valid) begin
@@ -785,6 +867,7 @@ module xlate_harness #(
             cas_seen++;
           end
           expected_decisions.push_back(d);
+          expected_read_windows.push_back({req.bar_hit[2], live_epoch});
           // a forwarded read belongs to the read path, which releases its credit
           if (o.np_action != `IPN_NP_FORWARD) expected_releases.push_back(req.data_credits);
           if (o.np_action != `IPN_NP_DROP && o.np_action != `IPN_NP_FORWARD)
@@ -834,13 +917,19 @@ module xlate_harness #(
       end
       if (np_valid) begin
         decision_t d;
+        logic [1:0] read_window;
         if (expected_decisions.size() == 0) fail("unexpected non-posted decision");
         else begin
           d = expected_decisions.pop_front();
+          read_window = expected_read_windows.pop_front();
+          // the commit drain tells reads apart by window and epoch
+          if (d.action == `IPN_NP_FORWARD && {np_window, np_epoch} != read_window)
+            fail($sformatf("forwarded read: window %0d epoch %0d, expected window %0d epoch %0d",
+                           np_window, np_epoch, read_window[1], read_window[0]));
           if ({np_action, np_kind, np_requester_id, np_tag, np_tc, np_attr, np_length,
                np_first_be, np_last_be, np_addr, np_data_credits} != d)
-            fail($sformatf("decision: got action %0d kind %0d tag %h, expected action %0d kind %0d tag %h",
-                           np_action, np_kind, np_tag, d.action, d.kind, d.tag));
+            fail($sformatf("decision: got action %0d kind %0d tag %h addr %h, expected action %0d kind %0d tag %h addr %h",
+                           np_action, np_kind, np_tag, np_addr, d.action, d.kind, d.tag, d.addr));
         end
       end
 
@@ -986,6 +1075,17 @@ module xlate_harness #(
     bar4_base = random64();
     bank[0] = random_bank();
     bank[1] = random_bank();
+    for (int e = 0; e < 2; e++) begin
+      int valid_percent = chance(20) ? 100 : 20 + $urandom % 70;
+      for (int i = 0; i < `IPN_SEGMENTS; i++) begin
+        seg_valid_table[e][i] = chance(valid_percent);
+        seg_target_table[e][i] = `IPN_SEG_TARGET_W'(random64());
+        if (chance(15)) begin
+          logic [51:0] page = bank[e].range_base[$urandom % 4] + 52'($urandom % 3);
+          seg_target_table[e][i] = page[51:1];
+        end
+      end
+    end
     lock = chance(50);
     containment = chance(12);
     dest_in_reset = chance(8);
@@ -1027,6 +1127,9 @@ module xlate_harness #(
     live_epoch = 0;
     cpl_ready = 1;
     oneway_sender = 0;
+    seg_lookup_valid = 0;
+    seg_lookup_target = 0;
+    seg_lookups = 0;
     return_arrival_count = 0;
     bar0_rd_data = 0;
     read_data_due = 0;
@@ -1087,6 +1190,12 @@ module xlate_harness #(
       fail("posted record kinds missing");
     if (DOORBELL_EN != 0 && kind_seen[`IPN_PREC_DOORBELL] == 0) fail("no doorbell record");
     if (cas_seen == 0) fail("no CAS request");
+    if (LUT_WINDOW_EN != 0 &&
+        (lut_hits == 0 || lut_invalid == 0 || lut_forwarded == 0 || seg_lookups == 0))
+      fail($sformatf("lookup-table window: %0d hits, %0d invalid segments, %0d forwarded, %0d lookups",
+                     lut_hits, lut_invalid, lut_forwarded, seg_lookups));
+    $display("side %0d: lookup-table window %0d hits, %0d invalid segments, %0d forwarded",
+             SIDE, lut_hits, lut_invalid, lut_forwarded);
     $display("side %0d: %0d cycles, forwarded %0d, skipped %0d, doorbells %0d, UR %0d, CA %0d, reads %0d, drops %0d",
              SIDE, cycle, kind_seen[`IPN_PREC_FORWARD], kind_seen[`IPN_PREC_SKIP],
              kind_seen[`IPN_PREC_DOORBELL], action_seen[`IPN_NP_UR], action_seen[`IPN_NP_CA],

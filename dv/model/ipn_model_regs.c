@@ -1,0 +1,689 @@
+/* Doorbells, scratchpads and MSI-X of the BAR0 map. Compiled as part of ipn_model.c. */
+
+#define REGS_EVENTS 32
+#define REGS_SLACK 8
+#define REGS_MARKERS 1024
+#define REGS_SETTLE 64
+#define MSIX_VECTORS 32
+#define BAR0_DB_STATUS 0x0000
+#define BAR0_DB_MASK 0x0004
+#define BAR0_MSIX_TABLE 0x2000
+#define BAR0_MSIX_PBA 0x3000
+
+/* Cells are register DWs. Each keeps the writes that may still decide a read, each landing at an
+ * unknown cycle of [lo, hi]. hi is NEVER until a write queued behind posted traffic is placed. */
+typedef struct {
+  long long lo;
+  long long hi;
+  uint32_t value;
+  uint32_t bits;
+  int maybe;
+  int writer;
+  long long start;
+  int marker;
+} cell_write_t;
+
+typedef struct {
+  uint32_t base;
+  cell_write_t write[REGS_EVENTS];
+  int count;
+} cell_t;
+
+/* A BAR0 write of a port may wait behind the posted writes of that port that arrived first */
+typedef struct {
+  int used;
+  int ingress;
+  long long start;
+  long long end;
+  long long hi;
+  uint32_t ring;
+  int maybe;
+} marker_t;
+
+/* Messages of one vector still allowed (owed_hi) and certainly due (owed_lo) */
+typedef struct {
+  int owed_lo;
+  int owed_hi;
+  long long owed_since;
+  long long changed_at;
+  long long ring_start;
+  long long certain_lo;
+} vector_t;
+
+static struct {
+  int on;
+  cell_t scratch[16];
+  cell_t status[2];
+  cell_t mask[2];
+  cell_t table[2][MSIX_VECTORS][4];
+  vector_t vector[2][MSIX_VECTORS];
+  marker_t marker[REGS_MARKERS];
+  long long reset_at[2];
+  long long messages;
+  long long words_checked;
+} r;
+
+static void cell_init(cell_t *cell, uint32_t value) {
+  cell->base = value;
+  cell->count = 0;
+}
+
+static long long marker_hi(int index) {
+  return index < 0 ? 0 : r.marker[index].hi;
+}
+
+static long long write_hi(const cell_write_t *write) {
+  return write->marker >= 0 ? marker_hi(write->marker) : write->hi;
+}
+
+/* Old writes whose value can no longer be read are folded into the base */
+static void cell_fold(cell_t *cell) {
+  while (cell->count == REGS_EVENTS ||
+         (cell->count > 0 && !cell->write[0].maybe && write_hi(&cell->write[0]) < m.now - 8192)) {
+    cell_write_t *oldest = &cell->write[0];
+
+    if (!oldest->maybe) cell->base = (cell->base & ~oldest->bits) | (oldest->value & oldest->bits);
+    memmove(&cell->write[0], &cell->write[1], (size_t)(cell->count - 1) * sizeof(cell_write_t));
+    cell->count--;
+  }
+}
+
+static void cell_write(cell_t *cell, long long lo, long long hi, uint32_t value, uint32_t bits,
+                       int maybe, int writer, long long start, int marker) {
+  cell_write_t *write;
+
+  if (!bits) return;
+  cell_fold(cell);
+  write = &cell->write[cell->count++];
+  write->lo = lo;
+  write->hi = hi;
+  write->value = value;
+  write->bits = bits;
+  write->maybe = maybe;
+  write->writer = writer;
+  write->start = start;
+  write->marker = marker;
+}
+
+/* Bits that may read as 1 (can1) and as 0 (can0) when sampled in [lo, hi] */
+static void cell_possible(const cell_t *cell, long long lo, long long hi, uint32_t *can0,
+                          uint32_t *can1) {
+  int i;
+  int j;
+  uint32_t base_hidden = 0;
+
+  *can0 = 0;
+  *can1 = 0;
+  for (i = 0; i < cell->count; i++) {
+    const cell_write_t *write = &cell->write[i];
+    uint32_t live = write->bits;
+
+    if (!write->maybe && write_hi(write) < lo) base_hidden |= write->bits;
+    if (write->lo > hi) continue;
+    for (j = 0; j < cell->count; j++) {
+      const cell_write_t *later = &cell->write[j];
+
+      if (j == i || later->maybe) continue;
+      if (later->lo > write_hi(write) && write_hi(later) < lo) live &= ~later->bits;
+    }
+    *can1 |= live & write->value;
+    *can0 |= live & ~write->value;
+  }
+  *can1 |= ~base_hidden & cell->base;
+  *can0 |= ~base_hidden & ~cell->base;
+}
+
+/* Every bit read as seen could have been there */
+static int cell_allows(const cell_t *cell, long long lo, long long hi, uint32_t seen,
+                       uint32_t *bad) {
+  uint32_t can0;
+  uint32_t can1;
+
+  cell_possible(cell, lo, hi, &can0, &can1);
+  *bad = (seen & ~can1) | (~seen & ~can0);
+  return *bad == 0;
+}
+
+static int cell_certain(const cell_t *cell, long long lo, long long hi, uint32_t bit, int *value) {
+  uint32_t can0;
+  uint32_t can1;
+
+  cell_possible(cell, lo, hi, &can0, &can1);
+  if ((can0 & bit) && (can1 & bit)) return 0;
+  *value = (can1 & bit) ? 1 : 0;
+  return 1;
+}
+
+/* The earliest start of a write from the other port that explains a seen bit no other write
+ * explains. Reads that return such a value must also follow the writes before it. */
+static long long cell_source(const cell_t *cell, long long lo, long long hi, uint32_t seen,
+                             int other) {
+  long long needed = -NEVER;
+  int b;
+
+  for (b = 0; b < 32; b++) {
+    uint32_t bit = 1u << b;
+    long long earliest = NEVER;
+    int i;
+    int j;
+    int own = 0;
+    uint32_t hidden = 0;
+
+    for (i = 0; i < cell->count; i++) {
+      const cell_write_t *write = &cell->write[i];
+      int live = (write->bits & bit) != 0;
+
+      if (!write->maybe && write_hi(write) < lo) hidden |= write->bits;
+      if (!live || write->lo > hi || ((write->value ^ seen) & bit)) continue;
+      for (j = 0; j < cell->count; j++) {
+        const cell_write_t *later = &cell->write[j];
+
+        if (j != i && !later->maybe && (later->bits & bit) && later->lo > write_hi(write) &&
+            write_hi(later) < lo)
+          live = 0;
+      }
+      if (!live) continue;
+      if (write->writer != other) own = 1;
+      else if (write->start < earliest) earliest = write->start;
+    }
+    if (!(hidden & bit) && !((cell->base ^ seen) & bit)) own = 1;
+    if (!own && earliest != NEVER && earliest > needed) needed = earliest;
+  }
+  return needed;
+}
+
+/* ------------------------------------------------------------------------------------ */
+/* Posted order behind a marker */
+
+static int earlier_posted_open(int ingress, int egress, long long before) {
+  queue_t *queue = &m.posted[egress];
+  int i;
+
+  for (i = queue->head; i < queue->count; i++) {
+    posted_t *record = (posted_t *)queue->slot[i];
+
+    if (record->item.done || record->ingress != ingress || record->start >= before) continue;
+    if (alt_state(record->item.choice, record->item.alt) == STATE_DEAD) continue;
+    return 1;
+  }
+  return 0;
+}
+
+static int new_marker(int ingress, long long start, long long end, uint32_t ring, int maybe) {
+  int i;
+
+  for (i = 0; i < REGS_MARKERS; i++)
+    if (!r.marker[i].used) break;
+  if (i == REGS_MARKERS) {
+    model_error("more than %d doorbell rings and scratchpad writes waiting", REGS_MARKERS);
+    return -1;
+  }
+  memset(&r.marker[i], 0, sizeof(r.marker[i]));
+  r.marker[i].used = 1;
+  r.marker[i].ingress = ingress;
+  r.marker[i].start = start;
+  r.marker[i].end = end;
+  r.marker[i].hi = NEVER;
+  r.marker[i].ring = ring;
+  r.marker[i].maybe = maybe;
+  return i;
+}
+
+static int marker_referenced(int index) {
+  int p;
+  int i;
+  int k;
+
+  for (i = 0; i < 16; i++)
+    for (k = 0; k < r.scratch[i].count; k++)
+      if (r.scratch[i].write[k].marker == index) return 1;
+  for (p = 0; p < 2; p++) {
+    for (k = 0; k < r.status[p].count; k++)
+      if (r.status[p].write[k].marker == index) return 1;
+    for (i = 0; i < MSIX_VECTORS * 4; i++)
+      for (k = 0; k < r.table[p][i / 4][i % 4].count; k++)
+        if (r.table[p][i / 4][i % 4].write[k].marker == index) return 1;
+  }
+  return 0;
+}
+
+/* ------------------------------------------------------------------------------------ */
+/* MSI-X */
+
+static int port_may_send(int port, long long lo, long long hi, int *certain) {
+  const port_cfg_t *cfgs[4];
+  int count = cfg_choices(port, lo, hi, cfgs, 4);
+  int may = 0;
+  int all = 1;
+  int i;
+
+  for (i = 0; i < count; i++) {
+    int ok = cfgs[i]->msix_en && cfgs[i]->bme && !cfgs[i]->msix_mask;
+
+    may |= ok;
+    all &= ok;
+  }
+  if (oneway_mode(&m.live) || oneway_mode(&m.live_before)) all = 0;
+  *certain = all;
+  return may;
+}
+
+static void vector_event(int port, int n, long long lo, long long hi, int certain) {
+  vector_t *vector = &r.vector[port][n];
+  int port_certain;
+  int value;
+  int blocked_long = !port_may_send(port, lo - REGS_SETTLE, hi, &port_certain) ||
+                     (cell_certain(&r.table[port][n][3], lo - REGS_SETTLE, hi, 1, &value) && value);
+
+  /* A masked vector keeps one pending bit, so its events merge into one message */
+  if (blocked_long && vector->owed_hi >= 1) {
+    if (certain) vector->owed_lo = 1;
+  } else {
+    vector->owed_hi++;
+    if (certain) vector->owed_lo = 1;
+  }
+  if (certain && lo > vector->certain_lo) vector->certain_lo = lo;
+  if (vector->owed_since == NEVER) vector->owed_since = lo;
+  vector->changed_at = hi;
+}
+
+/* A ring whose place in the queue is known decides its events */
+static void ring_land(int port, const marker_t *marker) {
+  int n;
+
+  for (n = 0; n < MSIX_VECTORS; n++) {
+    int masked;
+
+    if (!((marker->ring >> n) & 1)) continue;
+    if (cell_certain(&r.mask[port], marker->end, marker->hi, 1u << n, &masked) && masked) continue;
+    vector_event(port, n, marker->end, marker->hi,
+                 !marker->maybe && cell_certain(&r.mask[port], marker->end, marker->hi, 1u << n,
+                                                &masked));
+    if (r.vector[port][n].ring_start == NEVER) r.vector[port][n].ring_start = marker->start;
+  }
+}
+
+static void regs_update(void) {
+  int i;
+
+  if (!r.on) return;
+  for (i = 0; i < REGS_MARKERS; i++) {
+    marker_t *marker = &r.marker[i];
+
+    if (!marker->used) continue;
+    if (marker->hi == NEVER) {
+      if (earlier_posted_open(marker->ingress, 1 - marker->ingress, marker->start)) continue;
+      marker->hi = (m.now > marker->end + DECIDE_SLACK ? m.now : marker->end + DECIDE_SLACK) +
+                   REGS_SLACK;
+      if (marker->ring) ring_land(1 - marker->ingress, marker);
+    }
+    if (marker->hi < m.now - 2048 && !marker_referenced(i)) marker->used = 0;
+  }
+}
+
+static int msix_header_ok(int port, const uint32_t *dws, int ndw, int poison, uint64_t *addr,
+                          uint32_t *data) {
+  int four = (dws[0] >> 29) & 1;
+  const port_cfg_t *cfgs[4];
+  int count = cfg_choices(port, m.now - 64, m.now, cfgs, 4);
+  int i;
+  int rid_ok = 0;
+
+  if (ndw != (four ? 5 : 4) || poison) return 0;
+  if ((dws[0] & 0xDF77FFFFu) != 0x40000001u) return 0;
+  if ((dws[1] & 0xFF) != 0x0F) return 0;
+  for (i = 0; i < count; i++)
+    if ((int)(dws[1] >> 16) == requester_id(cfgs[i])) rid_ok = 1;
+  if (!rid_ok) return 0;
+  *addr = four ? ((uint64_t)dws[2] << 32) | dws[3] : dws[2];
+  if (four && *addr < (1ull << 32)) return 0;
+  *data = dws[four ? 4 : 3];
+  return 1;
+}
+
+static int table_allows(int port, int n, long long lo, long long hi, uint64_t addr, uint32_t data) {
+  uint32_t bad;
+
+  return cell_allows(&r.table[port][n][0], lo, hi, (uint32_t)addr, &bad) &&
+         cell_allows(&r.table[port][n][1], lo, hi, (uint32_t)(addr >> 32), &bad) &&
+         cell_allows(&r.table[port][n][2], lo, hi, data, &bad);
+}
+
+/* Returns -1 when the TLP is no MSI-X write this port may send */
+static int regs_tx_msix(int port, long long start, const uint32_t *dws, int ndw, int poison) {
+  uint64_t addr;
+  uint32_t data;
+  int n;
+
+  if (!r.on) return -1;
+  regs_update();
+  if (!msix_header_ok(port, dws, ndw, poison, &addr, &data)) return -1;
+  for (n = 0; n < MSIX_VECTORS; n++) {
+    vector_t *vector = &r.vector[port][n];
+    int port_certain;
+    int masked;
+    long long since = vector->owed_since;
+
+    if (vector->owed_hi == 0) continue;
+    if (!table_allows(port, n, since, start, addr, data)) continue;
+    if (!port_may_send(port, since, start, &port_certain) ||
+        (cell_certain(&r.table[port][n][3], since, start, 1, &masked) && masked)) {
+      model_error("port %s cycle %lld: MSI-X write of vector %d while it may not be sent",
+                  port_names[port], start, n);
+      return IPN_MODEL_MISMATCH;
+    }
+    if (vector->ring_start != NEVER && earlier_posted_open(1 - port, port, vector->ring_start)) {
+      model_error("port %s cycle %lld: MSI-X write of vector %d passed data written before the "
+                  "ring of cycle %lld",
+                  port_names[port], start, n, vector->ring_start);
+      return IPN_MODEL_MISMATCH;
+    }
+    vector->owed_hi--;
+    if (vector->certain_lo <= start) vector->owed_lo = 0;
+    if (vector->owed_hi == 0) {
+      vector->owed_lo = 0;
+      vector->owed_since = NEVER;
+      vector->ring_start = NEVER;
+    }
+    vector->changed_at = start;
+    r.messages++;
+    return IPN_MODEL_OK;
+  }
+  return -1;
+}
+
+/* Vectors owed while the port may send them: checked after the bridge has gone quiet */
+static void regs_final_check(void) {
+  int port;
+  int n;
+
+  if (!r.on) return;
+  regs_update();
+  printf("IPN_MODEL: MSI-X writes matched %lld, doorbell and MSI-X register DWs checked %lld\n",
+         r.messages, r.words_checked);
+  for (port = 0; port < 2; port++)
+    for (n = 0; n < MSIX_VECTORS; n++) {
+      vector_t *vector = &r.vector[port][n];
+      int port_certain;
+      int masked;
+
+      if (!vector->owed_lo) continue;
+      port_may_send(port, m.now - REGS_SETTLE, m.now, &port_certain);
+      if (!port_certain ||
+          !cell_certain(&r.table[port][n][3], m.now - REGS_SETTLE, m.now, 1, &masked) || masked)
+        continue;
+      model_error("port %s: MSI-X write of vector %d owed since cycle %lld never sent",
+                  port_names[port], n, vector->owed_since);
+    }
+}
+
+/* ------------------------------------------------------------------------------------ */
+/* BAR0 accesses */
+
+static void regs_reset_port(int port, long long cycle) {
+  int n;
+  int k;
+  int i;
+
+  if (!r.on) return;
+  regs_update();
+  if (cycle == r.reset_at[port] + 1) {
+    r.reset_at[port] = cycle;
+    return;
+  }
+  r.reset_at[port] = cycle;
+  cell_write(&r.status[port], cycle, cycle + 1, 0, 0xFFFFFFFFu, 0, port, cycle, -1);
+  cell_write(&r.mask[port], cycle, cycle + 1, 0xFFFFFFFFu, 0xFFFFFFFFu, 0, port, cycle, -1);
+  for (n = 0; n < MSIX_VECTORS; n++) {
+    for (k = 0; k < 4; k++)
+      cell_write(&r.table[port][n][k], cycle, cycle + 1, k == 3 ? 1 : 0, 0xFFFFFFFFu, 0, port,
+                 cycle, -1);
+    memset(&r.vector[port][n], 0, sizeof(vector_t));
+    r.vector[port][n].owed_since = NEVER;
+    r.vector[port][n].ring_start = NEVER;
+    r.vector[port][n].changed_at = cycle;
+  }
+
+  /* Register writes of the port and rings through it that have not been consumed are discarded
+   * and counted, but may have been consumed first */
+  for (i = 0; i < REGS_MARKERS; i++) {
+    marker_t *marker = &r.marker[i];
+
+    if (!marker->used || marker->hi <= cycle || marker->start > cycle) continue;
+    if (marker->ingress != port && !(marker->ring && 1 - marker->ingress == port)) continue;
+    tally_add(&m.counter[port][CNT_RESET_DISCARD], -1, 0, cycle, cycle + EVENT_LATENCY, 1, 1, 0);
+    if (!marker->ring) {
+      marker->maybe = 1;
+      if (marker->hi == NEVER) marker->hi = cycle;
+      continue;
+    }
+    marker->maybe = 1;
+    if (marker->hi == NEVER) {
+      marker->hi = cycle;
+      if (1 - marker->ingress != port) ring_land(1 - marker->ingress, marker);
+    }
+    for (k = 0; k < r.status[1 - marker->ingress].count; k++)
+      if (r.status[1 - marker->ingress].write[k].marker == i)
+        r.status[1 - marker->ingress].write[k].maybe = 1;
+  }
+  for (i = 0; i < 16; i++)
+    for (k = 0; k < r.scratch[i].count; k++) {
+      cell_write_t *write = &r.scratch[i].write[k];
+
+      if (write->marker >= 0 && r.marker[write->marker].maybe) write->maybe = 1;
+    }
+  for (n = 0; n < MSIX_VECTORS * 4; n++) {
+    cell_t *cell = &r.table[1 - port][n / 4][n % 4];
+
+    for (k = 0; k < cell->count; k++)
+      if (cell->write[k].marker >= 0 && r.marker[cell->write[k].marker].maybe)
+        cell->write[k].maybe = 1;
+  }
+}
+
+static void regs_reset_all(void) {
+  int p;
+  int n;
+  int k;
+
+  memset(&r.marker, 0, sizeof(r.marker));
+  for (n = 0; n < 16; n++) cell_init(&r.scratch[n], 0);
+  for (p = 0; p < 2; p++) {
+    cell_init(&r.status[p], 0);
+    cell_init(&r.mask[p], 0xFFFFFFFFu);
+    for (n = 0; n < MSIX_VECTORS; n++) {
+      for (k = 0; k < 4; k++) cell_init(&r.table[p][n][k], k == 3 ? 1 : 0);
+      memset(&r.vector[p][n], 0, sizeof(vector_t));
+      r.vector[p][n].owed_since = NEVER;
+      r.vector[p][n].ring_start = NEVER;
+      r.vector[p][n].changed_at = -NEVER;
+    }
+    r.reset_at[p] = -NEVER;
+  }
+}
+
+static void regs_enable(int on) {
+  r.on = on;
+  regs_reset_all();
+}
+
+static uint32_t bytes_mask(int be) {
+  uint32_t mask = 0;
+  int b;
+
+  for (b = 0; b < 4; b++)
+    if ((be >> b) & 1) mask |= 0xFFu << (8 * b);
+  return mask;
+}
+
+/* An unmask of a bit whose status may be set raises an event */
+static void mask_written(int port, long long lo, long long hi, uint32_t value, uint32_t bits,
+                         int maybe) {
+  int n;
+
+  for (n = 0; n < MSIX_VECTORS; n++) {
+    uint32_t bit = 1u << n;
+    int was;
+    int set;
+    int known_was;
+    int known_set;
+
+    if (!(bits & bit) || (value & bit)) continue;
+    known_was = cell_certain(&r.mask[port], lo, hi, bit, &was);
+    if (known_was && !was) continue;
+    known_set = cell_certain(&r.status[port], lo, hi + REGS_SLACK, bit, &set);
+    if (known_set && !set) continue;
+    vector_event(port, n, lo, hi, known_was && known_set && !maybe);
+  }
+}
+
+/* A register write of the port decided at rule 3 */
+static void regs_bar0_write(const tlp_t *tlp, int certain) {
+  int port = tlp->port;
+  int maybe = !certain;
+  long long lo = tlp->end;
+  long long hi = tlp->end + DECIDE_SLACK + REGS_SLACK;
+  uint32_t ring = 0;
+  int marker;
+  int i;
+
+  if (!r.on) return;
+  regs_update();
+  for (i = 0; i < tlp->len; i++) {
+    int offset = (int)((tlp->addr & 0x3FFC) + 4u * (unsigned)i);
+
+    if (offset == BAR0_DB_RING)
+      ring = tlp->dw[tlp->hdr + i] & bytes_mask(i == 0 ? tlp->first_be : tlp->last_be);
+  }
+  marker = new_marker(port, tlp->start, tlp->end, ring, maybe);
+  for (i = 0; i < tlp->len; i++) {
+    int offset = (int)((tlp->addr & 0x3FFC) + 4u * (unsigned)i);
+    int be = i == 0 ? tlp->first_be : tlp->last_be;
+    uint32_t data = tlp->dw[tlp->hdr + i];
+    uint32_t bits = bytes_mask(be);
+
+    if (!bits) continue;
+    if (offset == BAR0_DB_STATUS) {
+      cell_write(&r.status[port], lo, hi, 0, data & bits, maybe, port, tlp->start, -1);
+    } else if (offset == BAR0_DB_MASK) {
+      mask_written(port, lo, hi, data, bits, maybe);
+      cell_write(&r.mask[port], lo, hi, data, bits, maybe, port, tlp->start, -1);
+    } else if (offset == BAR0_DB_RING && (data & bits)) {
+      cell_write(&r.status[1 - port], tlp->end, NEVER, 0xFFFFFFFFu, data & bits, maybe, port,
+                 tlp->start, marker);
+    } else if (offset >= BAR0_SCRATCH && offset < BAR0_SCRATCH + 64) {
+      /* Taken either at its decision or in order with the writer's posted stream */
+      cell_write(&r.scratch[(offset - BAR0_SCRATCH) / 4], lo, NEVER, data, bits, maybe, port,
+                 tlp->start, marker);
+    } else if (offset >= BAR0_MSIX_TABLE && offset < BAR0_MSIX_TABLE + 16 * MSIX_VECTORS) {
+      int n = (offset - BAR0_MSIX_TABLE) / 16;
+      int word = (offset / 4) & 3;
+
+      if (word == 0) bits &= ~3u;
+      if (word == 3) bits &= 1u;
+      cell_write(&r.table[port][n][word], lo, NEVER, data, bits, maybe, port, tlp->start, marker);
+      if (word == 3) r.vector[port][n].changed_at = hi;
+    }
+  }
+}
+
+static int regs_owns(int offset) {
+  return offset == BAR0_DB_STATUS || offset == BAR0_DB_MASK || offset == BAR0_DB_RING ||
+         (offset >= BAR0_SCRATCH && offset < BAR0_SCRATCH + 64) ||
+         (offset >= BAR0_MSIX_TABLE && offset < BAR0_MSIX_TABLE + 16 * MSIX_VECTORS) ||
+         offset == BAR0_MSIX_PBA;
+}
+
+/* The model's prediction leaves these offsets open, the check runs when the completion leaves */
+static int regs_bar0_mask(int offset, uint32_t *mask) {
+  if (!r.on || !regs_owns(offset)) return 0;
+  *mask = offset == BAR0_DB_RING ? 0xFFFFFFFFu : 0;
+  return 1;
+}
+
+static uint32_t pba_expect(int port, long long lo, long long hi, uint32_t *known) {
+  uint32_t value = 0;
+  int n;
+
+  *known = 0;
+  for (n = 0; n < MSIX_VECTORS; n++) {
+    vector_t *vector = &r.vector[port][n];
+    int port_certain;
+    int masked;
+    int pending_marker = 0;
+    int i;
+
+    for (i = 0; i < REGS_MARKERS; i++)
+      if (r.marker[i].used && (r.marker[i].ring >> n & 1) && 1 - r.marker[i].ingress == port &&
+          r.marker[i].end <= hi && (r.marker[i].hi == NEVER || r.marker[i].hi >= lo - REGS_SETTLE))
+        pending_marker = 1;
+    if (pending_marker || vector->changed_at >= lo - REGS_SETTLE) continue;
+    if (vector->owed_hi == 0) {
+      *known |= 1u << n;
+      continue;
+    }
+    port_may_send(port, lo - REGS_SETTLE, hi, &port_certain);
+    if (port_certain && cell_certain(&r.table[port][n][3], lo - REGS_SETTLE, hi, 1, &masked) &&
+        !masked)
+      continue;
+    if (vector->owed_lo && vector->owed_hi == 1 && vector->owed_since < lo - REGS_SETTLE) {
+      int may_send = port_may_send(port, vector->owed_since, hi, &port_certain);
+
+      if (!may_send || (cell_certain(&r.table[port][n][3], vector->owed_since, hi, 1, &masked) &&
+                        masked)) {
+        *known |= 1u << n;
+        value |= 1u << n;
+      }
+    }
+  }
+  return value;
+}
+
+/* A BAR0 read completion left the port. start is the read's start beat, sent its first TX beat */
+static int regs_bar0_read_check(int port, long long start, long long sent, int offset, int len,
+                                const uint32_t *data) {
+  int status = IPN_MODEL_OK;
+  int i;
+
+  if (!r.on) return IPN_MODEL_OK;
+  regs_update();
+  for (i = 0; i < len; i++) {
+    int at = offset + 4 * i;
+    const cell_t *cell = NULL;
+    uint32_t bad = 0;
+    uint32_t expected = 0;
+    uint32_t known = 0xFFFFFFFFu;
+
+    if (at == BAR0_DB_STATUS) cell = &r.status[port];
+    else if (at == BAR0_DB_MASK) cell = &r.mask[port];
+    else if (at >= BAR0_SCRATCH && at < BAR0_SCRATCH + 64)
+      cell = &r.scratch[(at - BAR0_SCRATCH) / 4];
+    else if (at >= BAR0_MSIX_TABLE && at < BAR0_MSIX_TABLE + 16 * MSIX_VECTORS)
+      cell = &r.table[port][(at - BAR0_MSIX_TABLE) / 16][(at / 4) & 3];
+    else if (at == BAR0_MSIX_PBA) expected = pba_expect(port, start, sent, &known);
+    else continue;
+    r.words_checked++;
+
+    if (cell ? !cell_allows(cell, start, sent, data[i], &bad)
+             : ((data[i] ^ expected) & known) != 0) {
+      model_error("port %s cycle %lld: BAR0 read of 0x%04x (request from cycle %lld) returned "
+                  "0x%08x%s",
+                  port_names[port], sent, at, start, data[i], cell ? "" : ", PBA differs");
+      if (cell) printf("  bits 0x%08x cannot hold that value\n", bad);
+      else printf("  expected 0x%08x under mask 0x%08x\n", expected, known);
+      status = IPN_MODEL_MISMATCH;
+      continue;
+    }
+    if (cell && at >= BAR0_SCRATCH && at < BAR0_SCRATCH + 64) {
+      long long source = cell_source(cell, start, sent, data[i], 1 - port);
+
+      if (source != -NEVER && earlier_posted_open(1 - port, port, source)) {
+        model_error("port %s cycle %lld: scratchpad 0x%04x read returns the value written in "
+                    "cycle %lld ahead of data the writer sent before it",
+                    port_names[port], sent, at, source);
+        status = IPN_MODEL_MISMATCH;
+      }
+    }
+  }
+  return status;
+}
