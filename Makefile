@@ -84,7 +84,7 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # Performance targets of the requirements, outside CI
-.PHONY: perf-throughput perf-latency
-perf-throughput perf-latency: perf-%:
+.PHONY: perf-throughput perf-latency perf-reconfig perf-read
+perf-throughput perf-latency perf-reconfig perf-read: perf-%:
 	python3 dv/run_tests.py --jobs 1 --logs $(BUILD_DIR)/perf --only top_perf_$*
 	python3 dv/perf_check.py $(BUILD_DIR)/perf/top_perf_$*/sim.log $*
