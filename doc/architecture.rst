@@ -58,6 +58,9 @@ never exceeds one row per beat, because a TLP has at least as many beats as rows
 
 Every TLP leaves the parser as one record after its end beat has been checked, so
 everything downstream sees a TLP whose length, poison and malformed status are final.
+The heads of the request and completion record FIFOs sit in registers of their own,
+loaded with the entry behind them on a pop, so the translator's decode and the error
+unit's request queue start from flops.
 Store and forward costs nothing here, because a write has to be in the buffer before
 egress can send it anyway.
 
@@ -91,6 +94,8 @@ for anything dropped or consumed (a refused write, a BAR0 register write, a malf
 TLP). Records retire strictly in order at the head. Skip records retire by themselves in
 one cycle, and forward records retire when the egress builder has sent their last piece.
 The retire counter is therefore exact, and it is what the stamps are compared against.
+Written records are read ahead into a four-entry FIFO whose head is held in registers of
+its own, so the egress split of the head write starts from flops.
 
 Every forwarded non-posted request and forwarded completion carries a stamp: the arrival
 count of the posted queue of its own ingress port when it arrived. Egress lets it go only
@@ -139,6 +144,19 @@ issued) and pick the right one with the registered outcome, so both sources can 
 consecutive cycles.
 MSI-X writes are rare, so they simply wait a cycle after a posted issue, and a posted
 candidate rests for two cycles after an MSI-X write.
+
+The posted check is registered as well. The next piece of a write is cut into candidate
+registers, the credit check of the candidate is registered in the following cycle, and
+the candidate requests from then on. A candidate is therefore checked again whenever it
+is formed anew, after its own issue, a retirement or an MSI-X write. Between two
+candidates only a refund can move the consumed counters, and it only lowers the need. The
+egress MPS is registered where it enters the arbiter, and a candidate cut under an MPS
+that has just changed waits for a fresh check. The extra cycle is hidden while the
+builder sends a TLP of two or more beats, so it costs throughput only for back-to-back
+single-beat writes. The piece is cut twice, once for the write being split and once for
+the write at the queue head, and ``write_active_reg`` picks between the two results at
+the end. A piece that is not the last one ends at the MPS boundary, so the rest of the
+write follows from the room alone.
 
 A piece is taken in the cycle it is granted, because the tracker starts its timer at
 issue. Returned completions and MSI-X writes are accepted into small queues in front of
@@ -258,6 +276,32 @@ its room. It names on ``end_valid`` only requests that have issued a piece. And 
 the first outcome of a request, because a piece already on offer is still issued after
 its request ended, and a dead entry can come in the cycle of ``end_valid``.
 
+Completion intake and the tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A completion's start beat looks its tag up in the tracker's tag map, reads its piece in
+the next cycle and is checked in stage 2 against the bytes the piece still expects.
+Completions whose parser records have not arrived yet wait in a list of eight contexts,
+and the next completion of the same piece is checked as if they had passed. The oldest
+context commits once its record is there, so pieces change state in completion order.
+
+Each context keeps the next byte of its piece and the bytes still expected after it, so
+only one adder follows the pick of the youngest context of the same piece in stage 2. The
+commit writes the state of any of the 128 pieces and is the widest fan-out of the read
+path. We keep a copy of the head context in registers of its own, and a live bit for
+every context, which is set when the piece still waits and still holds the context's tag.
+The live bit is formed when the context is inserted and follows every event that changes
+either: a commit that frees the piece, a flush, a timeout release and a new issue into the
+same ring entry. The commit therefore reads no piece array before it decides.
+
+The tracker keeps its free granules and ring slots as counts that the issue and the
+retirement of each cycle move, and holds the close mark and granules of the piece at the
+retire pointer in registers. A request's serial is kept with every piece for the end
+marks, which compare it once per piece. The return engine reads its copy from the return
+RAM and the timeout walker from the RAM of issued pieces. The splitter compares an ended
+serial with the serial its stage will hold in the next cycle, and the return engine keeps
+the start of its next plan in registers that follow the offer.
+
 Doorbells, scratchpads and MSI-X
 --------------------------------
 
@@ -271,20 +315,49 @@ lowest vector that may go to the egress, one message at a time. The PBA is simpl
 vectors that are masked or blocked, so a vector that is unmasked again goes out once and
 drops out of the PBA in the same step. A new message is picked only while the channel is
 empty, which keeps the arbiter's ready off the pick logic and costs one idle cycle
-between messages. The 16 scratchpads sit in ``ipn_scratchpad``, shared by both sides and
-reset only by ``rst_n``. A byte that both sides write in one cycle takes the secure
-side's value.
+between messages. The decode of a register write's offset is the latest input of the
+pick, so we form the pick for each outcome of the write (no mask write, a ``DB_MASK``
+write, a write of the ``DB_STATUS`` pair) and let the decode select the result. The 16
+scratchpads sit in ``ipn_scratchpad``, shared by both sides and reset only by ``rst_n``.
+A byte that both sides write in one cycle takes the secure side's value.
 
 Control plane and commit
 ------------------------
 
-``ipn_ctrl_regs`` holds the shadow set (windows, segments, policies, one-way mode and
-direction, secure ranges) and two live banks. A commit checks the shadow when the lock is
-set, holds new non-posted requests to the affected windows, waits until their reads have
-drained, copies the shadow into the inactive bank and flips the epoch. Posted writes are
-never held: a held write stops the partner's posted credits, and the partner may then be
-unable to send the completions the drain is waiting for. Completions always route home
-through their tracker entry, so a flip cannot misroute them.
+``ipn_ctrl_regs`` decodes the AXI registers and holds the shadow set (windows, policies,
+one-way mode and direction, secure ranges) and its two live banks in flops. The segment
+tables live in ``ipn_seg_tables``: per side, a shadow table written through AXI and one
+live RAM of 256 rows (both epochs), read by the side's translator. Valid bits are kept in
+flops, so nothing has to sweep the RAMs after reset.
+
+``ipn_commit_seq`` runs a commit in five steps:
+
+1. Check. The host direct window is compared with the four shadow secure ranges, the
+   shadow ranges are compared with the live ones, and at the same time the segment
+   tables are copied into the inactive epoch one row per cycle, with every host segment
+   compared against the shadow ranges on its way through. The copy waits until the
+   inactive bank has been out of use for 8 cycles after the last flip, because TLPs that
+   sampled the old epoch may still be reading it. A refused commit leaves the inactive
+   bank half written, which does no harm, since it is not live and the next commit
+   writes it again.
+2. Hold. Every shadow write marks the scope it touched (one window of one side, or
+   everything for the mode and the secure ranges), and the commit holds the windows so
+   marked. ``ipn_np_hold`` sits between each port's parser and translator. A non-posted
+   request that hits a held window's BAR goes into a 32-entry FIFO, and every later
+   non-posted request of the port follows it there, so the port's non-posted requests stay
+   in order. Posted writes pass. The FIFO never overflows, because the bridge advertises
+   32 non-posted header credits; a partner that exceeds them finds it full and is decided
+   at once.
+3. Drain. After 16 cycles, which covers every request that passed the hold before it
+   rose on its way into the non-posted queues, the sequencer waits until the read path
+   reports no read of an affected window queued or missing data.
+4. Copy. The shadow set is copied into the inactive bank in one cycle.
+5. Flip. The epoch changes. The hold drops in the next cycle, and the held requests
+   enter translation in cycles where the parser offers nothing, so they see the new
+   epoch. The translator takes one record per cycle, so a port that receives a TLP in
+   every cycle delays them until its stream has a gap.
+
+Completions always route home through their tracker entry, so a flip cannot misroute them.
 
 The lock bit can only be cleared by the global reset. Once it is set, no commit may open a
 host-side window onto a secure range or change the secure ranges, and host writes into
@@ -330,7 +403,11 @@ completion from its parser, an unexpected or poisoned completion and a timeout f
 read path issued on it, and a bridge-generated CA from the read path returning to it. We
 put them all into the port's 16-deep request queue in that fixed order, so nothing waits
 and requests leave in event order. The queue is a small multi-write FIFO in flops
-(``ipn_event_queue``), and the counters sit in ``ipn_err_counters``.
+(``ipn_event_queue``), and the counters sit in ``ipn_err_counters``. A counter clear
+comes late from the AXI address decode, so it is registered and applied a cycle later.
+In that cycle the counter reads as the increment that arrived with the clear, and the
+register then takes that increment and the next one, so the delay cannot be seen from
+the register map.
 
 Each arriving TLP causes at most one audit record, so a port's records arrive at one per
 cycle on average. Its sources have different latencies, though (the translator is four
@@ -344,7 +421,9 @@ two records of a cycle always go to different banks. The oldest record is held i
 register, because ``LOG_DATA`` can be read in any cycle. Every cycle we also read the
 record behind it from the RAM, or catch it from the write port when it is being written,
 so a pop can refill the head at once. When the log is full new records are dropped and
-counted, and so are records that found their merge or slow queue full.
+counted, and so are records that found their merge or slow queue full. The drops of a cycle
+reach the count register a cycle late, because the offers come late, and ``LOG_STATUS``
+adds them back so the delay cannot be seen.
 
 Resets
 ------
@@ -355,9 +434,11 @@ posted queue of each direction therefore drops every record at once while either
 ports is in reset, by moving the retire count up to the arrival count. Records still in
 the parser or translator are below that count, so a late record write for them lands in a
 free entry that nobody reads. When the records came from the port that was not reset,
-their credits go back to it in one lump. A write that the egress builder is sending when
-its ingress port resets can no longer trust its payload rows, so it is finished with the
-poison sideband set.
+their credits go back to it in one lump. The queue's credit sum takes allocations and
+retirements a cycle late, from registers, and the lump adds the allocation of its own
+cycle as a final select between two sums, so the late grants stay off the adders. A write
+that the egress builder is sending when its ingress port resets can no longer trust its
+payload rows, so it is finished with the poison sideband set.
 
 RAMs
 ----

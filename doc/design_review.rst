@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and
 the plan. Each finding below was shown with a concrete failing case, and the plan was
 fixed before the RTL was written. A second reading of the plan added the findings R1 to
-R5. The last column names the test or run that covers the finding. "Planned" marks a
+R5, and a reading of the first RTL added RF1 to RF4. The last column names the test or run that covers the finding. "Planned" marks a
 test that does not exist yet, and the reason is given in the known-issues list of the
 README.
 
@@ -27,8 +27,9 @@ README.
        until the flip, which is atomic per TLP.
      - Message model (``make model``, hold-posted variant shows the deadlock). Top-level
        ``top_model_commit_posted_hold_1`` (the model's counterexample replayed: reads
-       outstanding while posted credits are withheld). A commit with reads outstanding in
-       both directions: planned with the commit tests.
+       outstanding while posted credits are withheld) and ``top_commit_dr1_*`` (a commit
+       touching windows on both sides with reads outstanding in both directions and
+       posted credits withheld on one side, no read ends by timeout).
    * - DR2
      - A host port reset with a full H-to-S posted queue. The controller restarts its
        credits while the buffer is still full, so the first write after the reset is a
@@ -74,8 +75,10 @@ README.
      - A BAR0 read completion waits for the posted data already accepted toward its
        port.
      - Top-level ``top_bar0_stamp_1`` (BAR0 read completions held behind posted writes
-       whose credits are withheld). Planned: producer and consumer through scratchpads
-       and doorbells (doorbells and scratchpads not built).
+       whose credits are withheld) and ``top_dr6_1``, ``top_dr6_2`` (producer and
+       consumer through a scratchpad flag and a doorbell with the consumer's posted
+       credits withheld, both directions; the flag read and the MSI-X write leave after
+       the data).
    * - DR7
      - With MPS 512, 60 writes of 260 bytes fit 64 PH and 1024 PD but need 300 rows of
        64 bytes against 256, so legal traffic overflows.
@@ -105,9 +108,11 @@ README.
      - medium
      - Each port's arrival events form one stream of at most one per cycle, the log
        writes two per cycle, and timeout and commit events wait for a slot.
-     - Planned: rejected one-beat reads from both ports back to back from reset, first
-       256 events all in the log (audit log not built). The one-event-per-TLP stream is
-       checked by the translator's bound checker.
+     - Top-level ``top_dr10_1`` (malformed one-DW writes from both ports every cycle, 600
+       in all: the first 256 records in order per port with exact fields, exactly 344
+       drops, traffic afterwards) and ``top_audit_pop_1`` (the log read and popped while
+       both ports fill it). The one-event-per-TLP stream is checked by the translator's
+       bound checker.
    * - DR11
      - The return engine split completions at 64-byte boundaries, but an endpoint's read
        completion boundary is 128 bytes.
@@ -170,3 +175,29 @@ README.
        of the write when it is clear, counting it in ``BME_DISCARD``.
      - Top-level ``top_bus_master_1`` (writes queued with credits withheld, enable
        cleared, credits restored). Builder unit test (enable cleared between pieces).
+   * - RF1
+     - The top level was 1,366 flat lines with each port's instances mirrored, so every
+       new unit had to be wired twice by hand and a slip on one side was easy to miss.
+     - low
+     - Each port's units sit in ``ipn_port`` and each direction's queues and read path in
+       ``ipn_dir``; the top holds two of each and the shared units.
+     - ``make lint`` and ``make elab`` on the four builds, and every top-level test.
+   * - RF2
+     - The commit sequencer lived inside the register decode, which made the hold and
+       drain hard to add and to check on their own.
+     - low
+     - The sequencer is ``ipn_commit_seq``, with its own bound checker.
+     - ``ctrl_unit_regs`` (hold and drain at the ports), the ``top_commit_*`` tests and
+       ``top_perf_reconfig``.
+   * - RF3
+     - Many widths were written as literals tied to the defines' current values, so a
+       changed define would silently truncate or misalign a field.
+     - medium
+     - Widths are written from the named widths of ``rtl/ipn_defs.vh``.
+     - ``make lint`` (Verilator width warnings). Three lines whose text is quoted by mutant
+       rows keep their literals, see the known issues.
+   * - RF4
+     - The first synthesis met the clock with only +35 ps, and layout adds wire delay.
+     - medium
+     - Paths with less than about 10% of the period left are pipelined in the RTL.
+     - ``make synth``; the figures and the remaining misses are in the README.

@@ -364,7 +364,9 @@ status passed on from the completer is neither counted nor reported again.
 Once a read has ended, no further piece of it is offered, and its pieces still waiting
 for data become orphans, including pieces issued before the one that failed. A piece
 that was already offered to Y's egress may still be issued once and is an orphan too. An orphan keeps its tag and granules until its own completions arrive or
-it times out, and its data is discarded without any record or error request, poisoned or not. A completion
+it times out, and its data is discarded without any record or error request, poisoned or not. A
+completion whose start beat arrives within 8 cycles after its read ended may still be
+taken for its piece, and then reported as usual if it is poisoned. A completion
 with UR or CA status ends its piece and frees its tag at once. A tag whose piece timed
 out or was ended by containment or a reset waits in a quarantine for one timeout period
 before reuse, and a completion carrying it is unexpected.

@@ -142,6 +142,168 @@ The posted-only build cannot be selected per test by a plusarg, because ``READ_P
 parameter. Its tests use the file list ``dv/tb/tb_no_read.f``, which defines
 ``IPN_TB_READ_PATH_EN`` to 0 ahead of the usual list.
 
+Lookup-table window tests
+-------------------------
+
+These tests open the lookup-table window on BAR4 of both ports and program the segment
+tables over AXI. BAR4 is placed at twice the window size, so the upper half of the BAR is
+beyond the window. Segment targets are random 32-bit and 64-bit addresses with junk in
+the bits below the segment size and in bits 12:1 of the low word, which the bridge must
+ignore. The model translates every BAR4 request through the live segment table of the
+epoch it was decided under, so a wrong index, target or epoch shows up as a wrong TX
+address or as wrong read data from the memory model.
+
+No TLP can cross a segment. Segments are at least 8 KB and aligned to their size, and a
+TLP that crosses a 4 KB boundary is malformed, so the tests place requests at the last
+bytes of one segment and the first bytes of the next instead of across them.
+
+=====================  ==================================================================
+Test                   What it drives
+=====================  ==================================================================
+``lut_segments``       Every segment of both 1 MB windows written and read through, in
+                       index order, then with new targets in random order
+``lut_sizes``          Window sizes 20 and 36 on each side: the first and last DW of the
+                       window, 256-byte writes and a 4 KB read at both ends, requests
+                       beyond the window inside BAR4, random segments
+``lut_invalid``        Half the segments invalid, then every valid bit flipped in the
+                       shadow (traffic keeps the live table until the commit), then the
+                       window disabled and sizes 19 and 37
+``lut_boundary``       The last DW of each segment and the first DW of the next, 256-byte
+                       writes and 4 KB reads ending or starting at a segment boundary,
+                       and a valid segment followed by an invalid one
+``lut_remap``          Segments retargeted and their valid bits flipped by commits under
+                       posted writes and reads from both ports, with direct window writes
+                       in between
+``lut_traffic``        Posted writes and reads of 1 DW to 4 KB through valid segments
+                       both ways, MRRS 128 to 4096, MPS 128 and 256, every completion
+                       split mode and TX backpressure. No read may fail
+``lut_direct``         Direct and lookup-table windows used at once from both ports, and
+                       commits that move both windows of a side, with segments pointing
+                       into the direct window's target range
+``lut_lock``           A live segment on a secure range (writes forwarded, reads CA, then
+                       writes dropped once the lock is set). Under the lock, commits refused
+                       by exactly one segment meeting the range by one page at either end
+                       and by a 512 MB segment around the range, and accepted when that
+                       segment is invalid or on port S, or its window is disabled, has size
+                       37 or allows neither class
+``lut_regs``           Segment words read zero from reset and after a global reset, and a
+                       window opened over them refuses every request, although the tables
+                       held valid segments before the reset. Words written on their own
+                       keep the other word, ignored bits read zero, live ``LWIN_CTRL``, and
+                       SLVERR for segment and ``LWIN_CTRL`` writes while a commit waits for
+                       a read through the window
+=====================  ==================================================================
+Commit tests
+------------
+
+A commit holds the non-posted requests that hit an affected window's BAR, waits for the reads
+through those windows to drain, and flips. The testbench enables only the commit-done
+interrupt and clears it before each commit, so the model sees the flip on ``irq`` in the
+cycle after it happens. The model then checks that no read decided before the commit
+through an affected window still waits for data, that the flip comes within 2,000 cycles
+of the last such read draining, that a request received after the hold has taken effect
+is decided under the new set, and that a shadow or ``COMMIT`` write is refused exactly
+while the commit runs. Held requests may be decided after later TLPs of their port, so
+their error requests and completions may follow those of later TLPs. Everything else is
+checked as strictly as outside a commit.
+
+The model takes the hold to be in force 160 cycles after the ``COMMIT`` write and every
+held request to be decided within 400 cycles of the flip. The specification gives no
+number for either.
+
+==========================  ==============================================================
+Test                        What it drives
+==========================  ==============================================================
+``commit_read_remap``       A window remapped while 2 KB reads through it are half
+                            complete. The remaining pieces and completions follow the old
+                            translation back to the original requester, and reads sent
+                            during the commit wait and go to the new target
+``commit_mps``              Egress MPS falls from 256 to 128 bytes and rises again during
+                            commits, with 256-byte writes queued behind a TX stream ready
+                            35 percent of the time, so writes are split on both sides of
+                            the change
+``commit_dr1``              A commit touching both direct windows with reads outstanding
+                            both ways while one partner withholds posted credits, so the
+                            other partner's completions wait behind its own posted writes.
+                            No read may fail (DR1)
+``commit_lock``             Commits refused by the lock (host window onto a secure range,
+                            secure range changed) under reads and writes, each followed by
+                            an accepted commit
+``commit_containment``      A commit while contained, and containment entered while a
+                            commit waits for reads, which then end with CA
+``commit_reset_port``       Reset of the completer's port and of the requester's port
+                            while a commit waits for reads, then traffic in the first
+                            cycle after the reset
+``commit_reset_global``     Global reset while a commit waits for reads, then register and
+                            TLP accesses in the first cycle after it
+``commit_shadow_race``      Shadow and ``COMMIT`` writes back to back across the flip.
+                            Each must be refused while the commit runs and taken from the
+                            first cycle after it
+``commit_back_to_back``     A second commit written in the first cycle the first one
+                            allows, with reads and writes through the window both change
+``commit_random``           Random commits under reads and writes both ways: moves,
+                            resizes, policy changes, enables and disables, 40 per run
+``perf_reconfig``           ``commit_random`` with 500 commits (reconfiguration target).
+                            Prints the worst number of cycles from the last affected read
+                            draining to the flip, and fails when a commit is later than
+                            2,000 cycles or a TLP is lost, duplicated or misrouted
+==========================  ==============================================================
+Doorbell, MSI-X and audit log tests
+-----------------------------------
+
+These tests run with ``+doorbell_model=1``, which tells the model that the doorbell,
+scratchpad and MSI-X unit is built. Each port's MSI-X table is programmed with its own
+addresses (32-bit for even vectors, above 64 GB for odd ones), so an MSI-X write cannot be
+taken for forwarded data. The model checks every doorbell, scratchpad, table and PBA value a
+BAR0 read returns, every MSI-X write (entry, conditions, and that it leaves after the data
+its ring followed) and that no owed vector is left unsent. The audit log is not predicted by
+the model, so the audit tests compute the records they expect from the TLPs they send.
+
+=============================  ==================================================================
+Test                           What it drives
+=============================  ==================================================================
+``doorbell``                   Every doorbell bit rung from each side with no, odd and nibble
+                               masks, data writes between the rings, unmasks with status set,
+                               partial and full status clears. Then a ring against a status
+                               clear or an unmask of its bit, swept over 24 cycles of skew
+``dr6``                        One side writes data toward a partner that withholds its posted
+                               credits, then a scratchpad flag and a ring. The other side polls
+                               the flag while the data is held and after the MSI-X. A read that
+                               returns the flag must leave after the data (DR6)
+``scratch_race``               Both sides write one scratchpad in the same cycle with every
+                               byte-enable mix, one-DW and two-DW, then both read it
+``msix_mask``                  Vectors masked, Function Mask set, MSI-X Enable cleared or Bus
+                               Master Enable cleared while every vector is rung three times. The
+                               PBA shows them owed, and each is sent once when enabled again
+``msix_table``                 Random table reads and writes of one and two DWs with every
+                               byte-enable pattern, PBA reads of both DWs, then every vector rung
+``doorbell_reset_host``,       Port reset in mid-traffic with rings queued, status set and
+``doorbell_reset_secure``      vectors owed under Function Mask, a BAR0 read and a ring in the
+                               first cycle after it, then the table programmed and rung again
+``dr10``                       Both ports send malformed one-DW writes every cycle, 600 in all.
+                               The log keeps the first 256 in order per port with exact headers
+                               and fields, drops exactly 344 and the bridge carries traffic
+                               afterwards (DR10)
+``audit_pop``                  Pops of an empty log, one record after them, then the log read and
+                               popped while both ports fill it. Every record is read once, in
+                               order per port, and popped plus dropped equals the records sent
+``audit_errors``               One TLP of each rejected kind from each port into an empty log:
+                               malformed, poisoned (EP, sideband, AtomicOp), IO, configuration,
+                               message, Vendor Defined Type 1 (no record), AT set, BAR0 size,
+                               beyond the window, unexpected completion, destination without
+                               Bus Master Enable. Then containment entered by a malformed TLP
+                               (its record and the entry record) and a read, a write and a BAR0
+                               read refused or answered in it
+``contain_causes``             Containment entered by Malformed, Unsupported Request, Poisoned
+                               and Unexpected Completion from each port with posted writes held
+                               and reads live both ways, requests refused in it, one entry
+                               record, and left under traffic
+``audit_reset_host``,          One reset while both ports fill the log and writes are held toward
+``audit_reset_secure``,        the port. The other port's records all stay, the reset port's
+``audit_reset_global``         form an ordered subsequence, the discard records add up to
+                               ``RESET_DISCARD``, and a global reset leaves the log empty
+=============================  ==================================================================
+
 Planned tests
 -------------
 
@@ -151,13 +313,8 @@ covers.
 =============================  ==================================================================
 Test                           What it will drive
 =============================  ==================================================================
-``commit_drain``               A commit affecting all four windows with reads outstanding in
-                               both directions and posted traffic from partners that keep their
-                               own posted-before-completion order. No timeout, no CA, live within
-                               2,000 cycles of the drain (DR1). The single-read case is
-                               ``model_commit_posted_hold`` above
-``commit_random``              500 random commits under full traffic, nothing lost, duplicated or
-                               misrouted (reconfiguration target)
+``commit_drain``               ``commit_dr1`` extended to the lookup-table windows, which the
+                               testbench does not open yet
 ``oneway_receiver_bar0``       One-way mode with the receiver writing every scratchpad and ringing
                                every doorbell; the sender sees nothing (DR3)
 ``oneway_exit``                One-way exit with a slow receiver and a partner that spends all
@@ -169,10 +326,6 @@ Test                           What it will drive
 ``oneway_entry_orphan``        One-way entry with reads outstanding and an orphan at the ring
                                head; the flip waits for both trackers to empty (R1). The case
                                without an orphan is ``model_oneway_weak_drain`` above
-``scratchpad_flag``            Producer and consumer through scratchpads and doorbells in both
-                               directions with the destination's credits throttled (DR6)
-``audit_burst``                Rejected one-beat reads from both ports back to back from reset;
-                               the first 256 events are all in the log, in order per port (DR10)
 ``isolation``                  Formal: two copies sharing the sender's inputs, outputs of the
                                sending port equal (DR3, DR5, R2)
 =============================  ==================================================================
@@ -189,7 +342,20 @@ Test                     What it checks
                          with credits, MPS changes, Bus Master Enable, flushes and egress
                          resets, driving the real posted queue
 ``unit_xlate``           The decision table and the local completer against a model, with
-                         random configuration and epoch flips
+                         random configuration and epoch flips. A model of the segment tables
+                         of both epochs answers the translator's lookups one cycle later, as
+                         the registered RAM does, with random valid bits and targets, some of
+                         them on secure-range pages, and window sizes from 19 to 37. Each
+                         forwarded read must name its window and epoch for the commit drain.
+                         A third instance runs a build without the lookup-table window
 ``ctrl_unit_regs``,      Register map, commit and lock check, counters, error requests and
 ``ctrl_unit_errors``     containment against a model
+                         random configuration and epoch flips
+``ctrl_unit_regs``,      Register map, segment tables, commit and lock check, counters,
+``ctrl_unit_errors``     error requests and containment against a model. The commit's hold
+                         and drain are seen at the ports: each window is held exactly when
+                         its own shadow registers or segments, ``MODE`` or a secure range
+                         were written since the last live commit, busy reads of affected
+                         windows keep the commit from going live, and busy reads of other
+                         windows do not
 =======================  =================================================================
