@@ -142,8 +142,24 @@ module ipn_commit_seq (
 
   assign holding = (state_reg == StateHold) || (state_reg == StateDrain) ||
       (state_reg == StateCopy) || (state_reg == StateFlip);
-  assign host_hold = holding ? host_affected : {`IPN_WINDOWS{1'b0}};
-  assign secure_hold = holding ? secure_affected : {`IPN_WINDOWS{1'b0}};
+
+  // The hold leaves from flops, because it steers every request into translation. It rises
+  // a cycle after the check, which the drain guard covers, and drops a cycle after the flip.
+  reg [`IPN_WINDOWS-1:0] host_hold_reg;
+  reg [`IPN_WINDOWS-1:0] secure_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_hold_reg   <= {`IPN_WINDOWS{1'b0}};
+      secure_hold_reg <= {`IPN_WINDOWS{1'b0}};
+    end else begin
+      host_hold_reg   <= holding ? host_affected : {`IPN_WINDOWS{1'b0}};
+      secure_hold_reg <= holding ? secure_affected : {`IPN_WINDOWS{1'b0}};
+    end
+  end
+
+  assign host_hold   = host_hold_reg;
+  assign secure_hold = secure_hold_reg;
 
   // Lock check
   reg                  window_open_reg;

@@ -673,7 +673,10 @@ module ipn_ctrl_regs #(
   wire [31:0] contain_status_word;
 
   assign read_accept = s_axil_arvalid && !read_pending_reg;
-  assign segment_read = read_accept && (read_region == RegionSegments);
+  // Every accepted read also reads the segment tables at its address bits, without waiting
+  // for the region decode, because the AXI inputs arrive late in the cycle. Only a segment
+  // region uses the data.
+  assign segment_read = read_accept;
   assign read_addr = {s_axil_araddr[15:2], 2'b00};
   assign read_counter_index = read_addr[5:2];
 

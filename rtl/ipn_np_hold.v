@@ -86,6 +86,10 @@ module ipn_np_hold (
   reg  [  PtrWidth:0] rd_ptr_reg;
   reg  [  PtrWidth:0] stored_reg;
   reg                 head_valid_reg;
+  reg  [  PtrWidth:0] waiting_reg;
+  reg                 empty_reg;
+  reg                 full_reg;
+  wire [  PtrWidth:0] waiting_next;
 
   wire [RecWidth-1:0] push_record;
   wire [RecWidth-1:0] head_record;
@@ -96,20 +100,23 @@ module ipn_np_hold (
   wire                pop;
   wire                fetch;
 
-  assign queue_empty = !head_valid_reg && (stored_reg == {(PtrWidth + 1) {1'b0}});
+  // Empty and full are kept in flops, because push decides the record's path to the
+  // translator and must not wait for a count compare
+  assign queue_empty = empty_reg;
 
   // A request waits when its own window is held, or when an earlier one already waits
   assign window_held = (req_bar_hit[`IPN_BAR_HIT_BAR2] && hold[`IPN_WIN_DIRECT]) ||
       (req_bar_hit[`IPN_BAR_HIT_BAR4] && hold[`IPN_WIN_LUT]);
   // Malformed requests are answered by no one, so they never need to wait. A partner
   // that exceeds its non-posted credits finds the FIFO full and is decided at once.
-  assign queue_full = (stored_reg + {{PtrWidth{1'b0}}, head_valid_reg}) == Depth[PtrWidth:0];
+  assign queue_full = full_reg;
   assign push = req_valid && !req_posted && !req_malformed && !queue_full &&
       (window_held || !queue_empty);
 
   // Held requests go on only after every hold of this side has dropped, and only in a
   // cycle the parser leaves free, because the translator takes one record per cycle.
   assign pop = head_valid_reg && (hold == {`IPN_WINDOWS{1'b0}}) && !req_valid;
+  assign waiting_next = waiting_reg + {{PtrWidth{1'b0}}, push} - {{PtrWidth{1'b0}}, pop};
   assign fetch = (stored_reg != {(PtrWidth + 1) {1'b0}}) && (!head_valid_reg || pop);
 
   always @(posedge clk) begin
@@ -118,6 +125,9 @@ module ipn_np_hold (
       rd_ptr_reg     <= {(PtrWidth + 1) {1'b0}};
       stored_reg     <= {(PtrWidth + 1) {1'b0}};
       head_valid_reg <= 1'b0;
+      waiting_reg    <= {(PtrWidth + 1) {1'b0}};
+      empty_reg      <= 1'b1;
+      full_reg       <= 1'b0;
     end else begin
       if (push) begin
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
@@ -126,6 +136,9 @@ module ipn_np_hold (
         rd_ptr_reg <= rd_ptr_reg + 1'b1;
       end
       stored_reg <= stored_reg + {{PtrWidth{1'b0}}, push} - {{PtrWidth{1'b0}}, fetch};
+      waiting_reg <= waiting_next;
+      empty_reg <= (waiting_next == {(PtrWidth + 1) {1'b0}});
+      full_reg <= (waiting_next == Depth[PtrWidth:0]);
       if (fetch) begin
         head_valid_reg <= 1'b1;
       end else if (pop) begin

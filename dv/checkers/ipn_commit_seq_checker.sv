@@ -18,10 +18,10 @@ module ipn_commit_seq_checker (
 
   int failures = 0;
 
-  // Holds only inside a commit
+  // Holds only inside a commit, or in the cycle after its flip
   a_hold_inside_commit:
   assert property (@(posedge clk) disable iff (!rst_n)
-      (host_hold != '0 || secure_hold != '0) |-> busy)
+      (host_hold != '0 || secure_hold != '0) |-> busy || $past(busy))
   else begin
     failures++;
     $error("a_hold_inside_commit");
