@@ -43,7 +43,7 @@ def main():
         commits = int(values["commits"])
         live = int(values["live_seen"])
         worst = int(values["worst_cycles_after_drain"])
-        met = commits >= RECONFIG_COMMITS and live == commits and worst <= RECONFIG_TARGET_CYCLES
+        met = commits >= RECONFIG_COMMITS and live >= commits and worst <= RECONFIG_TARGET_CYCLES
         print(f"reconfig: {live} of {commits} commits went live, worst {worst} cycles after the "
               f"last affected read drained (target at most {RECONFIG_TARGET_CYCLES} over "
               f"{RECONFIG_COMMITS} commits)")

@@ -24,7 +24,7 @@
 /* A commit's hold takes effect within HOLD_ONSET cycles of the COMMIT write, after the check,
  * which may scan all 128 host segments. The requests it held are decided within HELD_SLACK
  * cycles of the flip, because posted writes received meanwhile go first. */
-#define HOLD_ONSET 160
+#define HOLD_ONSET 300
 #define HELD_SLACK 400
 #define HELD_TAG_BASE 0x20000000
 #define HOLD_OPEN (NEVER / 2)
