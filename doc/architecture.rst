@@ -352,10 +352,10 @@ flops, so nothing has to sweep the RAMs after reset.
    rose on its way into the non-posted queues, the sequencer waits until the read path
    reports no read of an affected window queued or missing data.
 4. Copy. The shadow set is copied into the inactive bank in one cycle.
-5. Flip. The epoch changes. The hold drops in the next cycle, and the held requests
-   enter translation in cycles where the parser offers nothing, so they see the new
-   epoch. The translator takes one record per cycle, so a port that receives a TLP in
-   every cycle delays them until its stream has a gap.
+5. Flip. The epoch changes. The hold, which leaves the sequencer from a register, drops
+   two cycles later, and the held requests enter translation in cycles where the parser
+   offers nothing, so they see the new epoch. The translator takes one record per cycle,
+   so a port that receives a TLP in every cycle delays them until its stream has a gap.
 
 Completions always route home through their tracker entry, so a flip cannot misroute them.
 

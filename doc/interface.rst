@@ -684,7 +684,8 @@ translation and is decided by that copy. Writing ``COMMIT`` starts a commit:
    when the shadow secure ranges differ from the live ones. A refused commit changes
    nothing and sets ``COMMIT_STATUS`` bit 1.
 2. Hold and drain. New non-posted requests to the affected windows wait at the input of
-   translation. A window is affected when one of its own shadow registers (``DWIN_*`` or
+   translation. The hold is in force at most 300 cycles after the ``COMMIT`` write is
+   accepted, also while the management port reads registers meanwhile. A window is affected when one of its own shadow registers (``DWIN_*`` or
    ``LWIN_CTRL`` and the side's segments) was written since the last commit that went
    live, and every window is affected when ``MODE`` or a secure range was written. A
    request waits when it hits an affected window's BAR, and once one request of a port
