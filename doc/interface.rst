@@ -356,20 +356,22 @@ Outcomes. Every forwarded read ends with exactly one outcome, sent to X in issue
 
 A read ends early at the first failure of any of its pieces in time. The requester then
 receives a prefix of the read's data, never more than had arrived in order when the read
-ended, and then one completion without data that carries the status, the byte count
-still to come and the lower address of the first byte not returned. A CA that the bridge generates is counted
-in X's ``CA`` and reported as Completer Abort on X with the header of that completion. A
-status passed on from the completer is neither counted nor reported again.
+ended, and then one completion without data that carries the status, the byte count still
+to come and the lower address of the first byte not returned. A CA that the bridge
+generates is counted in X's ``CA`` and reported as Completer Abort on X with the header
+of that completion. A status passed on from the completer is neither counted nor reported
+again.
 
 Once a read has ended, no further piece of it is offered, and its pieces still waiting
-for data become orphans, including pieces issued before the one that failed. A piece
-that was already offered to Y's egress may still be issued once and is an orphan too. An orphan keeps its tag and granules until its own completions arrive or
-it times out, and its data is discarded without any record or error request, poisoned or not. A
-completion whose start beat arrives within 8 cycles after its read ended may still be
-taken for its piece, and then reported as usual if it is poisoned. A completion
-with UR or CA status ends its piece and frees its tag at once. A tag whose piece timed
-out or was ended by containment or a reset waits in a quarantine for one timeout period
-before reuse, and a completion carrying it is unexpected.
+for data become orphans, including pieces issued before the one that failed. A piece that
+was already offered to Y's egress may still be issued once and is an orphan too. An
+orphan keeps its tag and granules until its own completions arrive or it times out, and
+its data is discarded without any record or error request, poisoned or not. A completion
+whose start beat arrives within 8 cycles after its read ended may still be taken for its
+piece, and then reported as usual if it is poisoned. A completion with UR or CA status
+ends its piece and frees its tag at once. A tag whose piece timed out or was ended by
+containment or a reset waits in a quarantine for one timeout period before reuse, and a
+completion carrying it is unexpected.
 
 Timeout. A piece's timer starts when it is issued. The timeout is programmed in
 microseconds from 50 to 50,000 (``CPL_TIMEOUT``) and counted with ``TIME_US``, so a piece
@@ -386,10 +388,11 @@ are not released, because X restarts from its initial credits) and turns every i
 piece of X's reads into an orphan, so nothing from a read that arrived before the reset
 is returned to X. A piece that Y's egress had already taken may still leave Y up to 8
 cycles (with ``m_*_tx_ready`` high) after X's reset starts. When Y's Bus Master Enable
-clears, a piece already offered is withdrawn and its read ends with CA. A reset of Y, or containment, ends every queued read toward Y and
-every piece still waiting for data with CA from the bridge. Data that had arrived in order
-before is still returned, and the CA covers the rest of the read. Completions arriving in containment find no
-live piece and are unexpected.
+clears, a piece already offered is withdrawn and its read ends with CA. A reset of Y, or
+containment, ends every queued read toward Y and every piece still waiting for data with
+CA from the bridge. Data that had arrived in order before is still returned, and the CA
+covers the rest of the read. Completions arriving in containment find no live piece and
+are unexpected.
 
 Local completions
 -----------------
@@ -685,16 +688,17 @@ translation and is decided by that copy. Writing ``COMMIT`` starts a commit:
    nothing and sets ``COMMIT_STATUS`` bit 1.
 2. Hold and drain. New non-posted requests to the affected windows wait at the input of
    translation. The hold is in force at most 300 cycles after the ``COMMIT`` write is
-   accepted, also while the management port reads registers meanwhile. A window is affected when one of its own shadow registers (``DWIN_*`` or
-   ``LWIN_CTRL`` and the side's segments) was written since the last commit that went
-   live, and every window is affected when ``MODE`` or a secure range was written. A
-   request waits when it hits an affected window's BAR, and once one request of a port
-   waits, every later non-posted request of that port waits behind it, so they keep
-   their order. Malformed requests never wait. Posted writes are never held here,
-   because a held posted write stops the partner's posted credits and the partner may not
-   send the awaited completions past its own posted writes. The commit waits until every
-   read through an affected window has received all its data or ended. Meanwhile the
-   segment shadow is copied into the inactive live table.
+   accepted, also while the management port reads registers meanwhile. A window is
+   affected when one of its own shadow registers (``DWIN_*`` or ``LWIN_CTRL`` and the
+   side's segments) was written since the last commit that went live, and every window is
+   affected when ``MODE`` or a secure range was written. A request waits when it hits an
+   affected window's BAR, and once one request of a port waits, every later non-posted
+   request of that port waits behind it, so they keep their order. Malformed requests
+   never wait. Posted writes are never held here, because a held posted write stops the
+   partner's posted credits and the partner may not send the awaited completions past its
+   own posted writes. The commit waits until every read through an affected window has
+   received all its data or ended. Meanwhile the segment shadow is copied into the
+   inactive live table.
 3. Flip. The live copy and the epoch change in one cycle between two TLPs. Waiting
    requests are then decided under the new copy, in their order, in cycles in which the
    port has no newly received TLP to decide, so posted writes received meanwhile may be
