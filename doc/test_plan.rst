@@ -138,9 +138,12 @@ Test                               What it drives
                                    ``dv/tb/tb_no_read.f``, as does ``top_no_read_random_1``
 =================================  =========================================================
 
-The posted-only build cannot be selected per test by a plusarg, because ``READ_PATH_EN`` is a
-parameter. Its tests use the file list ``dv/tb/tb_no_read.f``, which defines
-``IPN_TB_READ_PATH_EN`` to 0 ahead of the usual list.
+The builds without an optional unit cannot be selected per test by a plusarg, because the
+options are parameters. Their tests use the file lists ``dv/tb/tb_no_read.f``,
+``dv/tb/tb_no_lut.f`` and ``dv/tb/tb_no_doorbell.f``, which define ``IPN_TB_READ_PATH_EN``,
+``IPN_TB_LUT_WINDOW_EN`` or ``IPN_TB_DOORBELL_EN`` to 0 ahead of the usual list, and tell
+the model with ``+lut=0`` or ``+doorbell=0``. ``top_no_lut_*`` and ``top_no_doorbell_*``
+run the random mix and the BAR0 test on those builds.
 
 Lookup-table window tests
 -------------------------

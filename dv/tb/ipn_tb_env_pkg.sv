@@ -553,7 +553,7 @@ package ipn_tb_env_pkg;
       void'($value$plusargs("read_unit=%d", read_unit));
       void'($value$plusargs("doorbell_model=%d", doorbell_model));
       ipn_model_init(lut_en, doorbell_en, read_path_en);
-      ipn_model_set_features(1, doorbell_model, read_unit);
+      ipn_model_set_features(lut_en != 0, doorbell_model, read_unit);
       if ($value$plusargs("tx_ready=%d", tx_ready))
         for (int p = 0; p < 2; p++) sink[p].ready_percent = tx_ready;
       mgmt.rst_n = 1'b0;

@@ -1,8 +1,14 @@
 // Top-level testbench of ipn_top
 
-// The posted-only build defines this as 0 in its file list
+// The builds without an optional unit define these as 0 in their file lists
 `ifndef IPN_TB_READ_PATH_EN
 `define IPN_TB_READ_PATH_EN 1
+`endif
+`ifndef IPN_TB_LUT_WINDOW_EN
+`define IPN_TB_LUT_WINDOW_EN 1
+`endif
+`ifndef IPN_TB_DOORBELL_EN
+`define IPN_TB_DOORBELL_EN 1
 `endif
 
 module tb;
@@ -25,7 +31,9 @@ module tb;
   assign secure_if.glob_rst_n = mgmt.rst_n;
 
   ipn_top #(
-      .READ_PATH_EN(`IPN_TB_READ_PATH_EN)
+      .LUT_WINDOW_EN(`IPN_TB_LUT_WINDOW_EN),
+      .DOORBELL_EN  (`IPN_TB_DOORBELL_EN),
+      .READ_PATH_EN (`IPN_TB_READ_PATH_EN)
   ) dut (
       .clk(clk),
       .rst_n(mgmt.rst_n),
