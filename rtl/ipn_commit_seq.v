@@ -274,7 +274,7 @@ module ipn_commit_seq (
       ((secure_win_busy & secure_affected) == {`IPN_WINDOWS{1'b0}});
 
   // Sequence
-  assign copy_enable = (state_reg == StateCopy) && (flip_age_reg >= BankGuard);
+  assign copy_enable = (state_reg == StateCopy) && bank_free;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -84,7 +84,6 @@ module ipn_np_hold (
 
   reg  [  PtrWidth:0] wr_ptr_reg;
   reg  [  PtrWidth:0] rd_ptr_reg;
-  reg  [  PtrWidth:0] stored_reg;
   reg                 head_valid_reg;
   reg  [  PtrWidth:0] waiting_reg;
   reg                 empty_reg;
@@ -117,13 +116,13 @@ module ipn_np_hold (
   // cycle the parser leaves free, because the translator takes one record per cycle.
   assign pop = head_valid_reg && (hold == {`IPN_WINDOWS{1'b0}}) && !req_valid;
   assign waiting_next = waiting_reg + {{PtrWidth{1'b0}}, push} - {{PtrWidth{1'b0}}, pop};
-  assign fetch = (stored_reg != {(PtrWidth + 1) {1'b0}}) && (!head_valid_reg || pop);
+  // Entries still in the RAM are the waiting ones less the head
+  assign fetch = (waiting_reg != {{PtrWidth{1'b0}}, head_valid_reg}) && (!head_valid_reg || pop);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr_reg     <= {(PtrWidth + 1) {1'b0}};
       rd_ptr_reg     <= {(PtrWidth + 1) {1'b0}};
-      stored_reg     <= {(PtrWidth + 1) {1'b0}};
       head_valid_reg <= 1'b0;
       waiting_reg    <= {(PtrWidth + 1) {1'b0}};
       empty_reg      <= 1'b1;
@@ -135,7 +134,6 @@ module ipn_np_hold (
       if (fetch) begin
         rd_ptr_reg <= rd_ptr_reg + 1'b1;
       end
-      stored_reg <= stored_reg + {{PtrWidth{1'b0}}, push} - {{PtrWidth{1'b0}}, fetch};
       waiting_reg <= waiting_next;
       empty_reg <= (waiting_next == {(PtrWidth + 1) {1'b0}});
       full_reg <= (waiting_next == Depth[PtrWidth:0]);
