@@ -187,7 +187,9 @@ the first rule that applies decides. Three checks come before the table.
   direction at its start beat (see `Flow control`_) gets no queue entry. In two-way mode
   this can only happen if the link partner exceeds its credits. The TLP is dropped and
   reported as Receiver Overflow, which always enters containment. It advances neither the
-  arrival count nor the retire count, and its credits are not released.
+  arrival count nor the retire count, and its credits are not released. On the sender of
+  live one-way mode the TLP is decided by the table instead, and only a write that rule 10
+  would forward or a doorbell ring becomes an overflow drop (see `One-way mode`_).
 * **Malformed.** A TLP is malformed when any of these holds: Fmt and Type form a reserved
   encoding, or Fmt is a TLP prefix (the bridge supports no end-to-end prefix); the payload
   DWs present (after the header, less the digest when TD is set) differ from Length for a
@@ -712,35 +714,62 @@ One-way mode
 ------------
 
 In one-way mode from X (sender) to Y (receiver) only posted memory writes and doorbell
-rings pass from X to Y. Everything from Y is filtered at Y's translation by rule 7, and
-nothing reaches X from Y: no completion, message, doorbell, scratchpad write or MSI-X
-write. The sender's non-posted requests are answered CA by rule 5, without a stamp.
+rings pass from X to Y. Everything from Y is filtered at Y's translation by rules 2 and 7,
+and nothing reaches X from Y: no completion, message, doorbell, scratchpad write or MSI-X
+write. X's non-posted requests to its windows are answered CA by rule 5, and X's BAR0
+reads by its local completer, both without a stamp. X takes no doorbell ring and sends no
+MSI-X write (its events set PBA bits).
 
-The sender's posted credits are released by a pacer: every ``PACER_INTERVAL`` cycles it
-releases up to ``PACER_CREDITS`` header and data credits, but never more than the sender
-has sent and not yet had released. It never looks at the queue or at Y. A posted TLP of X
-that finds no room is an overflow drop: it is counted in Y's ``OVERFLOW_DROP`` counter and
-BAR0 ``DROP_COUNT``, sets ``IRQ_STATUS`` bit 5 and is not an error. Only forwarded writes
-and doorbell rings can be dropped this way. X's BAR0 register writes and X's error reports
-(malformed, UR) are processed without queue room, so X sees the same results whatever Y
-does.
+Pacer
+~~~~~
 
-Entering one-way mode is a commit with a stronger drain. All non-posted requests are held
-and the commit waits until both trackers are empty: every read has ended, every
-completion has been sent and every orphan has retired. Then the posted writes of the newly
-blocked side are held, and the flip waits until the posted queue toward the sender is
-empty. After the flip nothing that came from Y is queued toward X.
+While the mode is live and no commit that leaves it is running, X's posted credits are
+released by a pacer and by nothing else. The releases of X's records as they leave the
+queue are withheld. The pacer counts the credits X is owed: 1 PH, and ``ceil(Length/4)``
+PD for a TLP with data, for every posted TLP received from X (dropped, malformed and
+BAR0 writes included), less every posted credit released to X. Every ``PACER_INTERVAL``
+cycles it releases the smaller of the ``PACER_CREDITS`` header field and the owed
+headers, and likewise for data. The first release comes ``PACER_INTERVAL`` cycles after
+the flip, and the interval restarts when the pacer resumes after a refused commit. The
+pacer never looks at the queue or at Y. A reset of X's port clears the count and restarts
+the interval, because X's controller restarts its credits. For example, with ``PACER_CREDITS`` 0x0004_0004
+and ``PACER_INTERVAL`` 256, X receives at most 4 headers and 64 data credits (1 KB) every
+256 cycles, about 1.7 GB/s at 425 MHz.
 
-Leaving one-way mode stops the pacer when the commit is requested. The flip waits until
-the free space of the sender's queue covers every credit that the pacer granted and the
-sender has not used. At the flip the bridge releases every credit it has received from
-the sender and not yet released, except those of records still queued, which are
-released as the records leave.
+A posted TLP of X that finds no room at its start beat is decided by the table as usual.
+If rule 10 would forward it, or it is a doorbell ring, it is an overflow drop: it is
+counted in Y's ``OVERFLOW_DROP`` counter and BAR0 ``DROP_COUNT``, sets ``IRQ_STATUS`` bit
+5, writes an audit record with reason 12 and is not an error. A ring dropped this way
+still executes the other registers its write covers. Every other decision is taken as
+with room: X's BAR0 register writes take effect and X's error reports (malformed,
+poisoned, UR) are sent, so X sees the same results whatever Y does.
+
+Entering and leaving
+~~~~~~~~~~~~~~~~~~~~
+
+A commit enters the mode when the shadow ``MODE`` enables it and the live one does not,
+or names the other direction. Writing ``MODE`` affects every window, so all non-posted
+requests to windows wait. The drain then waits until both read paths are empty: every
+read has ended with its one outcome, every completion has been sent and every orphan has
+retired. Next, Y's posted requests are decided as those of the one-way receiver (rules 2
+and 7) although the mode is not yet live, so Y's writes toward X are dropped and logged
+and Y's BAR0 writes to its own registers still take effect. The flip waits until the
+posted queue toward X holds no write and no doorbell ring. After the flip nothing that
+came from Y is queued toward X.
+
+A commit leaves the mode when the live ``MODE`` enables it and the shadow does not, or
+names the other direction (a change of direction both leaves and enters). The pacer stops
+when the ``COMMIT`` write is accepted. The flip waits until, for headers and for data,
+the credits X is owed are at least the credits of X's records still in the queue, so the
+queue's free space covers every credit X holds. In the cycle after the flip the port
+releases every owed credit except those of X's records still queued, which are released
+as the records leave. A commit that stays in the mode changes nothing of the pacer.
 
 The isolation property: from the flip into one-way mode until a commit leaving it is
-requested, every output of the sending port (TX stream, receive releases, ready and error
-requests) is the same cycle for cycle across runs that differ only in the receiving
-port's inputs.
+requested, every output of X's port (TX stream, receive releases and initial credits,
+``s_*_rx_ready`` and error requests) is the same cycle for cycle across runs that differ
+only in Y's inputs (RX stream, TX ready, partner credits, config shadow, error ready and
+Y's port reset). The management port is trusted and sees both sides.
 
 Error requests
 --------------
