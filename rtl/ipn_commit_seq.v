@@ -37,6 +37,21 @@ module ipn_commit_seq (
     input wire [`IPN_WINDOWS-1:0] host_win_busy,
     input wire [`IPN_WINDOWS-1:0] secure_win_busy,
 
+    // one-way mode: live and shadow {direction, enable}, the drains of its entry and exit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [1:0] live_mode,
+    input  wire [1:0] shadow_mode,
+    input  wire       h2s_reads_empty,
+    input  wire       s2h_reads_empty,
+    input  wire       to_host_send_empty,
+    input  wire       to_secure_send_empty,
+    input  wire       host_exit_ready,
+    input  wire       secure_exit_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire       host_posted_filter,
+    output wire       secure_posted_filter,
+    output wire       pacer_stop,
+
     // hold of new non-posted requests per window of each side
     output wire [`IPN_WINDOWS-1:0] host_hold,
     output wire [`IPN_WINDOWS-1:0] secure_hold,
@@ -341,11 +356,15 @@ module ipn_commit_seq (
     end
   end
 
-  assign live_epoch    = live_epoch_reg;
-  assign busy          = (state_reg != StateIdle);
-  assign refused       = refused_reg;
-  assign commits_done  = commits_done_reg;
-  assign done_event    = (state_reg == StateFlip);
-  assign refused_event = commit_refused;
+  assign live_epoch           = live_epoch_reg;
+  assign busy                 = (state_reg != StateIdle);
+  assign refused              = refused_reg;
+  assign commits_done         = commits_done_reg;
+  assign done_event           = (state_reg == StateFlip);
+  assign refused_event        = commit_refused;
+
+  assign host_posted_filter   = 1'b0;
+  assign secure_posted_filter = 1'b0;
+  assign pacer_stop           = 1'b0;
 
 endmodule

@@ -151,7 +151,8 @@ module ipn_dir #(
 
     // commit drain and one-way entry
     output wire [`IPN_WINDOWS-1:0] win_busy,
-    output wire                    empty
+    output wire                    empty,
+    output wire                    send_empty
 );
 
   wire [`IPN_SEQ_W-1:0] head_seq;
@@ -210,7 +211,8 @@ module ipn_dir #(
       .discard_count       (discard_count),
       .discard_cause_egress(discard_cause_egress),
       .doorbell_valid      (egress_doorbell_valid),
-      .doorbell_bits       (egress_doorbell_bits)
+      .doorbell_bits       (egress_doorbell_bits),
+      .send_empty          (send_empty)
   );
 
   // ------------------------------------------------------------------

@@ -82,6 +82,13 @@ module ipn_port #(
     input wire                                        lock,
     input wire                                        containment,
 
+    // one-way mode: early receiver filter of an entry, and the pacer
+    input  wire        posted_filter,
+    input  wire        pacer_stop,
+    input  wire [31:0] pacer_credits,
+    input  wire [15:0] pacer_interval,
+    output wire        exit_ready,
+
     // commit hold of this side's windows, and the segment table of its lookup-table window
     input  wire [     `IPN_WINDOWS-1:0] np_hold,
     output wire                         seg_lookup_en,
@@ -248,6 +255,7 @@ module ipn_port #(
   wire [          `IPN_SEQ_W-1:0] req_stamp;
   wire                            rx_posted_valid;
   wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits;
+  wire                            rx_posted_has_entry;
 
   // Translator decisions
   wire                            reg_wr_valid;
@@ -323,6 +331,11 @@ module ipn_port #(
 
   assign unused_request_row = ^{req_row};
 
+  // Reserved bits of the pacer register
+  wire unused_pacer_bits;
+
+  assign unused_pacer_bits = ^{pacer_credits[31:24], pacer_credits[11:8]};
+
   // Forwarded reads
   assign outbound_np_push_valid = np_valid && (np_action == `IPN_NP_FORWARD);
   assign outbound_np_push_addr = np_addr;
@@ -394,7 +407,8 @@ module ipn_port #(
       .cpl_beat_data         (cpl_beat_data),
       .cpl_beat_byte_valid   (cpl_beat_byte_valid),
       .rx_posted_valid       (rx_posted_valid),
-      .rx_posted_data_credits(rx_posted_data_credits)
+      .rx_posted_data_credits(rx_posted_data_credits),
+      .rx_posted_has_entry   (rx_posted_has_entry)
   );
 
   wire                            held_valid;
@@ -518,6 +532,7 @@ module ipn_port #(
       .secure_range_limit (secure_range_limit),
       .lock               (lock),
       .containment        (containment),
+      .posted_filter      (posted_filter),
       .cfg_bar2_base      (cfg_bar2_base),
       .cfg_bar4_base      (cfg_bar4_base),
       .dest_in_reset      (~partner_rst_n),
@@ -609,6 +624,13 @@ module ipn_port #(
       .read_release_valid     (outbound_np_release_valid),
       .rx_posted_valid        (rx_posted_valid),
       .rx_posted_data_credits (rx_posted_data_credits),
+      .rx_posted_has_entry    (rx_posted_has_entry),
+      .oneway_sender          (oneway_sender),
+      .pacer_stop             (pacer_stop),
+      .pacer_header_credits   (pacer_credits[7:0]),
+      .pacer_data_credits     (pacer_credits[23:12]),
+      .pacer_interval         (pacer_interval),
+      .exit_ready             (exit_ready),
       .rx_release_ph          (rx_release_ph),
       .rx_release_pd          (rx_release_pd),
       .rx_release_nph         (rx_release_nph),

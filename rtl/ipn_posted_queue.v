@@ -67,7 +67,9 @@ module ipn_posted_queue (
     output wire       discard_cause_egress,
 
     output wire                      doorbell_valid,
-    output wire [`IPN_DOORBELLS-1:0] doorbell_bits
+    output wire [`IPN_DOORBELLS-1:0] doorbell_bits,
+
+    output wire send_empty
 );
 
   localparam integer Entries = `IPN_PQ_ENTRIES;
@@ -484,5 +486,7 @@ module ipn_posted_queue (
   assign discard_cause_egress = discard_cause_egress_reg;
   assign doorbell_valid       = doorbell_valid_reg;
   assign doorbell_bits        = doorbell_bits_reg;
+
+  assign send_empty           = 1'b1;
 
 endmodule

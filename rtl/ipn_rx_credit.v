@@ -13,9 +13,17 @@ module ipn_rx_credit (
     input wire [`IPN_TLP_DATA_CRED_W-1:0] np_release_data_credits,
     input wire                            read_release_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Kept for the one-way pacer, which counts the posted TLPs it may release
     input wire                            rx_posted_valid,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
+    input wire                            rx_posted_has_entry,
+
+    // one-way pacer
+    input  wire        oneway_sender,
+    input  wire        pacer_stop,
+    input  wire [ 7:0] pacer_header_credits,
+    input  wire [11:0] pacer_data_credits,
+    input  wire [15:0] pacer_interval,
+    output wire        exit_ready,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output wire [  `IPN_REL_HDR_W-1:0] rx_release_ph,
@@ -69,6 +77,8 @@ module ipn_rx_credit (
   assign rx_release_pd  = release_pd_reg;
   assign rx_release_nph = release_nph_reg;
   assign rx_release_npd = release_npd_reg;
+
+  assign exit_ready     = 1'b1;
 
   // Advertised credits
   assign rx_init_ph     = `IPN_INIT_PH;

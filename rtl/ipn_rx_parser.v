@@ -69,7 +69,8 @@ module ipn_rx_parser (
     output wire [  `IPN_BV_W-1:0] cpl_beat_byte_valid,
 
     output wire                            rx_posted_valid,
-    output wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits
+    output wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
+    output wire                            rx_posted_has_entry
 );
 
   localparam integer CarryWidth = `IPN_DATA_W - 3 * 32;
@@ -255,6 +256,7 @@ module ipn_rx_parser (
   assign alloc_data_credits = new_credits;
   assign rx_posted_valid = alloc_valid;
   assign rx_posted_data_credits = new_credits;
+  assign rx_posted_has_entry = new_entry;
 
   // Immediate payload
   wire [15:0] lane_valid;

@@ -474,19 +474,19 @@ module ipn_top #(
   wire [                       `IPN_TC_W-1:0] s2h_piece_tc;
   wire [                     `IPN_ATTR_W-1:0] s2h_piece_attr;
 
-  // Not yet served here: the one-way pacer and its drains. BAR0 hits come from the
-  // controllers, so the BAR0 bases are not needed.
+  // BAR0 hits come from the controllers, so the BAR0 bases are not needed
   wire                                        unused_later;
 
-  assign unused_later = ^{
-      host_cfg_bar0_base,
-      secure_cfg_bar0_base,
-      tick_div,
-      pacer_credits,
-      pacer_interval,
-      h2s_empty,
-      s2h_empty
-  };
+  assign unused_later = ^{host_cfg_bar0_base, secure_cfg_bar0_base, tick_div};
+
+  // One-way entry and exit
+  wire                         host_posted_filter;
+  wire                         secure_posted_filter;
+  wire                         pacer_stop;
+  wire                         host_exit_ready;
+  wire                         secure_exit_ready;
+  wire                         h2s_send_empty;
+  wire                         s2h_send_empty;
 
   // Commit hold and the lookup-table windows
   wire [     `IPN_WINDOWS-1:0] host_hold;
@@ -582,6 +582,11 @@ module ipn_top #(
       .secure_range_limit           (secure_range_limit),
       .lock                         (lock),
       .containment                  (containment),
+      .posted_filter                (host_posted_filter),
+      .pacer_stop                   (pacer_stop),
+      .pacer_credits                (pacer_credits),
+      .pacer_interval               (pacer_interval),
+      .exit_ready                   (host_exit_ready),
       .ev_valid                     (host_ev_valid),
       .ev_err_type                  (host_ev_err_type),
       .ev_reason                    (host_ev_reason),
@@ -760,6 +765,11 @@ module ipn_top #(
       .secure_range_limit           (secure_range_limit),
       .lock                         (lock),
       .containment                  (containment),
+      .posted_filter                (secure_posted_filter),
+      .pacer_stop                   (pacer_stop),
+      .pacer_credits                (pacer_credits),
+      .pacer_interval               (pacer_interval),
+      .exit_ready                   (secure_exit_ready),
       .ev_valid                     (secure_ev_valid),
       .ev_err_type                  (secure_ev_err_type),
       .ev_reason                    (secure_ev_reason),
@@ -993,7 +1003,8 @@ module ipn_top #(
       .ev_abort_header             (h2s_ev_abort_header),
       .ev_abort_epoch              (h2s_ev_abort_epoch),
       .win_busy                    (h2s_win_busy),
-      .empty                       (h2s_empty)
+      .empty                       (h2s_empty),
+      .send_empty                  (h2s_send_empty)
   );
 
   ipn_dir #(
@@ -1121,7 +1132,8 @@ module ipn_top #(
       .ev_abort_header             (s2h_ev_abort_header),
       .ev_abort_epoch              (s2h_ev_abort_epoch),
       .win_busy                    (s2h_win_busy),
-      .empty                       (s2h_empty)
+      .empty                       (s2h_empty),
+      .send_empty                  (s2h_send_empty)
   );
 
   // ------------------------------------------------------------------
@@ -1222,6 +1234,15 @@ module ipn_top #(
       .secure_win_busy         (s2h_win_busy),
       .host_hold               (host_hold),
       .secure_hold             (secure_hold),
+      .h2s_reads_empty         (h2s_empty),
+      .s2h_reads_empty         (s2h_empty),
+      .to_host_send_empty      (s2h_send_empty),
+      .to_secure_send_empty    (h2s_send_empty),
+      .host_exit_ready         (host_exit_ready),
+      .secure_exit_ready       (secure_exit_ready),
+      .host_posted_filter      (host_posted_filter),
+      .secure_posted_filter    (secure_posted_filter),
+      .pacer_stop              (pacer_stop),
       .cpl_timeout_us          (cpl_timeout_us),
       .tick_div                (tick_div),
       .pacer_credits           (pacer_credits),

@@ -62,6 +62,9 @@ module ipn_xlate #(
     input wire [2*`IPN_SECURE_RANGES*`IPN_PAGE_W-1:0] secure_range_limit,
     input wire                                        lock,
     input wire                                        containment,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire                                        posted_filter,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // segment table of the lookup-table window, read in the cycle after the request
     output wire                         seg_lookup_en,
