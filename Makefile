@@ -64,6 +64,33 @@ test:
 	@$(call need,python3)
 	python3 dv/run_tests.py --jobs $(JOBS) $(TEST_ARGS)
 
+# One-way isolation: the same sender against several receivers, the sender's outputs
+# compared cycle by cycle. Every run finishes, and compare.py judges runs and traces.
+ISO_DIR := $(BUILD_DIR)/isolation
+ISO_SEED ?= 1
+ISO_JOBS ?= 2
+ISO_VARIANTS := 0 1 2 3 4 5 6 7
+ISO_RUNS := $(foreach side,host secure,$(addprefix $(side)_,$(ISO_VARIANTS)))
+
+.PHONY: isolation isolation-runs
+isolation:
+	@$(call need,python3)
+	@rm -rf $(ISO_DIR)
+	@mkdir -p $(ISO_DIR)
+	@$(MAKE) --no-print-directory -j$(ISO_JOBS) isolation-runs
+	python3 dv/iso/compare.py --dir $(ISO_DIR) $(ISO_RUNS)
+
+isolation-runs: $(addprefix $(ISO_DIR)/,$(addsuffix .rc,$(ISO_RUNS)))
+
+iso_plusargs = +x=$(word 1,$(subst _, ,$(1))) +variant=$(word 2,$(subst _, ,$(1))) \
+  +trace=$(ISO_DIR)/$(1).trace
+
+$(ISO_DIR)/%.rc:
+	@echo "isolation: run $*"
+	@nice $(MAKE) --no-print-directory -s sim SIM_FILELIST=dv/iso/tb_iso.f SIM_TOP=tb_iso \
+	  SIM_DUT=ipn_top SIM_SEED=$(ISO_SEED) SIM_PLUSARGS='$(call iso_plusargs,$*)' \
+	  >$(ISO_DIR)/$*.log 2>&1; echo $$? >$@
+
 # Protocol models, outside CI
 model:
 	@$(call need_files,dv/murphi/run_models.sh)

@@ -1,0 +1,631 @@
+// Stimulus and bookkeeping of one port for the isolation testbench
+package iso_pkg;
+
+  // Kinds of TLP a port can be told to send
+  typedef enum int {
+    K_WRITE_DIRECT,
+    K_WRITE_LUT,
+    K_WRITE_OUTSIDE,
+    K_READ_WINDOW,
+    K_READ_OUTSIDE,
+    K_BAR0_WRITE,
+    K_RING,
+    K_SCRATCH,
+    K_BAR0_READ,
+    K_BAR0_BAD_SIZE,
+    K_MALFORMED,
+    K_POISONED,
+    K_UNSUPPORTED,
+    K_MESSAGE,
+    K_CPL_STALE,
+    K_CPL_FOREIGN,
+    K_COUNT
+  } kind_e;
+
+  typedef int weights_t[K_COUNT];
+
+  localparam int WINDOW_PAGES = 256;  // 1 MB windows (size exponent 20)
+  localparam int SEGMENTS = 128;
+
+  // Xorshift generator. Each stimulus source owns one, so no source shifts another's draws.
+  class iso_rng;
+    bit [31:0] state;
+
+    function new(bit [31:0] seed);
+      state = (seed == 0) ? 32'h2545_F491 : seed;
+      repeat (8) void'(next());
+    endfunction
+
+    function bit [31:0] next();
+      state ^= state << 13;
+      state ^= state >> 17;
+      state ^= state << 5;
+      return state;
+    endfunction
+
+    function int range(int low, int high);
+      return low + int'(next() % (high - low + 1));
+    endfunction
+
+    function bit chance(int percent);
+      return int'(next() % 100) < percent;
+    endfunction
+  endclass
+
+  class iso_tlp;
+    bit [31:0] dw[$];  // header, payload and digest as they go on the wire
+    bit [2:0] bar_hit;
+    int poison_beat = -1;
+    bit hole_in_bv;  // last beat's byte_valid not contiguous
+    bit truncated;  // first beat only, no end beat
+    int ph, pd, nph, npd;
+    kind_e kind;
+
+    function int beats();
+      return truncated ? 1 : (dw.size() + 15) / 16;
+    endfunction
+  endclass
+
+  function automatic bit [31:0] header_dw0(bit [2:0] fmt, bit [4:0] typ, int length, bit [2:0] tc,
+                                           bit [2:0] attr, bit td = 0, bit ep = 0, bit [1:0] at = 0);
+    return {fmt, typ, 1'b0, tc, 1'b0, attr[2], 1'b0, 1'b0, td, ep, attr[1:0], at, 10'(length)};
+  endfunction
+
+  function automatic int data_credits(int dws);
+    return (dws + 3) / 4;
+  endfunction
+
+  // One port's controller: sends TLPs within the bridge's credits, takes the bridge's TLPs
+  // and error requests, and hands back partner credits at a set pace.
+  class iso_agent;
+    virtual iso_port_if vif;
+    string name;
+    iso_rng stim;
+    iso_rng ctrl;
+
+    // Identity and BARs
+    bit [63:0] bar0, bar2, bar4;
+    bit [15:0] requester;
+    int valid_segments;
+
+    // Behaviour
+    weights_t weight;
+    bit traffic_on;
+    int gap_percent;
+    int tx_ready_percent = 100;
+    int err_ready_percent = 100;
+    int return_interval = 1;  // 0 withholds every partner credit
+    int return_headers = 1000;
+    int return_data = 100000;
+    bit port_reset;
+    int scratch_next;
+
+    // Bridge's credits toward this port's traffic
+    int limit_ph, limit_pd, limit_nph, limit_npd;
+    int used_ph, used_pd, used_nph, used_npd;
+
+    // Partner credits granted to the bridge
+    localparam int GRANT_PH = 16, GRANT_PD = 128, GRANT_NPH = 8, GRANT_NPD = 8;
+    int grant_ph, grant_pd, grant_nph, grant_npd;
+    int owed_ph, owed_pd, owed_nph, owed_npd;
+
+    // RX stream
+    iso_tlp current, pending;
+    int beat;
+    bit [7:0] tag;
+
+    // Counts
+    int sent[K_COUNT];
+    int sent_posted;
+    int received_posted, received_np, received_cpl, received_ca, received_ur, received_sc;
+    int errors_taken[32];
+    int cycles_stalled;
+
+    function new(string name, virtual iso_port_if vif, bit [31:0] seed);
+      this.name = name;
+      this.vif = vif;
+      stim = new(seed);
+      ctrl = new(seed ^ 32'h9E37_79B9);
+      foreach (weight[k]) weight[k] = 0;
+      restart();
+    endfunction
+
+    function void reseed(bit [31:0] seed);
+      stim = new(seed);
+      ctrl = new(seed ^ 32'h9E37_79B9);
+    endfunction
+
+    function void restart();
+      limit_ph = 64;
+      limit_pd = 1024;
+      limit_nph = 32;
+      limit_npd = 32;
+      used_ph = 0;
+      used_pd = 0;
+      used_nph = 0;
+      used_npd = 0;
+      grant_ph = GRANT_PH;
+      grant_pd = GRANT_PD;
+      grant_nph = GRANT_NPH;
+      grant_npd = GRANT_NPD;
+      owed_ph = 0;
+      owed_pd = 0;
+      owed_nph = 0;
+      owed_npd = 0;
+      current = null;
+      beat = 0;
+    endfunction
+
+    function void drive_defaults(bit [7:0] bus, bit [4:0] device);
+      vif.rst_n = 1'b0;
+      vif.rx_data = '0;
+      vif.rx_valid = 1'b0;
+      vif.rx_sop = 1'b0;
+      vif.rx_eop = 1'b0;
+      vif.rx_byte_valid = '0;
+      vif.rx_bar_hit = '0;
+      vif.rx_poison = 1'b0;
+      vif.tx_ready = 1'b0;
+      vif.partner_ph_limit = 12'(GRANT_PH);
+      vif.partner_pd_limit = 16'(GRANT_PD);
+      vif.partner_nph_limit = 12'(GRANT_NPH);
+      vif.partner_npd_limit = 16'(GRANT_NPD);
+      vif.partner_cplh_limit = '0;
+      vif.partner_cpld_limit = '0;
+      vif.partner_infinite = 6'b110000;
+      vif.cfg_bus = bus;
+      vif.cfg_device = device;
+      vif.cfg_bar0_base = bar0;
+      vif.cfg_bar2_base = bar2;
+      vif.cfg_bar4_base = bar4;
+      vif.cfg_mps = 3'd1;
+      vif.cfg_mrrs = 3'd2;
+      vif.cfg_bus_master_en = 1'b1;
+      vif.cfg_msix_en = 1'b1;
+      vif.cfg_msix_mask = 1'b0;
+      vif.err_ready = 1'b0;
+    endfunction
+
+    // TLP builders
+
+    function bit [15:0] own_id();
+      return {vif.cfg_bus, vif.cfg_device, 3'b000};
+    endfunction
+
+    function int draw_length(int max_dws);
+      int pick = stim.range(0, 9);
+      if (pick < 2) return 1;
+      if (pick < 5) return max_dws;
+      return stim.range(1, max_dws);
+    endfunction
+
+    function void add_payload(iso_tlp t, int dws);
+      repeat (dws) t.dw.push_back(stim.next());
+    endfunction
+
+    function iso_tlp memory(bit write, bit [63:0] address, int length, bit [3:0] first_be,
+                            bit [3:0] last_be, bit [2:0] bar_hit);
+      iso_tlp t = new();
+      bit four = address[63:32] != 0;
+      bit td = write && stim.chance(10);
+      t.dw.push_back(header_dw0({1'b0, write, four}, 5'b00000, length, 3'(stim.range(0, 7)),
+                                3'(stim.range(0, 7)), td));
+      t.dw.push_back({requester, tag, last_be, first_be});
+      if (four) t.dw.push_back(address[63:32]);
+      t.dw.push_back({address[31:2], 2'b00});
+      if (write) begin
+        add_payload(t, length);
+        if (td) t.dw.push_back(stim.next());
+        t.ph = 1;
+        t.pd = data_credits(length);
+      end else begin
+        t.nph = 1;
+      end
+      t.bar_hit = bar_hit;
+      tag++;
+      return t;
+    endfunction
+
+    function iso_tlp window_request(bit write, int window, int max_dws);
+      bit [63:0] address;
+      int length = draw_length(max_dws);
+      int page = (window == 0) ? stim.range(0, WINDOW_PAGES - 1)
+                               : 2 * stim.range(0, valid_segments - 1) + stim.range(0, 1);
+      bit [3:0] first_be = (length == 1) ? 4'(stim.range(0, 15)) : 4'(stim.range(1, 15));
+      bit [3:0] last_be = (length == 1) ? 4'h0 : 4'(stim.range(1, 15));
+      address = (window == 0 ? bar2 : bar4) + 64'(page) * 4096 + 64'(4 * stim.range(0, 1024 - length));
+      return memory(write, address, length, first_be, last_be, window == 0 ? 3'b010 : 3'b100);
+    endfunction
+
+    // Beyond the direct window inside its BAR, an invalid segment, or no BAR at all
+    function iso_tlp outside_request(bit write);
+      iso_tlp t;
+      bit [63:0] address;
+      bit [2:0] bar_hit;
+      int length = stim.range(1, 16);
+      case (stim.range(0, 2))
+        0: begin
+          address = bar2 + 64'(stim.range(WINDOW_PAGES, 2 * WINDOW_PAGES - 1)) * 4096;
+          bar_hit = 3'b010;
+        end
+        1: begin
+          address = bar4 + 64'(stim.range(valid_segments, SEGMENTS - 1)) * 8192;
+          bar_hit = 3'b100;
+        end
+        default: begin
+          address = 64'h0000_00C0_0000_0000 + 64'(stim.range(0, 4095)) * 4096;
+          bar_hit = 3'b000;
+        end
+      endcase
+      t = memory(write, address + 64'(4 * stim.range(0, 64)), length,
+                 4'hF, length == 1 ? 4'h0 : 4'hF, bar_hit);
+      return t;
+    endfunction
+
+    function iso_tlp bar0_write(int offset, int dws);
+      iso_tlp t = memory(1'b1, bar0 + 64'(offset), dws, 4'hF, dws == 1 ? 4'h0 : 4'hF, 3'b001);
+      return t;
+    endfunction
+
+    function iso_tlp bar0_read(int offset, int dws);
+      return memory(1'b0, bar0 + 64'(offset), dws, 4'hF, dws == 1 ? 4'h0 : 4'hF, 3'b001);
+    endfunction
+
+    function int register_offset();
+      case (stim.range(0, 7))
+        0: return 'h000;
+        1: return 'h004;
+        2: return 'h008;
+        3: return 'h00C;
+        4: return 'h100 + 4 * stim.range(0, 15);
+        5: return 'h2000 + 4 * stim.range(0, 127);
+        6: return 'h3000 + 4 * stim.range(0, 1);
+        default: return 4 * stim.range(0, 4095);
+      endcase
+    endfunction
+
+    function iso_tlp malformed();
+      iso_tlp t;
+      int length;
+      case (stim.range(0, 7))
+        0: begin
+          // Length differs from the payload present
+          length = stim.range(2, 40);
+          t = window_request(1'b1, 0, 1);
+          t.dw[0][9:0] = 10'(length);
+          t.dw[0][15] = 1'b0;
+          while (t.dw.size() > 3 + (t.dw[0][29] ? 1 : 0)) void'(t.dw.pop_back());
+          add_payload(t, length + (stim.chance(50) ? 1 : -1));
+          t.pd = data_credits(length);
+        end
+        1: begin
+          // 320 bytes, over the port's Max Payload Size
+          t = memory(1'b1, bar2 + 64'(stim.range(0, WINDOW_PAGES - 1)) * 4096, 80, 4'hF, 4'hF,
+                     3'b010);
+        end
+        2: begin
+          // Crosses a 4 KB boundary
+          t = memory(1'b1, bar2 + 64'(stim.range(1, WINDOW_PAGES - 1)) * 4096 - 8, 8, 4'hF, 4'hF,
+                     3'b010);
+        end
+        3: begin
+          // Length 1 with a Last DW BE
+          t = memory(stim.chance(50), bar2 + 64'(4 * stim.range(0, 4095)), 1, 4'hF, 4'h3, 3'b010);
+        end
+        4: begin
+          // A TLP prefix, whose class is unknown
+          t = new();
+          t.dw.push_back({3'b100, 5'(stim.range(0, 31)), 24'(stim.next())});
+          repeat (stim.range(0, 3)) t.dw.push_back(stim.next());
+        end
+        5: begin
+          t = window_request(1'b1, 0, 64);
+          t.hole_in_bv = 1'b1;
+        end
+        6: begin
+          // Only the start beat; the next TLP's start beat ends it
+          t = memory(1'b1, bar2 + 64'(stim.range(0, WINDOW_PAGES - 1)) * 4096, 40, 4'hF, 4'hF,
+                     3'b010);
+          t.truncated = 1'b1;
+        end
+        default: begin
+          // Read with a payload
+          t = window_request(1'b0, 0, 8);
+          add_payload(t, stim.range(1, 4));
+        end
+      endcase
+      return t;
+    endfunction
+
+    function iso_tlp unsupported();
+      iso_tlp t = new();
+      bit [63:0] address = bar2 + 64'(4 * stim.range(0, 4095));
+      case (stim.range(0, 5))
+        0: begin
+          t.dw = '{header_dw0(3'b000, 5'b00010, 1, 0, 0), {requester, tag, 4'h0, 4'hF},
+                   {16'h0000, 16'(4 * stim.range(0, 255))}};
+          t.nph = 1;
+        end
+        1: begin
+          t.dw = '{header_dw0(3'b010, 5'b00010, 1, 0, 0), {requester, tag, 4'h0, 4'hF},
+                   {16'h0000, 16'(4 * stim.range(0, 255))}, stim.next()};
+          t.nph = 1;
+          t.npd = 1;
+        end
+        2: begin
+          t.dw = '{header_dw0(3'b000, 5'b00100, 1, 0, 0), {requester, tag, 4'h0, 4'hF},
+                   {own_id(), 4'h0, 12'(4 * stim.range(0, 63))}};
+          t.nph = 1;
+        end
+        3: begin
+          t.dw = '{header_dw0(3'b000, 5'b00001, 4, 0, 0), {requester, tag, 4'hF, 4'hF},
+                   {address[31:2], 2'b00}};
+          t.nph = 1;
+          t.bar_hit = 3'b010;
+        end
+        4: begin
+          t.dw = '{header_dw0(3'b010, 5'b01100, 1, 0, 0), {requester, tag, 4'h0, 4'hF},
+                   {address[31:3], 3'b000}, stim.next()};
+          t.nph = 1;
+          t.npd = 1;
+          t.bar_hit = 3'b010;
+        end
+        default: begin
+          // Posted write with a translated address
+          t = window_request(1'b1, 0, 16);
+          t.dw[0][11:10] = 2'(stim.range(1, 3));
+        end
+      endcase
+      tag++;
+      return t;
+    endfunction
+
+    function iso_tlp message();
+      iso_tlp t = new();
+      int length = stim.range(1, 4);
+      bit [7:0] code;
+      bit with_data = 1'b0;
+      case (stim.range(0, 3))
+        0: code = 8'h20;
+        1: code = 8'h7F;
+        2: begin
+          code = 8'h7E;
+          with_data = 1'b1;
+        end
+        default: begin
+          code = 8'h7F;
+          with_data = 1'b1;
+        end
+      endcase
+      t.dw = '{header_dw0({1'b0, with_data, 1'b1}, 5'b10100, with_data ? length : 0, 0, 0),
+               {requester, tag, code}, 32'h0000_1AB4, stim.next()};
+      if (with_data) add_payload(t, length);
+      t.ph = 1;
+      t.pd = with_data ? data_credits(length) : 0;
+      tag++;
+      return t;
+    endfunction
+
+    function iso_tlp completion(bit foreign);
+      iso_tlp t = new();
+      int length = stim.range(1, 8);
+      bit with_data = stim.chance(70);
+      bit [2:0] status = with_data ? 3'b000 : (stim.chance(50) ? 3'b001 : 3'b100);
+      bit [15:0] target = foreign ? 16'(stim.next()) : own_id();
+      t.dw = '{header_dw0({1'b0, with_data, 1'b0}, 5'b01010, with_data ? length : 0, 0, 0),
+               {16'h0A00, status, 1'b0, 12'(4 * length)},
+               {target, 8'(stim.next()), 1'b0, 7'(4 * stim.range(0, 31))}};
+      if (with_data) add_payload(t, length);
+      return t;
+    endfunction
+
+    function iso_tlp make(kind_e kind);
+      iso_tlp t;
+      int dws;
+      case (kind)
+        K_WRITE_DIRECT: t = window_request(1'b1, 0, 64);
+        K_WRITE_LUT: t = window_request(1'b1, 1, 64);
+        K_WRITE_OUTSIDE: t = outside_request(1'b1);
+        K_READ_WINDOW: t = window_request(1'b0, stim.range(0, 1), 32);
+        K_READ_OUTSIDE: t = outside_request(1'b0);
+        K_BAR0_WRITE: begin
+          case (stim.range(0, 4))
+            0: t = bar0_write('h004, 1);
+            1: t = bar0_write('h000, stim.range(1, 2));
+            2, 3: t = bar0_write('h2000 + 8 * stim.range(0, 63), stim.range(1, 2));
+            default: t = bar0_write(4 * stim.range(0, 4095), 1);
+          endcase
+        end
+        K_RING: begin
+          t = bar0_write('h008, 1);
+          if (stim.chance(40)) t.dw[t.dw.size()-1] = 32'hFFFF_FFFF;
+        end
+        K_SCRATCH: begin
+          dws = stim.chance(25) ? 2 : 1;
+          t = bar0_write('h100 + 4 * (dws == 2 ? (scratch_next & 14) : scratch_next), dws);
+          scratch_next = (scratch_next + dws) % 16;
+        end
+        K_BAR0_READ: begin
+          dws = stim.chance(30) ? 2 : 1;
+          t = bar0_read(dws == 2 ? (register_offset() & ~7) : register_offset(), dws);
+        end
+        K_BAR0_BAD_SIZE: begin
+          dws = stim.range(2, 4);
+          if (stim.chance(50)) t = bar0_write('h104 + 8 * stim.range(0, 6), dws);
+          else t = bar0_read('h104 + 8 * stim.range(0, 6), dws);
+        end
+        K_MALFORMED: t = malformed();
+        K_POISONED: begin
+          t = window_request(1'b1, stim.range(0, 1), 64);
+          if (stim.chance(50)) t.dw[0][14] = 1'b1;
+          else t.poison_beat = stim.range(0, t.beats() - 1);
+        end
+        K_UNSUPPORTED: t = unsupported();
+        K_MESSAGE: t = message();
+        K_CPL_STALE: t = completion(1'b0);
+        default: t = completion(1'b1);
+      endcase
+      t.kind = kind;
+      return t;
+    endfunction
+
+    function iso_tlp draw();
+      int total = 0;
+      int pick;
+      foreach (weight[k]) total += weight[k];
+      if (total == 0) return null;
+      pick = stim.range(0, total - 1);
+      foreach (weight[k]) begin
+        if (pick < weight[k]) return make(kind_e'(k));
+        pick -= weight[k];
+      end
+      return null;
+    endfunction
+
+    function bit fits(iso_tlp t);
+      return used_ph + t.ph <= limit_ph && used_pd + t.pd <= limit_pd &&
+             used_nph + t.nph <= limit_nph && used_npd + t.npd <= limit_npd;
+    endfunction
+
+    // TX stream: count what the bridge sends and owe it the credits back
+    function void take_tx_beat();
+      bit [31:0] dw0 = vif.tx_data[31:0];
+      bit [4:0] typ = dw0[28:24];
+      int length = dw0[9:0] == 0 ? 1024 : int'(dw0[9:0]);
+      int data = dw0[30] ? data_credits(length) : 0;
+      if (typ == 5'b01010 || typ == 5'b01011) begin
+        received_cpl++;
+        case (vif.tx_data[47:45])
+          3'b000: received_sc++;
+          3'b001: received_ur++;
+          3'b100: received_ca++;
+          default: ;
+        endcase
+      end else if (typ[4:3] == 2'b10 || (typ == 5'b00000 && dw0[30])) begin
+        received_posted++;
+        owed_ph++;
+        owed_pd += data;
+      end else begin
+        received_np++;
+        owed_nph++;
+        owed_npd += data;
+      end
+    endfunction
+
+    function int give(ref int owed, input int most);
+      int amount = owed < most ? owed : most;
+      owed -= amount;
+      return amount;
+    endfunction
+
+    function void return_credits(int cycle);
+      if (return_interval == 0 || cycle % return_interval != 0) return;
+      grant_ph += give(owed_ph, return_headers);
+      grant_pd += give(owed_pd, return_data);
+      grant_nph += give(owed_nph, return_headers);
+      grant_npd += give(owed_npd, return_data);
+    endfunction
+
+    task drive_beat();
+      bit [511:0] data = '0;
+      bit [63:0] valid = '1;
+      int first, count, last_dws;
+      if (current == null) begin
+        vif.rx_valid <= 1'b0;
+        vif.rx_sop <= 1'b0;
+        vif.rx_eop <= 1'b0;
+        vif.rx_byte_valid <= '0;
+        vif.rx_bar_hit <= '0;
+        vif.rx_poison <= 1'b0;
+        return;
+      end
+      first = 16 * beat;
+      count = current.dw.size() - first;
+      if (count > 16) count = 16;
+      for (int i = 0; i < count; i++) data[32*i+:32] = current.dw[first+i];
+      if (beat == current.beats() - 1 && !current.truncated) begin
+        last_dws = count;
+        valid = (last_dws == 16) ? '1 : (64'd1 << (4 * last_dws)) - 1;
+        if (current.hole_in_bv && last_dws > 1) valid[4*(last_dws-2)+:4] = 4'h0;
+      end
+      vif.rx_data <= data;
+      vif.rx_valid <= 1'b1;
+      vif.rx_sop <= beat == 0;
+      vif.rx_eop <= beat == current.beats() - 1 && !current.truncated;
+      vif.rx_byte_valid <= valid;
+      vif.rx_bar_hit <= current.bar_hit;
+      vif.rx_poison <= beat == current.poison_beat;
+    endtask
+
+    // One clock edge. Reads what the port showed in the cycle that ends here.
+    task step(int cycle, bit global_reset_n);
+      bit in_reset = !global_reset_n || port_reset || !vif.rst_n;
+
+      if (in_reset) restart();
+      vif.rst_n <= global_reset_n && !port_reset;
+      vif.partner_ph_limit <= 12'(grant_ph);
+      vif.partner_pd_limit <= 16'(grant_pd);
+      vif.partner_nph_limit <= 12'(grant_nph);
+      vif.partner_npd_limit <= 16'(grant_npd);
+      vif.tx_ready <= ctrl.chance(tx_ready_percent);
+      vif.err_ready <= ctrl.chance(err_ready_percent);
+      if (in_reset) begin
+        drive_beat();
+        return;
+      end
+
+      // Credits the bridge released in that cycle
+      limit_ph += vif.release_ph;
+      limit_pd += vif.release_pd;
+      limit_nph += vif.release_nph;
+      limit_npd += vif.release_npd;
+
+      if (vif.tx_valid && vif.tx_ready && vif.tx_sop) take_tx_beat();
+      if (vif.err_valid && vif.err_ready) errors_taken[vif.err_type]++;
+      return_credits(cycle);
+
+      if (current != null && vif.rx_valid && vif.rx_ready) begin
+        beat++;
+        if (beat == current.beats()) current = null;
+      end
+
+      if (current == null && traffic_on) begin
+        if (pending == null) pending = draw();
+        if (pending != null && !ctrl.chance(gap_percent)) begin
+          if (fits(pending)) begin
+            current = pending;
+            pending = null;
+            beat = 0;
+            used_ph += current.ph;
+            used_pd += current.pd;
+            used_nph += current.nph;
+            used_npd += current.npd;
+            sent[current.kind]++;
+            if (current.ph != 0) sent_posted++;
+          end else begin
+            cycles_stalled++;
+          end
+        end
+      end
+      drive_beat();
+    endtask
+
+    function void report();
+      string line;
+      line = $sformatf("%s: sent", name);
+      foreach (sent[k]) begin
+        kind_e kind = kind_e'(k);
+        if (sent[k] != 0) line = {line, $sformatf(" %s=%0d", kind.name(), sent[k])};
+      end
+      $display("%s", line);
+      $display("%s: received posted=%0d np=%0d cpl=%0d (sc=%0d ur=%0d ca=%0d), credit stalls=%0d",
+               name, received_posted, received_np, received_cpl, received_sc, received_ur,
+               received_ca, cycles_stalled);
+      line = $sformatf("%s: error requests taken", name);
+      foreach (errors_taken[k])
+        if (errors_taken[k] != 0) line = {line, $sformatf(" %0d:%0d", k, errors_taken[k])};
+      $display("%s", line);
+    endfunction
+  endclass
+
+endpackage
