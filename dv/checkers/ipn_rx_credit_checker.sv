@@ -13,6 +13,15 @@ module ipn_rx_credit_checker (
     input wire                             read_release_valid,
     input wire                             rx_posted_valid,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
+    input wire                             rx_posted_has_entry,
+    input wire                             oneway_sender,
+    input wire                             pacer_stop,
+    input wire [       `IPN_REL_HDR_W-1:0] pacer_header_credits,
+    input wire [      `IPN_REL_DATA_W-1:0] pacer_data_credits,
+    input wire [                     15:0] pacer_interval,
+    input wire                             exit_ready,
+    input wire [      `IPN_HDR_CRED_W-1:0] owed_headers_reg,
+    input wire [     `IPN_DATA_CRED_W-1:0] owed_data_reg,
     input wire [       `IPN_REL_HDR_W-1:0] rx_release_ph,
     input wire [      `IPN_REL_DATA_W-1:0] rx_release_pd,
     input wire [       `IPN_REL_HDR_W-1:0] rx_release_nph,
@@ -25,46 +34,246 @@ module ipn_rx_credit_checker (
     input wire [     `IPN_DATA_CRED_W-1:0] rx_init_cpld
 );
 
+  localparam longint RelHdrMax = (longint'(1) << `IPN_REL_HDR_W) - 1;
+  localparam longint RelDataMax = (longint'(1) << `IPN_REL_DATA_W) - 1;
+
   int failures = 0;
 
-  // Posted credits taken in and given back since the port left reset
-  longint posted_headers_received;
-  longint posted_data_received;
-  longint posted_headers_released;
-  longint posted_data_released;
+  function automatic longint smaller(longint a, longint b);
+    return (a < b) ? a : b;
+  endfunction
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      posted_headers_received <= 0;
-      posted_data_received    <= 0;
-      posted_headers_released <= 0;
-      posted_data_released    <= 0;
+  function automatic longint clamped(longint value, longint most);
+    return (value < 0) ? 0 : smaller(value, most);
+  endfunction
+
+  // Posted credits of this cycle
+  longint received_headers;
+  longint received_data;
+  longint entry_headers;
+  longint entry_data;
+  longint queue_headers;
+  longint queue_data;
+
+  always_comb begin
+    received_headers = rx_posted_valid ? 1 : 0;
+    received_data = rx_posted_valid ? longint'(rx_posted_data_credits) : 0;
+    entry_headers = (rx_posted_valid && rx_posted_has_entry) ? 1 : 0;
+    entry_data = (rx_posted_valid && rx_posted_has_entry) ? longint'(rx_posted_data_credits) : 0;
+    queue_headers = posted_release_valid ? longint'(posted_release_ph) : 0;
+    queue_data = posted_release_valid ? longint'(posted_release_pd) : 0;
+  end
+
+  // Sums since the port left reset, up to the previous cycle
+  longint received_headers_sum;
+  longint received_data_sum;
+  longint released_headers_sum;
+  longint released_data_sum;
+  longint entry_headers_sum;
+  longint entry_data_sum;
+  longint queue_headers_sum;
+  longint queue_data_sum;
+
+  // Owed and queued as this cycle decides. The release on the outputs now is already spent.
+  longint owed_headers;
+  longint owed_data;
+  longint queued_headers;
+  longint queued_data;
+
+  always_comb begin
+    owed_headers   = received_headers_sum - released_headers_sum - longint'(rx_release_ph);
+    owed_data      = received_data_sum - released_data_sum - longint'(rx_release_pd);
+    queued_headers = entry_headers_sum - queue_headers_sum;
+    queued_data    = entry_data_sum - queue_data_sum;
+  end
+
+  // Pacer: an interval of 0 counts as 1, and a start or a resume waits a whole interval
+  int unsigned pacer_count;
+  logic        pacer_run;
+  logic        pacer_fire;
+
+  assign pacer_run  = oneway_sender && !pacer_stop;
+  assign pacer_fire = pacer_run && (pacer_count >= ((pacer_interval == 0) ? 1 : pacer_interval));
+
+  // Exit: owed less queued, then what the fields could not carry. Below zero it holds back
+  // the queue's releases.
+  logic   sender_before;
+  logic   exit_start;
+  longint exit_left_headers;
+  longint exit_left_data;
+  longint exit_headers;
+  longint exit_data;
+  logic   exit_covered;
+
+  assign exit_start = sender_before && !oneway_sender;
+  assign exit_covered = (owed_headers >= queued_headers) && (owed_data >= queued_data);
+
+  always_comb begin
+    if (!exit_start) begin
+      exit_headers = exit_left_headers;
+      exit_data    = exit_left_data;
     end else begin
-      posted_headers_received <= posted_headers_received + (rx_posted_valid ? 1 : 0);
-      posted_data_received <= posted_data_received +
-          (rx_posted_valid ? longint'(rx_posted_data_credits) : 0);
-      posted_headers_released <= posted_headers_released + longint'(rx_release_ph);
-      posted_data_released <= posted_data_released + longint'(rx_release_pd);
+      exit_headers = owed_headers - queued_headers;
+      exit_data    = owed_data - queued_data;
     end
   end
 
-  // Never more posted credits back than TLPs received
-  a_posted_headers_bound:
-  assert property (@(posedge clk) disable iff (!rst_n)
-      posted_headers_released <= posted_headers_received)
-  else begin
-    failures++;
-    $error("a_posted_headers_bound");
-  end
-  a_posted_data_bound:
-  assert property (@(posedge clk) disable iff (!rst_n)
-      posted_data_released <= posted_data_received)
-  else begin
-    failures++;
-    $error("a_posted_data_bound");
+  // Release due in the next cycle
+  longint due_headers;
+  longint due_data;
+
+  always_comb begin
+    if (!oneway_sender) begin
+      due_headers = clamped(queue_headers + exit_headers, RelHdrMax);
+      due_data    = clamped(queue_data + exit_data, RelDataMax);
+    end else if (pacer_fire) begin
+      due_headers = smaller(longint'(pacer_header_credits), owed_headers);
+      due_data    = smaller(longint'(pacer_data_credits), owed_data);
+    end else begin
+      due_headers = 0;
+      due_data    = 0;
+    end
   end
 
-  // Releases are quiet in reset and follow their inputs by one cycle
+  // What the previous cycle decided
+  logic   decided;
+  logic   decided_sender;
+  logic   decided_fire;
+  logic   decided_exit;
+  longint decided_headers;
+  longint decided_data;
+  longint decided_owed_headers;
+  longint decided_owed_data;
+  longint decided_pacer_headers;
+  longint decided_pacer_data;
+  longint decided_lump_headers;
+  longint decided_lump_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      received_headers_sum <= 0;
+      received_data_sum    <= 0;
+      released_headers_sum <= 0;
+      released_data_sum    <= 0;
+      entry_headers_sum    <= 0;
+      entry_data_sum       <= 0;
+      queue_headers_sum    <= 0;
+      queue_data_sum       <= 0;
+      pacer_count          <= 1;
+      sender_before        <= 1'b0;
+      exit_left_headers    <= 0;
+      exit_left_data       <= 0;
+      decided              <= 1'b0;
+    end else begin
+      received_headers_sum <= received_headers_sum + received_headers;
+      received_data_sum    <= received_data_sum + received_data;
+      released_headers_sum <= released_headers_sum + longint'(rx_release_ph);
+      released_data_sum    <= released_data_sum + longint'(rx_release_pd);
+      entry_headers_sum    <= entry_headers_sum + entry_headers;
+      entry_data_sum       <= entry_data_sum + entry_data;
+      queue_headers_sum    <= queue_headers_sum + queue_headers;
+      queue_data_sum       <= queue_data_sum + queue_data;
+      pacer_count          <= (!pacer_run || pacer_fire) ? 1 : pacer_count + 1;
+      sender_before        <= oneway_sender;
+      exit_left_headers    <= oneway_sender ? 0 : queue_headers + exit_headers - due_headers;
+      exit_left_data       <= oneway_sender ? 0 : queue_data + exit_data - due_data;
+      decided              <= 1'b1;
+    end
+    decided_sender        <= oneway_sender;
+    decided_fire          <= pacer_fire;
+    decided_exit          <= exit_start;
+    decided_headers       <= due_headers;
+    decided_data          <= due_data;
+    decided_owed_headers  <= owed_headers;
+    decided_owed_data     <= owed_data;
+    decided_pacer_headers <= longint'(pacer_header_credits);
+    decided_pacer_data    <= longint'(pacer_data_credits);
+    decided_lump_headers  <= queue_headers + owed_headers - queued_headers;
+    decided_lump_data     <= queue_data + owed_data - queued_data;
+  end
+
+  // Owed never wraps below zero, and the design's count agrees
+  a_owed_not_negative:
+  assert property (@(posedge clk) disable iff (!rst_n) owed_headers >= 0 && owed_data >= 0)
+  else begin
+    failures++;
+    $error("a_owed_not_negative: owed %0d headers, %0d data", owed_headers, owed_data);
+  end
+  a_owed_count:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owed_headers_reg == owed_headers[`IPN_HDR_CRED_W-1:0] &&
+      owed_data_reg == owed_data[`IPN_DATA_CRED_W-1:0])
+  else begin
+    failures++;
+    $error("a_owed_count: design owes %0d/%0d, checker %0d/%0d", owed_headers_reg, owed_data_reg,
+           owed_headers, owed_data);
+  end
+
+  // Input contract: the queue gives back only what this port's records hold
+  a_queue_holds_release:
+  assert property (@(posedge clk) disable iff (!rst_n) queued_headers >= 0 && queued_data >= 0)
+  else begin
+    failures++;
+    $error("a_queue_holds_release");
+  end
+
+  // While the sender's pacer runs or is stopped, nothing but a pacer grant is released
+  a_sender_quiet_between_grants:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decided && decided_sender && !decided_fire |-> rx_release_ph == 0 && rx_release_pd == 0)
+  else begin
+    failures++;
+    $error("a_sender_quiet_between_grants: %0d/%0d released", rx_release_ph, rx_release_pd);
+  end
+  a_grant_bounds:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decided && decided_fire |->
+      rx_release_ph <= decided_pacer_headers && rx_release_ph <= decided_owed_headers &&
+      rx_release_pd <= decided_pacer_data && rx_release_pd <= decided_owed_data)
+  else begin
+    failures++;
+    $error("a_grant_bounds");
+  end
+  a_grant_amount:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decided && decided_sender |->
+      rx_release_ph == decided_headers && rx_release_pd == decided_data)
+  else begin
+    failures++;
+    $error("a_grant_amount: %0d/%0d released, %0d/%0d due", rx_release_ph, rx_release_pd,
+           decided_headers, decided_data);
+  end
+
+  // Out of the mode the queue's releases pass, and the exit returns owed less queued
+  a_exit_release:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decided && decided_exit |->
+      rx_release_ph == clamped(decided_lump_headers, RelHdrMax) &&
+      rx_release_pd == clamped(decided_lump_data, RelDataMax))
+  else begin
+    failures++;
+    $error("a_exit_release: %0d/%0d released, %0d/%0d owed beyond the queue", rx_release_ph,
+           rx_release_pd, decided_lump_headers, decided_lump_data);
+  end
+  a_release_out_of_mode:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decided && !decided_sender |->
+      rx_release_ph == decided_headers && rx_release_pd == decided_data)
+  else begin
+    failures++;
+    $error("a_release_out_of_mode: %0d/%0d released, %0d/%0d due", rx_release_ph, rx_release_pd,
+           decided_headers, decided_data);
+  end
+
+  a_exit_ready:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exit_ready == (!oneway_sender || exit_covered))
+  else begin
+    failures++;
+    $error("a_exit_ready");
+  end
+
+  // Releases are quiet in reset
   a_zero_in_reset:
   assert property (@(posedge clk)
       !rst_n |=> rx_release_ph == 0 && rx_release_pd == 0 && rx_release_nph == 0 &&
@@ -72,14 +281,6 @@ module ipn_rx_credit_checker (
   else begin
     failures++;
     $error("a_zero_in_reset");
-  end
-  a_posted_follows:
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |=> rx_release_ph == ($past(posted_release_valid) ? $past(posted_release_ph) : 0) &&
-      rx_release_pd == ($past(posted_release_valid) ? $past(posted_release_pd) : 0))
-  else begin
-    failures++;
-    $error("a_posted_follows");
   end
   a_np_follows:
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -124,6 +325,15 @@ bind ipn_rx_credit ipn_rx_credit_checker u_checker (
     .read_release_valid     (read_release_valid),
     .rx_posted_valid        (rx_posted_valid),
     .rx_posted_data_credits (rx_posted_data_credits),
+    .rx_posted_has_entry    (rx_posted_has_entry),
+    .oneway_sender          (oneway_sender),
+    .pacer_stop             (pacer_stop),
+    .pacer_header_credits   (pacer_header_credits),
+    .pacer_data_credits     (pacer_data_credits),
+    .pacer_interval         (pacer_interval),
+    .exit_ready             (exit_ready),
+    .owed_headers_reg       (owed_headers_reg),
+    .owed_data_reg          (owed_data_reg),
     .rx_release_ph          (rx_release_ph),
     .rx_release_pd          (rx_release_pd),
     .rx_release_nph         (rx_release_nph),

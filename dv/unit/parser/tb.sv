@@ -169,6 +169,7 @@ module tb;
   wire [          `IPN_BV_W-1:0] cpl_beat_byte_valid;
   wire                            rx_posted_valid;
   wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits;
+  wire                            rx_posted_has_entry;
 
   ipn_rx_parser dut (
       .clk                   (clk),
@@ -224,7 +225,8 @@ module tb;
       .cpl_beat_data         (cpl_beat_data),
       .cpl_beat_byte_valid   (cpl_beat_byte_valid),
       .rx_posted_valid       (rx_posted_valid),
-      .rx_posted_data_credits(rx_posted_data_credits)
+      .rx_posted_data_credits(rx_posted_data_credits),
+      .rx_posted_has_entry   (rx_posted_has_entry)
   );
 
   // Credit unit, fed with the releases of the records the testbench retires
@@ -255,6 +257,13 @@ module tb;
       .read_release_valid     (1'b0),
       .rx_posted_valid        (rx_posted_valid),
       .rx_posted_data_credits (rx_posted_data_credits),
+      .rx_posted_has_entry    (rx_posted_has_entry),
+      .oneway_sender          (1'b0),
+      .pacer_stop             (1'b0),
+      .pacer_header_credits   (8'd0),
+      .pacer_data_credits     (12'd0),
+      .pacer_interval         (16'd0),
+      .exit_ready             (),
       .rx_release_ph          (rx_release_ph),
       .rx_release_pd          (rx_release_pd),
       .rx_release_nph         (rx_release_nph),
