@@ -62,9 +62,7 @@ module ipn_xlate #(
     input wire [2*`IPN_SECURE_RANGES*`IPN_PAGE_W-1:0] secure_range_limit,
     input wire                                        lock,
     input wire                                        containment,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire                                        posted_filter,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // segment table of the lookup-table window, read in the cycle after the request
     output wire                         seg_lookup_en,
@@ -289,6 +287,16 @@ module ipn_xlate #(
   assign seg_lookup_en = req_valid;
   assign seg_lookup_addr = {live_epoch, entry_segment};
 
+  // One-way roles
+  // While a commit enters the mode, the coming receiver's posted requests are already
+  // decided as the receiver's, by the filter sampled here with the live mode.
+  wire entry_oneway_sender;
+  wire entry_oneway_receiver;
+
+  assign entry_oneway_sender = entry_oneway_enable && (entry_oneway_dir == SideBit[0]);
+  assign entry_oneway_receiver = (entry_oneway_enable && (entry_oneway_dir != SideBit[0])) ||
+      (posted_filter && req_posted);
+
   wire [FlagsWidth-1:0] entry_flags;
 
   assign entry_flags = {
@@ -304,8 +312,8 @@ module ipn_xlate #(
     entry_window_hit,
     entry_allow_posted,
     entry_allow_np,
-    entry_oneway_enable && (entry_oneway_dir == SideBit[0]),
-    entry_oneway_enable && (entry_oneway_dir != SideBit[0])
+    entry_oneway_sender,
+    entry_oneway_receiver
   };
 
   reg                       look_valid_reg;
@@ -545,7 +553,7 @@ module ipn_xlate #(
     decision_forwarded = 1'b0;
     decision_read_forward = 1'b0;
 
-    if (check_overflow) begin
+    if (check_overflow && !check_oneway_sender) begin
       decision_err_type = `IPN_ERR_RECEIVER_OVERFLOW;
       decision_reason   = `IPN_REASON_OVERFLOW;
     end else if (check_malformed) begin
@@ -607,6 +615,14 @@ module ipn_xlate #(
     end else begin
       decision_err_type = `IPN_ERR_UNSUPPORTED;
       decision_reason   = `IPN_REASON_NO_READ_PATH;
+    end
+
+    // The sender's TLP without an entry is decided as with room, and only what would have
+    // been queued is dropped. The error unit counts the drop on the receiving port.
+    if (check_overflow && (decision_rec_kind != `IPN_PREC_SKIP)) begin
+      decision_err_type  = `IPN_ERR_NONE;
+      decision_reason    = `IPN_REASON_OVERFLOW;
+      decision_forwarded = 1'b0;
     end
   end
 

@@ -16,6 +16,10 @@ module ipn_xlate_checker #(
     input logic [      `IPN_SEQ_W-1:0] req_seq,
     input logic [      `IPN_RID_W-1:0] req_requester_id,
     input logic [      `IPN_TAG_W-1:0] req_tag,
+    input logic                        live_epoch,
+    input logic [                 1:0] oneway_enable,
+    input logic [                 1:0] oneway_dir,
+    input logic                        posted_filter,
     input logic                        rec_wr_valid,
     input logic [      `IPN_SEQ_W-1:0] rec_wr_seq,
     input logic [`IPN_PREC_KIND_W-1:0] rec_wr_kind,
@@ -36,6 +40,15 @@ module ipn_xlate_checker #(
 );
 
   localparam integer Latency = 4;
+  localparam integer SideBit = SIDE % 2;
+
+  // One-way roles as a record samples them on entry
+  logic entry_sender;
+  logic entry_receiver_live;
+
+  assign entry_sender = oneway_enable[live_epoch] && (oneway_dir[live_epoch] == SideBit[0]);
+  assign entry_receiver_live = oneway_enable[live_epoch] &&
+      (oneway_dir[live_epoch] != SideBit[0]);
 
   // Input contract
   a_no_completion_kind :
@@ -67,7 +80,17 @@ module ipn_xlate_checker #(
 
   a_record_for_every_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_valid && ev_posted |-> rec_wr_valid == (ev_reason != `IPN_REASON_OVERFLOW));
+      ev_valid && ev_posted |-> rec_wr_valid == $past(req_has_entry, Latency));
+
+  a_no_record_without_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_wr_valid |-> $past(req_valid && req_posted && req_has_entry, Latency));
+
+  // The receiver, live or filtered during entry, queues nothing toward the sender
+  a_receiver_queues_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_wr_valid && $past(entry_receiver_live || posted_filter, Latency) |->
+      rec_wr_kind == `IPN_PREC_SKIP);
 
   a_record_seq :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid |-> rec_wr_seq == $past(
@@ -89,10 +112,13 @@ module ipn_xlate_checker #(
       req_kind, Latency
   ) != `IPN_KIND_RESERVED) |-> np_valid);
 
+  // A sender's register write without an entry still executes, a ring of it as an overflow drop
   a_register_write_is_posted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_wr_valid |-> rec_wr_valid && (rec_wr_kind != `IPN_PREC_FORWARD) &&
-      (ev_err_type == `IPN_ERR_NONE) && (ev_reason == `IPN_REASON_NONE));
+      reg_wr_valid |-> ev_valid && ev_posted && (ev_err_type == `IPN_ERR_NONE) &&
+      (rec_wr_valid ? (rec_wr_kind != `IPN_PREC_FORWARD) && (ev_reason == `IPN_REASON_NONE) :
+       $past(entry_sender, Latency) &&
+       (ev_reason inside {`IPN_REASON_NONE, `IPN_REASON_OVERFLOW})));
 
   // Decisions this build can take
   a_np_action_legal :
@@ -142,10 +168,17 @@ module ipn_xlate_checker #(
           `IPN_ERR_COMPLETER_ABORT, `IPN_ERR_RECEIVER_OVERFLOW, `IPN_ERR_MALFORMED,
           `IPN_ERR_UNSUPPORTED});
 
+  // Overflow is a receiver overflow, except on the one-way sender where it is a silent drop
   a_overflow_posted :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_valid && (ev_reason == `IPN_REASON_OVERFLOW) |->
-      ev_posted && (ev_err_type == `IPN_ERR_RECEIVER_OVERFLOW));
+      ev_posted && !rec_wr_valid && !ev_forwarded && !$past(req_has_entry, Latency) &&
+      (ev_err_type == ($past(entry_sender, Latency) ? `IPN_ERR_NONE :
+                                                       `IPN_ERR_RECEIVER_OVERFLOW)));
+
+  a_sender_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_valid && $past(entry_sender, Latency) |-> ev_err_type != `IPN_ERR_RECEIVER_OVERFLOW);
 
   // Secure ranges guard host-to-secure traffic only
   if (SIDE != 0) begin : g_secure_side
@@ -182,6 +215,10 @@ bind ipn_xlate ipn_xlate_checker #(
     .req_seq         (req_seq),
     .req_requester_id(req_requester_id),
     .req_tag         (req_tag),
+    .live_epoch      (live_epoch),
+    .oneway_enable   (oneway_enable),
+    .oneway_dir      (oneway_dir),
+    .posted_filter   (posted_filter),
     .rec_wr_valid    (rec_wr_valid),
     .rec_wr_seq      (rec_wr_seq),
     .rec_wr_kind     (rec_wr_kind),

@@ -141,6 +141,7 @@ module xlate_harness #(
   bank_t  [1:0] bank;
   logic         lock;
   logic         containment;
+  logic         posted_filter;
   logic [63:0]  bar2_base;
   logic [63:0]  bar4_base;
   logic         dest_in_reset;
@@ -297,6 +298,7 @@ module xlate_harness #(
       .secure_range_limit (range_limit),
       .lock               (lock),
       .containment        (containment),
+      .posted_filter      (posted_filter),
       .cfg_bar2_base      (bar2_base),
       .cfg_bar4_base      (bar4_base),
       .dest_in_reset      (dest_in_reset),
@@ -411,7 +413,7 @@ module xlate_harness #(
     return size >= 20 && size <= 36;
   endfunction
 
-  function automatic outcome_t decide(request_t r, bank_t b, logic epoch);
+  function automatic outcome_t decide_table(request_t r, bank_t b, logic epoch, logic filter);
     outcome_t o;
     bit forwardable;
     bit sender;
@@ -430,7 +432,11 @@ module xlate_harness #(
     o.np_valid = !r.posted && (r.kind != `IPN_KIND_RESERVED);
     o.np_action = `IPN_NP_UR;
 
-    if (r.posted && !r.has_entry) begin
+    // The entry filter makes posted requests those of the receiver before the mode is live
+    sender   = b.oneway_enable && (b.oneway_dir == SIDE[0]);
+    receiver = (b.oneway_enable && (b.oneway_dir != SIDE[0])) || (filter && r.posted);
+
+    if (r.posted && !r.has_entry && !sender) begin
       o.err_type = `IPN_ERR_RECEIVER_OVERFLOW;
       o.reason   = `IPN_REASON_OVERFLOW;
       return o;
@@ -455,9 +461,6 @@ module xlate_harness #(
       end
       return o;
     end
-
-    sender   = b.oneway_enable && (b.oneway_dir == SIDE[0]);
-    receiver = b.oneway_enable && (b.oneway_dir != SIDE[0]);
 
     if (r.posted && r.bar_hit[0] && receiver && reaches_peer(r)) begin
       o.reason = `IPN_REASON_ONEWAY_RECEIVER_BAR0;
@@ -568,6 +571,22 @@ module xlate_harness #(
     return o;
   endfunction
 
+  // On the one-way sender a posted TLP without an entry is decided by the table. What would
+  // have been queued (a forward or a ring) is an overflow drop, everything else stands.
+  function automatic outcome_t decide(request_t r, bank_t b, logic epoch, logic filter);
+    outcome_t o;
+    bit sender;
+    o = decide_table(r, b, epoch, filter);
+    sender = b.oneway_enable && (b.oneway_dir == SIDE[0]);
+    if (sender && r.posted && !r.has_entry && o.rec_kind != `IPN_PREC_SKIP) begin
+      o.err_type  = `IPN_ERR_NONE;
+      o.reason    = `IPN_REASON_OVERFLOW;
+      o.forwarded = 0;
+      o.rec_kind  = `IPN_PREC_SKIP;
+    end
+    return o;
+  endfunction
+
   // Byte count and lower address of a completion without data, by walking the bytes
   function automatic completion_t expected_completion(decision_t d);
     completion_t c;
@@ -625,6 +644,7 @@ module xlate_harness #(
       `IPN_KIND_MSG_VENDOR1, `IPN_KIND_RESERVED, `IPN_KIND_MWR};
 
   logic [63:0] bar0_base;
+  int          miss_percent;
 
   function automatic request_t random_request(bit want_posted, bit want_np, bit bar0_request);
     request_t r;
@@ -649,7 +669,7 @@ module xlate_harness #(
     if (bar0_request && r.kind != `IPN_KIND_MWR) r.kind = `IPN_KIND_MRD;
 
     r.posted = r.kind inside {`IPN_KIND_MWR, `IPN_KIND_MSG, `IPN_KIND_MSG_VENDOR1};
-    r.has_entry = r.posted && !chance(4);
+    r.has_entry = r.posted && !chance(miss_percent);
     r.malformed = chance(4) || r.kind == `IPN_KIND_RESERVED;
     r.poisoned = chance(5);
     r.at = chance(92) ? 2'b00 : 2'($urandom % 3 + 1);
@@ -807,7 +827,35 @@ module xlate_harness #(
   int              lut_forwarded;
   int              cycle;
   int              completion_cycles[$];
+  int              filter_bar0_drops;
+  int              filter_window_drops;
+  int              filter_np_decisions;
+  int              overflow_forward_drops;
+  int              overflow_ring_drops;
+  int              overflow_register_writes;
+  int              overflow_malformed;
+  int              overflow_reported;
   logic [31:0]     register_salt;
+
+  // Cases of the entry filter and of the sender without queue room
+  function automatic void count_oneway_cases(request_t r, bank_t b, outcome_t o);
+    bit live_receiver = b.oneway_enable && (b.oneway_dir != SIDE[0]);
+    bit sender = b.oneway_enable && (b.oneway_dir == SIDE[0]);
+    if (posted_filter && !live_receiver) begin
+      if (r.posted && o.reason == `IPN_REASON_ONEWAY_RECEIVER_BAR0) filter_bar0_drops++;
+      if (r.posted && o.reason == `IPN_REASON_ONEWAY_OR_CONTAINED && !containment)
+        filter_window_drops++;
+      if (!r.posted && (o.np_action == `IPN_NP_FORWARD || o.np_action == `IPN_NP_BAR0_READ))
+        filter_np_decisions++;
+    end
+    if (sender && r.posted && !r.has_entry) begin
+      if (o.reason == `IPN_REASON_OVERFLOW && o.reg_valid) overflow_ring_drops++;
+      else if (o.reason == `IPN_REASON_OVERFLOW) overflow_forward_drops++;
+      else if (o.reg_valid) overflow_register_writes++;
+      else if (o.reason == `IPN_REASON_MALFORMED) overflow_malformed++;
+      else if (o.err_type != `IPN_ERR_NONE) overflow_reported++;
+    end
+  endfunction
 
   task automatic fail(string text);
     errors++;
@@ -844,7 +892,8 @@ module xlate_harness #(
         outcome_t o;
         bank_t b;
         b = bank[live_epoch];
-        o = decide(req, b, live_epoch);
+        o = decide(req, b, live_epoch, posted_filter);
+        count_oneway_cases(req, b, o);
         expected_events.push_back('{o.err_type, o.reason, req.posted, o.forwarded, req.header,
                                     live_epoch});
         if (o.rec_valid) begin
@@ -1005,6 +1054,7 @@ module xlate_harness #(
   int  send_percent;
   int  ready_percent;
   int  posted_only;
+  int  filter_percent;
   bit  bar0_only;
   bit  sending;
   bit  send_next;
@@ -1020,6 +1070,7 @@ module xlate_harness #(
     end
     return_arrival_count <= return_arrival_count + 8'(chance(30));
     oneway_sender <= chance(20);
+    posted_filter <= chance(filter_percent);
     if (chance(10)) live_epoch <= ~live_epoch;
     cpl_ready <= chance(ready_percent);
 
@@ -1120,6 +1171,9 @@ module xlate_harness #(
     send_percent = 0;
     ready_percent = 100;
     posted_only = 0;
+    filter_percent = 0;
+    miss_percent = 4;
+    posted_filter = 0;
     bar0_only = 0;
     burst_remaining = 0;
     req_valid = 0;
@@ -1146,8 +1200,21 @@ module xlate_harness #(
       ready_percent = (phase % 5 == 1) ? 0 : (phase % 5 == 2) ? 100 : 20 + $urandom % 80;
       posted_only = (phase % 7 == 3);
       bar0_only = (phase % 6 == 5);
+      filter_percent = (phase % 5 == 3) ? 100 : (phase % 5 == 4) ? 30 : 0;
+      miss_percent = (phase % 8 == 6) ? 50 : 4;
+      // Sender phases with a full queue toward the receiver, every other one BAR0 writes only
+      if (phase % 16 == 14) begin
+        posted_only = 1;
+        bar0_only   = 1;
+      end
+      if (phase % 8 == 6) begin
+        bank[0].oneway_enable = 1;
+        bank[1].oneway_enable = 1;
+        bank[0].oneway_dir = SIDE[0];
+        bank[1].oneway_dir = SIDE[0];
+      end
       // BAR0 phases run in one-way mode, half of them on the receiving side
-      if (bar0_only) begin
+      if (bar0_only && phase % 8 != 6) begin
         bank[0].oneway_enable = 1;
         bank[1].oneway_enable = 1;
         bank[0].oneway_dir = (phase % 4 == 1);
@@ -1189,6 +1256,19 @@ module xlate_harness #(
     if (kind_seen[`IPN_PREC_FORWARD] == 0 || kind_seen[`IPN_PREC_SKIP] == 0)
       fail("posted record kinds missing");
     if (DOORBELL_EN != 0 && kind_seen[`IPN_PREC_DOORBELL] == 0) fail("no doorbell record");
+    if (filter_bar0_drops == 0 || filter_window_drops == 0 || filter_np_decisions == 0)
+      fail($sformatf("entry filter: %0d BAR0 drops, %0d window drops, %0d non-posted decisions",
+                     filter_bar0_drops, filter_window_drops, filter_np_decisions));
+    if (overflow_forward_drops == 0 || overflow_register_writes == 0 || overflow_malformed == 0 ||
+        overflow_reported == 0 || (DOORBELL_EN != 0 && overflow_ring_drops == 0))
+      fail($sformatf("sender without room: %0d forwards, %0d rings dropped, %0d register writes, %0d malformed, %0d reported",
+                     overflow_forward_drops, overflow_ring_drops, overflow_register_writes,
+                     overflow_malformed, overflow_reported));
+    $display("side %0d: entry filter %0d BAR0 drops, %0d window drops, %0d non-posted decisions",
+             SIDE, filter_bar0_drops, filter_window_drops, filter_np_decisions);
+    $display("side %0d: sender without room %0d forwards and %0d rings dropped, %0d register writes, %0d malformed, %0d reported",
+             SIDE, overflow_forward_drops, overflow_ring_drops, overflow_register_writes,
+             overflow_malformed, overflow_reported);
     if (cas_seen == 0) fail("no CAS request");
     if (LUT_WINDOW_EN != 0 &&
         (lut_hits == 0 || lut_invalid == 0 || lut_forwarded == 0 || seg_lookups == 0))
