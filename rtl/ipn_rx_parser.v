@@ -299,6 +299,7 @@ module ipn_rx_parser (
   wire cur_with_data = beat_start ? with_data : ctx_with_data_reg;
   wire cur_cpl = beat_start ? new_cpl : ctx_cpl_reg;
   wire cur_entry = beat_start ? new_entry : ctx_entry_reg;
+  wire cur_posted = beat_start ? new_posted : ctx_posted_reg;
   wire [`IPN_PQ_ROW_W-1:0] cur_row = beat_start ? alloc_row : ctx_row_reg;
   wire [`IPN_MAX_ROWS_W-1:0] cur_rows = beat_start ? new_rows : ctx_rows_reg;
   wire [IdWidth-1:0] cur_id = beat_start ? id_reg : ctx_id_reg;
@@ -327,60 +328,75 @@ module ipn_rx_parser (
   // Row A closes the row held in the carry, row B is the last row of an ending TLP. Every
   // allocated row is written once, even where a short malformed TLP left it without data,
   // because nobody reads the rows of a malformed TLP.
-  wire row_a_valid = (truncate | beat_cont) & ctx_entry_reg & (ctx_index_reg < ctx_rows_reg);
+  // The rows of a posted TLP without an entry take their write slots too, with the write
+  // itself suppressed. Its record then leaves on the same cycle as with room, so that a
+  // one-way sender's register writes and error reports never move with the receiver's
+  // credits.
+  wire row_a_valid = (truncate | beat_cont) & ctx_posted_reg & (ctx_index_reg < ctx_rows_reg);
   wire [`IPN_PQ_ROW_W-1:0] row_a_row = ctx_row_reg + {{IndexPad{1'b0}}, ctx_index_reg};
   wire [`IPN_DATA_W-1:0] row_a_data = full_row;
   wire [IdWidth-1:0] row_a_id = ctx_id_reg;
-  wire row_b_valid = beat_end & cur_entry & (tail_index < cur_rows);
+  wire row_b_valid = beat_end & cur_posted & (tail_index < cur_rows);
   wire [`IPN_PQ_ROW_W-1:0] row_b_row = cur_row + {{IndexPad{1'b0}}, tail_index};
 
   // Row write port and spare row
   reg wr_valid_reg;
+  reg wr_entry_reg;
   reg [`IPN_PQ_ROW_W-1:0] wr_row_reg;
   reg [`IPN_DATA_W-1:0] wr_data_reg;
   reg spare_valid_reg;
+  reg spare_entry_reg;
   reg [`IPN_PQ_ROW_W-1:0] spare_row_reg;
   reg [`IPN_DATA_W-1:0] spare_data_reg;
   reg [IdWidth-1:0] spare_id_reg;
   reg wr_valid_next;
+  reg wr_entry_next;
   reg [`IPN_PQ_ROW_W-1:0] wr_row_next;
   reg [`IPN_DATA_W-1:0] wr_data_next;
   reg spare_valid_next;
+  reg spare_entry_next;
   reg [`IPN_PQ_ROW_W-1:0] spare_row_next;
   reg [`IPN_DATA_W-1:0] spare_data_next;
   reg [IdWidth-1:0] spare_id_next;
 
   always @(*) begin
     wr_valid_next    = 1'b1;
+    wr_entry_next    = spare_entry_reg;
     wr_row_next      = spare_row_reg;
     wr_data_next     = spare_data_reg;
     spare_valid_next = 1'b0;
+    spare_entry_next = spare_entry_reg;
     spare_row_next   = spare_row_reg;
     spare_data_next  = spare_data_reg;
     spare_id_next    = spare_id_reg;
     if (spare_valid_reg) begin
       if (row_a_valid) begin
         spare_valid_next = 1'b1;
+        spare_entry_next = ctx_entry_reg;
         spare_row_next   = row_a_row;
         spare_data_next  = row_a_data;
         spare_id_next    = row_a_id;
       end else if (row_b_valid) begin
         spare_valid_next = 1'b1;
+        spare_entry_next = cur_entry;
         spare_row_next   = row_b_row;
         spare_data_next  = tail_row;
         spare_id_next    = cur_id;
       end
     end else if (row_a_valid) begin
-      wr_row_next  = row_a_row;
-      wr_data_next = row_a_data;
+      wr_entry_next = ctx_entry_reg;
+      wr_row_next   = row_a_row;
+      wr_data_next  = row_a_data;
       if (row_b_valid) begin
         spare_valid_next = 1'b1;
+        spare_entry_next = cur_entry;
         spare_row_next   = row_b_row;
         spare_data_next  = tail_row;
         spare_id_next    = cur_id;
       end
     end else begin
       wr_valid_next = row_b_valid;
+      wr_entry_next = cur_entry;
       wr_row_next   = row_b_row;
       wr_data_next  = tail_row;
     end
@@ -390,9 +406,13 @@ module ipn_rx_parser (
     if (!rst_n) begin
       wr_valid_reg    <= 1'b0;
       spare_valid_reg <= 1'b0;
+      wr_entry_reg    <= 1'b0;
+      spare_entry_reg <= 1'b0;
     end else begin
       wr_valid_reg    <= wr_valid_next;
       spare_valid_reg <= spare_valid_next;
+      wr_entry_reg    <= wr_entry_next;
+      spare_entry_reg <= spare_entry_next;
     end
   end
 
@@ -404,7 +424,7 @@ module ipn_rx_parser (
     spare_id_reg   <= spare_id_next;
   end
 
-  assign pay_wr_valid = wr_valid_reg & rst_n;
+  assign pay_wr_valid = wr_valid_reg & wr_entry_reg & rst_n;
   assign pay_wr_row   = wr_row_reg;
   assign pay_wr_data  = wr_data_reg;
 
