@@ -3,7 +3,9 @@
 // windows it changes, waits until their reads have drained, has the shadow copied into
 // the inactive live bank and flips the epoch. Posted writes are never held here, because
 // a held write stops the partner's posted credits and with them the completions the
-// drain waits for.
+// drain waits for. Entering one-way mode also waits for both read paths, filters the
+// future receiver's posted requests and waits until the queue toward the new sender is
+// empty. Leaving it stops the pacer until the old sender's credits allow the flip.
 
 `include "ipn_defs.vh"
 
@@ -38,7 +40,6 @@ module ipn_commit_seq (
     input wire [`IPN_WINDOWS-1:0] secure_win_busy,
 
     // one-way mode: live and shadow {direction, enable}, the drains of its entry and exit
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [1:0] live_mode,
     input  wire [1:0] shadow_mode,
     input  wire       h2s_reads_empty,
@@ -47,7 +48,6 @@ module ipn_commit_seq (
     input  wire       to_secure_send_empty,
     input  wire       host_exit_ready,
     input  wire       secure_exit_ready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire       host_posted_filter,
     output wire       secure_posted_filter,
     output wire       pacer_stop,
@@ -79,6 +79,7 @@ module ipn_commit_seq (
   localparam reg [2:0] StateDrain = 3'd3;
   localparam reg [2:0] StateCopy = 3'd4;
   localparam reg [2:0] StateFlip = 3'd5;
+  localparam reg [2:0] StateFilter = 3'd6;
 
   // Check steps: one to register the window range, one per secure range, two to drain
   // the compare pipeline.
@@ -87,6 +88,10 @@ module ipn_commit_seq (
   // Requests that passed the hold before it rose are at most this many cycles from
   // showing up in the window busy flags (hold, translator, queue push, flag register).
   localparam reg [4:0] DrainGuard = 5'd16;
+
+  // Posted records decided before the receiver filter rose reach the posted queue and its
+  // empty flag within the same bound (filter register, translator, queue push, flag).
+  localparam reg [4:0] FilterGuard = DrainGuard;
 
   // The old bank is written again no earlier than this many cycles after a flip, because
   // TLPs that sampled the old epoch may still be reading it.
@@ -142,6 +147,32 @@ module ipn_commit_seq (
     end
   end
 
+  // One-way mode change, captured with the COMMIT write because the shadow is frozen and
+  // the live set changes only at the flip
+  wire mode_enters;
+  wire mode_leaves;
+  reg  entering_reg;
+  reg  leaving_reg;
+  reg  new_sender_reg;
+  reg  old_sender_reg;
+
+  assign mode_enters = shadow_mode[0] && (!live_mode[0] || (live_mode[1] != shadow_mode[1]));
+  assign mode_leaves = live_mode[0] && (!shadow_mode[0] || (live_mode[1] != shadow_mode[1]));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entering_reg   <= 1'b0;
+      leaving_reg    <= 1'b0;
+      new_sender_reg <= `IPN_SIDE_HOST;
+      old_sender_reg <= `IPN_SIDE_HOST;
+    end else if (commit_start) begin
+      entering_reg   <= mode_enters;
+      leaving_reg    <= mode_leaves;
+      new_sender_reg <= shadow_mode[1];
+      old_sender_reg <= live_mode[1];
+    end
+  end
+
   wire [`IPN_WINDOWS-1:0] host_affected;
   wire [`IPN_WINDOWS-1:0] secure_affected;
   wire                    holding;
@@ -156,7 +187,7 @@ module ipn_commit_seq (
       affected_reg[`IPN_SCOPE_ALL];
 
   assign holding = (state_reg == StateHold) || (state_reg == StateDrain) ||
-      (state_reg == StateCopy) || (state_reg == StateFlip);
+      (state_reg == StateFilter) || (state_reg == StateCopy) || (state_reg == StateFlip);
 
   // The hold leaves from flops, because it steers every request into translation. It rises
   // a cycle after the check, which the drain guard covers, and drops a cycle after the flip.
@@ -175,6 +206,25 @@ module ipn_commit_seq (
 
   assign host_hold   = host_hold_reg;
   assign secure_hold = secure_hold_reg;
+
+  // The receiver filter leaves from flops as well and drops together with the hold, so
+  // TLPs that sampled the old epoch in the flip cycle are still filtered.
+  wire filtering;
+  reg  host_filter_reg;
+  reg  secure_filter_reg;
+
+  assign filtering = entering_reg && ((state_reg == StateFilter) || (state_reg == StateCopy) ||
+      (state_reg == StateFlip));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_filter_reg   <= 1'b0;
+      secure_filter_reg <= 1'b0;
+    end else begin
+      host_filter_reg   <= filtering && (new_sender_reg == `IPN_SIDE_SECURE);
+      secure_filter_reg <= filtering && (new_sender_reg == `IPN_SIDE_HOST);
+    end
+  end
 
   // Lock check
   reg                  window_open_reg;
@@ -284,12 +334,40 @@ module ipn_commit_seq (
 
   // Drain
   wire drained;
+  wire reads_empty;
+  wire sender_send_empty;
+  wire sender_exit_ready;
+  wire flip_ready;
 
   assign drained = ((host_win_busy & host_affected) == {`IPN_WINDOWS{1'b0}}) &&
       ((secure_win_busy & secure_affected) == {`IPN_WINDOWS{1'b0}});
+  assign reads_empty = h2s_reads_empty && s2h_reads_empty;
+
+  // An entry flips with the read paths still empty and the queue toward the new sender
+  // empty, an exit once the old sender is ready
+  assign sender_send_empty = (new_sender_reg == `IPN_SIDE_SECURE) ? to_secure_send_empty :
+      to_host_send_empty;
+  assign sender_exit_ready = (old_sender_reg == `IPN_SIDE_SECURE) ? secure_exit_ready :
+      host_exit_ready;
+  assign flip_ready = (!entering_reg || (reads_empty && sender_send_empty)) &&
+      (!leaving_reg || sender_exit_ready);
+
+  // The flags come from the ports and queues, so they are registered before they enable
+  // the wide copy into the live bank. Each stays true once reached while the commit waits,
+  // because the hold keeps reads out, the filter keeps the queue empty and the owed credits
+  // only grow while the pacer is stopped.
+  reg flip_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flip_ready_reg <= 1'b0;
+    end else begin
+      flip_ready_reg <= flip_ready;
+    end
+  end
 
   // Sequence
-  assign copy_enable = (state_reg == StateCopy) && bank_free;
+  assign copy_enable = (state_reg == StateCopy) && bank_free && flip_ready_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -337,7 +415,19 @@ module ipn_commit_seq (
         end
         StateDrain: begin
           if (drained) begin
+            if (!entering_reg) begin
+              state_reg <= StateCopy;
+            end else if (reads_empty) begin
+              state_reg <= StateFilter;
+              guard_reg <= FilterGuard;
+            end
+          end
+        end
+        StateFilter: begin
+          if (guard_reg == 5'd0) begin
             state_reg <= StateCopy;
+          end else begin
+            guard_reg <= guard_reg - 5'd1;
           end
         end
         StateCopy: begin
@@ -356,6 +446,19 @@ module ipn_commit_seq (
     end
   end
 
+  // Pacer stop, from the cycle after the COMMIT write of a leaving commit to its end
+  reg pacer_stop_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pacer_stop_reg <= 1'b0;
+    end else if (commit_start) begin
+      pacer_stop_reg <= mode_leaves;
+    end else if ((state_reg == StateFlip) || commit_refused) begin
+      pacer_stop_reg <= 1'b0;
+    end
+  end
+
   assign live_epoch           = live_epoch_reg;
   assign busy                 = (state_reg != StateIdle);
   assign refused              = refused_reg;
@@ -363,8 +466,8 @@ module ipn_commit_seq (
   assign done_event           = (state_reg == StateFlip);
   assign refused_event        = commit_refused;
 
-  assign host_posted_filter   = 1'b0;
-  assign secure_posted_filter = 1'b0;
-  assign pacer_stop           = 1'b0;
+  assign host_posted_filter   = host_filter_reg;
+  assign secure_posted_filter = secure_filter_reg;
+  assign pacer_stop           = pacer_stop_reg;
 
 endmodule

@@ -34,6 +34,9 @@ module ipn_ctrl_regs_checker #(
     input logic                      commit_busy,
     input logic                      copy_enable,
     input logic                      commit_flip,
+    input logic                      host_posted_filter,
+    input logic                      secure_posted_filter,
+    input logic                      pacer_stop,
     input logic [   SET_WIDTH-1:0]   shadow_set,
     input logic [ 2*SET_WIDTH-1:0]   live_set
 );
@@ -138,6 +141,17 @@ module ipn_ctrl_regs_checker #(
       past_valid && ((bank0 != $past(bank0)) || (bank1 != $past(bank1))) |->
       $past(since_flip) >= 5'd7);
 
+  // The pacer stop belongs to a running commit, the entry filter also to the cycle after
+  // it like the hold, and only one port is filtered
+  a_pacer_stop_in_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) pacer_stop |-> commit_busy);
+  a_filter_in_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (host_posted_filter || secure_posted_filter) |-> commit_busy || $past(commit_busy));
+  a_one_filter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(host_posted_filter && secure_posted_filter));
+
   c_commit_done :
   cover property (@(posedge clk) disable iff (!rst_n) commit_flip);
   c_back_to_back_guard :
@@ -177,6 +191,9 @@ bind ipn_ctrl_regs ipn_ctrl_regs_checker #(
     .commit_busy         (commit_busy),
     .copy_enable         (copy_enable),
     .commit_flip         (commit_flip),
+    .host_posted_filter  (host_posted_filter),
+    .secure_posted_filter(secure_posted_filter),
+    .pacer_stop          (pacer_stop),
     .shadow_set          (shadow_set_reg),
     .live_set            (live_set_reg)
 );

@@ -103,6 +103,24 @@ module tb;
   logic [`IPN_WINDOWS-1:0] host_hold;
   logic [`IPN_WINDOWS-1:0] secure_hold;
 
+  // One-way entry and exit flags. They rest at ready, so other tests see plain commits.
+  localparam int FlagH2sReads = 0;
+  localparam int FlagS2hReads = 1;
+  localparam int FlagSendEmpty = 2;  // + side of the queue's destination
+  localparam int FlagExitReady = 4;  // + side of the port
+
+  logic [5:0] flag_level = '1;
+  logic [5:0] flag_pulse = '0;
+  wire h2s_reads_empty = flag_level[FlagH2sReads];
+  wire s2h_reads_empty = flag_level[FlagS2hReads];
+  wire to_host_send_empty = flag_level[FlagSendEmpty];
+  wire to_secure_send_empty = flag_level[FlagSendEmpty+1];
+  wire host_exit_ready = flag_level[FlagExitReady];
+  wire secure_exit_ready = flag_level[FlagExitReady+1];
+  logic host_posted_filter;
+  logic secure_posted_filter;
+  logic pacer_stop;
+
   wire host_logic_rst_n = rst_n & host_port_rst_n;
   wire secure_logic_rst_n = rst_n & secure_port_rst_n;
 
@@ -153,6 +171,15 @@ module tb;
       .secure_win_busy         (secure_win_busy),
       .host_hold               (host_hold),
       .secure_hold             (secure_hold),
+      .h2s_reads_empty         (h2s_reads_empty),
+      .s2h_reads_empty         (s2h_reads_empty),
+      .to_host_send_empty      (to_host_send_empty),
+      .to_secure_send_empty    (to_secure_send_empty),
+      .host_exit_ready         (host_exit_ready),
+      .secure_exit_ready       (secure_exit_ready),
+      .host_posted_filter      (host_posted_filter),
+      .secure_posted_filter    (secure_posted_filter),
+      .pacer_stop              (pacer_stop),
       .cpl_timeout_us          (cpl_timeout_us),
       .tick_div                (tick_div),
       .pacer_credits           (pacer_credits),
@@ -1455,11 +1482,7 @@ module tb;
     check_counters();
   endtask
 
-  task automatic test_reset_mid_commit();
-    // Global reset in the middle of a commit: everything back to reset values
-    write_shadow('h00, 32'h1507);
-    write_expect(`IPN_REG_COMMIT, 32'h1);
-    wait_cycles(3);
+  task automatic global_reset();
     rst_n = 0;
     wait_cycles(2);
     rst_n = 1;
@@ -1473,12 +1496,56 @@ module tb;
     host_model_fill = 0;
     secure_model_fill = 0;
     segments_reset();
+  endtask
+
+  task automatic expect_oneway_quiet(input string what);
+    expect_equal({what, ": host posted filter"}, host_posted_filter, 0);
+    expect_equal({what, ": secure posted filter"}, secure_posted_filter, 0);
+    expect_equal({what, ": pacer stop"}, pacer_stop, 0);
+  endtask
+
+  task automatic test_reset_mid_commit();
+    int waited = 0;
+
+    // Global reset in the middle of a commit: everything back to reset values
+    write_shadow('h00, 32'h1507);
+    write_expect(`IPN_REG_COMMIT, 32'h1);
+    wait_cycles(3);
+    global_reset();
     // An access in the first cycle after reset
     read_expect(`IPN_REG_COMMIT_STATUS, 0);
     check_plain_registers();
     check_sets();
     check_live_outputs();
     check_counters();
+
+    // An entry with its filter up, cut by the reset
+    write_shadow('h80, 32'h1);
+    flag_level[FlagSendEmpty] = 0;
+    write_expect(`IPN_REG_COMMIT, 32'h1);
+    while (!secure_posted_filter && waited < 1000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    expect_equal("filter up before the reset", secure_posted_filter, 1);
+    global_reset();
+    flags_ready();
+    expect_oneway_quiet("after a reset during an entry");
+    check_live_outputs();
+
+    // An exit with the pacer stopped, cut by the reset
+    write_shadow('h80, 32'h1);
+    run_commit(0);
+    write_shadow('h80, 32'h0);
+    flag_level[FlagExitReady] = 0;
+    write_expect(`IPN_REG_COMMIT, 32'h1);
+    wait_cycles(20);
+    expect_equal("pacer stopped before the reset", pacer_stop, 1);
+    global_reset();
+    flags_ready();
+    expect_oneway_quiet("after a reset during an exit");
+    read_expect(`IPN_REG_COMMIT_STATUS, 0);
+    check_live_outputs();
   endtask
 
   // ------------------------------------------------------------------
@@ -1664,6 +1731,429 @@ module tb;
     end
   endtask
 
+  // ------------------------------------------------------------------
+  // One-way entry and exit
+  // A commit enters the mode when the shadow MODE enables it and the live one does not or
+  // names the other direction, and leaves it in the mirror case. Direction 0 makes the host
+  // the sender. Sides are numbered 0 for the host and 1 for the secure port.
+
+  function automatic bit mode_enters(input logic [1:0] live, input logic [1:0] shadow);
+    return shadow[0] && (!live[0] || (live[1] != shadow[1]));
+  endfunction
+
+  function automatic bit mode_leaves(input logic [1:0] live, input logic [1:0] shadow);
+    return live[0] && (!shadow[0] || (live[1] != shadow[1]));
+  endfunction
+
+  // Records decided before the receiver filter rose reach the queue flag within 16 cycles,
+  // so the flag may be trusted once the filter has been up that long.
+  localparam int FilterGuard = 16;
+
+  // Monitor of the rules, on while oneway_watch is set. IRQ_ENABLE then holds the two
+  // commit bits and IRQ_STATUS is cleared before every commit, so irq marks its end.
+  bit oneway_watch = 0;
+  bit watch_running = 0;
+  bit watch_entering = 0;
+  bit watch_leaving = 0;
+  bit watch_refuse = 0;
+  bit watch_start_epoch = 0;
+  int watch_new_sender = 0;
+  int watch_old_sender = 0;
+  int watch_accept = -1;
+  int watch_end = -1;
+  int watch_filter_rise = -1;
+  int watch_pacer_rise = -1;
+  int last_reads_empty = -1;
+  int last_send_empty[2] = '{-1, -1};
+  int last_exit_ready[2] = '{-1, -1};
+  logic [1:0] watch_filter_before = '0;
+  bit watch_hold_before = 0;
+  int watch_refusals = 0;
+  int watch_entries = 0;
+  int watch_exits = 0;
+
+  always @(posedge clk) begin
+    logic [1:0] filter;
+    bit hold_now;
+    filter   = {secure_posted_filter, host_posted_filter};
+    hold_now = (host_hold | secure_hold) != 0;
+    if (!rst_n || !oneway_watch) begin
+      watch_running = 0;
+      watch_end = -1;
+    end else begin
+      // Filters: only the receiver-to-be of a running entry, dropping with the hold
+      for (int side = 0; side < 2; side++) begin
+        if (filter[side] && !(watch_running && watch_entering && side != watch_new_sender))
+          fail($sformatf("posted filter of side %0d outside an entry onto side %0d", side,
+                         1 - side));
+        if (filter[side] && !watch_filter_before[side] && watch_running) begin
+          watch_filter_rise = cycle;
+          checks++;
+          if (last_reads_empty < watch_accept)
+            fail("posted filter rose before both read paths were seen empty");
+        end
+        if (!filter[side] && watch_filter_before[side]) begin
+          expect_equal("filter drop in the cycle after the flip", cycle, watch_end + 1);
+          expect_equal("hold drops with the filter", {watch_hold_before, hold_now}, 2'b10);
+        end
+      end
+
+      if (watch_running && irq) begin
+        // End of the commit: a flip or a refusal
+        watch_running = 0;
+        watch_end = cycle;
+        expect_equal("pacer stop once the commit has ended", pacer_stop, 0);
+        expect_equal("flip, not refusal", live_epoch != watch_start_epoch, !watch_refuse);
+        if (watch_refuse) begin
+          watch_refusals++;
+          expect_equal("no filter in a refused commit", watch_filter_rise, -1);
+        end else begin
+          if (watch_entering) begin
+            watch_entries++;
+            expect_equal("receiver filter up at the flip", filter[1-watch_new_sender], 1);
+            checks++;
+            if (watch_filter_rise < 0) fail("entry flipped without a filter");
+            else if (last_send_empty[watch_new_sender] < watch_filter_rise + FilterGuard - 1)
+              fail($sformatf("entry flipped with the queue last seen empty at %0d, filter at %0d",
+                             last_send_empty[watch_new_sender], watch_filter_rise));
+          end
+          if (watch_leaving) begin
+            watch_exits++;
+            checks++;
+            if (last_exit_ready[watch_old_sender] < watch_accept)
+              fail("exit flipped before the old sender was ready");
+          end
+        end
+      end else if (watch_running) begin
+        if (live_epoch != watch_start_epoch) fail("epoch changed before the end of the commit");
+        if (pacer_stop && watch_pacer_rise < 0) watch_pacer_rise = cycle;
+        if (cycle >= watch_accept + 2)
+          expect_equal("pacer stop while a commit runs", pacer_stop, watch_leaving);
+        else if (!watch_leaving)
+          expect_equal("pacer stop after a COMMIT write that does not leave", pacer_stop, 0);
+      end else begin
+        expect_equal("pacer stop between commits", pacer_stop, 0);
+      end
+
+      // Start: an accepted COMMIT write with bit 0 while no commit runs
+      if (!watch_running && awvalid && awready && wvalid && (wstrb == 4'hF) &&
+          (awaddr == `IPN_REG_COMMIT) && wdata[0]) begin
+        watch_running = 1;
+        watch_accept = cycle;
+        watch_entering = mode_enters(live_model.mode, shadow_model.mode);
+        watch_leaving = mode_leaves(live_model.mode, shadow_model.mode);
+        watch_new_sender = shadow_model.mode[1];
+        watch_old_sender = live_model.mode[1];
+        watch_refuse = commit_would_refuse();
+        watch_start_epoch = live_epoch;
+        watch_end = -1;
+        watch_filter_rise = -1;
+        watch_pacer_rise = -1;
+      end
+
+      if (h2s_reads_empty && s2h_reads_empty) last_reads_empty = cycle;
+      if (to_host_send_empty) last_send_empty[0] = cycle;
+      if (to_secure_send_empty) last_send_empty[1] = cycle;
+      if (host_exit_ready) last_exit_ready[0] = cycle;
+      if (secure_exit_ready) last_exit_ready[1] = cycle;
+    end
+    watch_filter_before = filter;
+    watch_hold_before   = hold_now;
+  end
+
+  task automatic flags_ready();
+    flag_pulse = '0;
+    flag_level = '1;
+  endtask
+
+  // Flags marked in flag_pulse show ready in about one cycle of four
+  always @(posedge clk) begin
+    #2;
+    for (int i = 0; i < 6; i++) if (flag_pulse[i]) flag_level[i] = $urandom_range(0, 3) == 0;
+  end
+
+  // Releases a group of flags after the delay, if it was held, and notes the cycle
+  task automatic release_group(input int group, input int delay, inout int release_cycle);
+    if (release_cycle == 0) begin
+      wait_cycles(delay);
+      flag_pulse[2*group+:2] = 2'b00;
+      #2;
+      flag_level[2*group+:2] = 2'b11;
+      release_cycle = cycle;
+    end
+  endtask
+
+  // One commit that writes MODE. Every group of flags (read paths, send empty, exit ready)
+  // with a delay goes low and is released that many cycles after the COMMIT write. The flags
+  // the commit depends on are held, or pulse with pulse_held. The others are held with them
+  // (other 0), ready throughout (other 1) or pulse (other 2), so a commit that looked at the
+  // wrong port would flip early.
+  typedef struct {
+    int duration;
+    int release_cycle[3];
+    int filter_rise;
+    int pacer_rise;
+    int end_cycle;
+    bit entering;
+    bit leaving;
+    bit refused;
+    bit pulsed;
+  } oneway_result_t;
+
+  task automatic oneway_commit(input logic [1:0] mode, input int reads_delay, input int send_delay,
+                               input int exit_delay, input int other, input bit pulse_held,
+                               output oneway_result_t result);
+    logic [31:0] status;
+    logic [5:0] matter;
+    int delay[3];
+    int new_sender = mode[1];
+    int old_sender = live_model.mode[1];
+    int polls = 0;
+
+    write_shadow('h80, {30'd0, mode});
+    write_expect(`IPN_REG_IRQ_STATUS, 32'h3);
+    model_write(`IPN_REG_IRQ_STATUS, 32'h3, 0);
+    result.entering = mode_enters(live_model.mode, mode);
+    result.leaving = mode_leaves(live_model.mode, mode);
+    result.refused = commit_would_refuse();
+    result.pulsed = pulse_held;
+
+    matter[FlagH2sReads] = result.entering;
+    matter[FlagS2hReads] = result.entering;
+    matter[FlagSendEmpty+0] = result.entering && new_sender == 0;
+    matter[FlagSendEmpty+1] = result.entering && new_sender == 1;
+    matter[FlagExitReady+0] = result.leaving && old_sender == 0;
+    matter[FlagExitReady+1] = result.leaving && old_sender == 1;
+    delay = '{reads_delay, send_delay, exit_delay};
+    for (int i = 0; i < 6; i++) begin
+      flag_pulse[i] = 0;
+      if (delay[i/2] == 0) begin
+        flag_level[i] = 1;
+      end else if (matter[i]) begin
+        flag_level[i] = 0;
+        flag_pulse[i] = pulse_held;
+      end else begin
+        flag_level[i] = other == 1;
+        flag_pulse[i] = other == 2;
+      end
+    end
+    for (int group = 0; group < 3; group++)
+      result.release_cycle[group] = (flag_level[2*group+:2] == 2'b11) ? -1 : 0;
+
+    write_expect(`IPN_REG_COMMIT, 32'h1);
+    fork
+      release_group(0, delay[0], result.release_cycle[0]);
+      release_group(1, delay[1], result.release_cycle[1]);
+      release_group(2, delay[2], result.release_cycle[2]);
+      begin
+        // Shadow writes are still refused while the commit waits
+        write_expect(`IPN_REG_MODE, 32'h0, `IPN_AXI_RESP_SLVERR);
+        do begin
+          axi_read(`IPN_REG_COMMIT_STATUS, status);
+          polls++;
+        end while (status[0] && polls < 2000);
+      end
+    join
+    flags_ready();
+    wait_cycles(3);
+
+    checks++;
+    if (status[0]) fail("one-way commit never finished");
+    if (result.refused) begin
+      model_refused = 1;
+      model_irq_status[`IPN_IRQ_COMMIT_REFUSED] = 1;
+    end else begin
+      live_model = shadow_model;
+      model_epoch = !model_epoch;
+      model_refused = 0;
+      model_commits++;
+      model_irq_status[`IPN_IRQ_COMMIT_DONE] = 1;
+    end
+    expect_equal("COMMIT_STATUS after a one-way commit", status,
+                 {model_commits, 13'd0, model_epoch, model_refused, 1'b0});
+    check_live_outputs();
+    result.duration = watch_end - watch_accept;
+    result.end_cycle = watch_end;
+    result.filter_rise = watch_filter_rise;
+    result.pacer_rise = watch_pacer_rise;
+  endtask
+
+  // Cycles from the COMMIT write to the flip of a commit that stays, measured first
+  int plain_duration = -1;
+
+  // Order of a commit's end against the releases of the flags. Pulsing flags may let the
+  // commit go on before their release, so only the monitor judges those. With late, the
+  // groups the commit does not depend on are released after it would have ended, so it
+  // must end before them. A commit that stays takes as long as any other that stays.
+  task automatic expect_order(input string what, input oneway_result_t result,
+                              input bit late = 1);
+    int reads_release = result.pulsed ? -1 : result.release_cycle[0];
+    int send_release = result.pulsed ? -1 : result.release_cycle[1];
+    int exit_release = result.pulsed ? -1 : result.release_cycle[2];
+    checks++;
+    if (result.entering && !result.refused) begin
+      if (reads_release >= 0 && result.filter_rise <= reads_release)
+        fail($sformatf("%s: filter at %0d before the read paths emptied at %0d", what,
+                       result.filter_rise, reads_release));
+      if (send_release >= 0 && result.end_cycle <= send_release)
+        fail($sformatf("%s: flip at %0d before the queue emptied at %0d", what,
+                       result.end_cycle, send_release));
+      if (result.end_cycle < result.filter_rise + FilterGuard)
+        fail($sformatf("%s: flip at %0d within the guard of the filter at %0d", what,
+                       result.end_cycle, result.filter_rise));
+    end else begin
+      expect_equal({what, ": no filter"}, result.filter_rise, -1);
+      if (late && result.release_cycle[0] >= 0 && result.end_cycle > result.release_cycle[0])
+        fail($sformatf("%s: waited for the read paths", what));
+      if (late && result.release_cycle[1] >= 0 && result.end_cycle > result.release_cycle[1])
+        fail($sformatf("%s: waited for the queue", what));
+    end
+    if (result.leaving) begin
+      checks++;
+      if (result.pacer_rise < 0) fail({what, ": the pacer never stopped"});
+      if (!result.refused && exit_release >= 0 && result.end_cycle <= exit_release)
+        fail($sformatf("%s: flip at %0d before the old sender was ready at %0d", what,
+                       result.end_cycle, exit_release));
+    end else begin
+      expect_equal({what, ": pacer never stopped"}, result.pacer_rise, -1);
+      if (late && result.release_cycle[2] >= 0 && result.end_cycle > result.release_cycle[2])
+        fail($sformatf("%s: waited for exit ready", what));
+    end
+    if (!result.entering && !result.leaving && !result.refused && plain_duration >= 0)
+      expect_equal({what, ": length of a commit that stays"}, result.duration, plain_duration);
+  endtask
+
+  task automatic oneway_watch_on();
+    write_expect(`IPN_REG_IRQ_ENABLE, 32'h3);
+    model_write(`IPN_REG_IRQ_ENABLE, 32'h3, 0);
+    oneway_watch = 1;
+  endtask
+
+  task automatic oneway_watch_off();
+    oneway_watch = 0;
+    write_expect(`IPN_REG_IRQ_ENABLE, 32'h0);
+    model_write(`IPN_REG_IRQ_ENABLE, 32'h0, 0);
+  endtask
+
+  task automatic test_oneway_scenarios();
+    oneway_result_t result;
+    oneway_watch_on();
+
+    // From off, whatever the earlier tests left live
+    if (live_model.mode[0]) oneway_commit(2'b00, 0, 0, 0, 0, 0, result);
+
+    // Staying off looks at no flag
+    oneway_commit(2'b00, 600, 600, 600, 0, 0, result);
+    expect_order("stay off", result);
+    plain_duration = result.duration;
+
+    // Entry and exit with every flag ready
+    oneway_commit(2'b01, 0, 0, 0, 0, 0, result);
+    expect_order("entry, flags ready", result);
+    $display("entry, flags ready: %0d cycles from COMMIT to flip, %0d more than a stay",
+             result.duration, result.duration - plain_duration);
+    oneway_commit(2'b00, 0, 0, 0, 0, 0, result);
+    expect_order("exit, flags ready", result);
+    $display("exit, flags ready: %0d cycles from COMMIT to flip, %0d more than a stay",
+             result.duration, result.duration - plain_duration);
+
+    // Entry, host sending: reads, then the queue toward the host; exit ready is no concern
+    oneway_commit(2'b01, 300, 600, 900, 0, 0, result);
+    expect_order("entry of the host", result);
+    $display("entry: filter %0d cycles after the read paths, flip %0d cycles after the queue",
+             result.filter_rise - result.release_cycle[0],
+             result.end_cycle - result.release_cycle[1]);
+
+    // Staying on: no pacer stop, no filter, no wait
+    oneway_commit(2'b01, 500, 500, 500, 0, 0, result);
+    expect_order("stay on", result);
+
+    // Exit of the host waits for the host alone
+    oneway_commit(2'b00, 700, 700, 400, 1, 0, result);
+    expect_order("exit of the host", result);
+    $display("exit: flip %0d cycles after exit ready", result.end_cycle - result.release_cycle[2]);
+
+    // Entry of the secure port, its queue empty before the read paths
+    oneway_commit(2'b11, 400, 50, 0, 1, 0, result);
+    expect_order("entry of the secure port", result);
+
+    // Change of direction, secure to host: exit ready last
+    oneway_commit(2'b01, 150, 300, 600, 1, 0, result);
+    expect_order("secure to host", result);
+
+    // Change of direction, host to secure: the queue last
+    oneway_commit(2'b11, 100, 700, 200, 1, 0, result);
+    expect_order("host to secure", result);
+
+    // The flags of the uninvolved port pulse while the right ones are held
+    oneway_commit(2'b01, 250, 450, 650, 2, 0, result);
+    expect_order("secure to host, other port pulsing", result);
+    oneway_commit(2'b00, 300, 300, 200, 2, 0, result);
+    expect_order("exit of the host, other port pulsing", result);
+
+    oneway_watch_off();
+  endtask
+
+  // Random MODE values and flag timing, some with pulsing flags. The monitor checks every
+  // cycle against what the flags showed.
+  task automatic test_oneway_random();
+    oneway_result_t result;
+    int entries = watch_entries;
+    int exits = watch_exits;
+    oneway_watch_on();
+    for (int round = 0; round < 60; round++) begin
+      logic [1:0] mode = 2'($urandom_range(0, 3));
+      int delay[3];
+      foreach (delay[group]) delay[group] = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 300);
+      if ($urandom_range(0, 4) == 0) mode = live_model.mode;
+      if ($urandom_range(0, 3) == 0) write_shadow('h08, $urandom);
+      oneway_commit(mode, delay[0], delay[1], delay[2], $urandom_range(0, 2),
+                    $urandom_range(0, 2) == 0, result);
+      expect_order($sformatf("random round %0d", round), result, 0);
+    end
+    $display("one-way random: %0d entries and %0d exits", watch_entries - entries,
+             watch_exits - exits);
+    checks++;
+    if (watch_entries - entries < 10 || watch_exits - exits < 10)
+      fail("too few entries or exits in the random phase");
+    oneway_watch_off();
+  endtask
+
+  // Under the lock: refused commits that leave and enter
+  task automatic test_oneway_refused();
+    oneway_result_t result;
+    int refusals = watch_refusals;
+    oneway_watch_on();
+
+    // Ranges as live and the host window off, so that commits go through
+    for (int r = 0; r < Ranges; r++)
+      write_range(r, live_model.range_enable[r], live_model.range_base[r],
+                  live_model.range_limit[r]);
+    write_host_window(0, 0, 0, 20, 0);
+    oneway_commit(2'b01, 0, 0, 0, 0, 0, result);
+    expect_equal("entry under the lock", result.refused, 0);
+
+    // A leaving commit with a changed range is refused, which ends the pacer stop
+    write_range(3, !live_model.range_enable[3], 52'h123, 52'h456);
+    oneway_commit(2'b00, 0, 0, 800, 0, 0, result);
+    expect_equal("exit refused", result.refused, 1);
+    expect_order("refused exit", result);
+    checks++;
+    if (result.end_cycle >= result.release_cycle[2]) fail("a refused exit waited for exit ready");
+
+    // A refused change of direction raises no filter
+    oneway_commit(2'b11, 0, 0, 0, 0, 0, result);
+    expect_equal("direction change refused", result.refused, 1);
+    expect_order("refused direction change", result);
+
+    // Mend the range and leave
+    write_range(3, live_model.range_enable[3], live_model.range_base[3], live_model.range_limit[3]);
+    oneway_commit(2'b00, 0, 0, 0, 0, 0, result);
+    expect_equal("exit after mending", result.refused, 0);
+    expect_equal("refusals seen", watch_refusals - refusals, 2);
+    oneway_watch_off();
+  endtask
+
   initial begin
     model_reset();
     segments_reset();
@@ -1689,8 +2179,14 @@ module tb;
     test_segments();
     $display("-- hold_and_drain at cycle %0d", cycle);
     test_hold_and_drain();
+    $display("-- oneway_scenarios at cycle %0d", cycle);
+    test_oneway_scenarios();
+    $display("-- oneway_random at cycle %0d", cycle);
+    test_oneway_random();
     $display("-- lock at cycle %0d", cycle);
     test_lock();
+    $display("-- oneway_refused at cycle %0d", cycle);
+    test_oneway_refused();
     $display("-- time at cycle %0d", cycle);
     test_time();
     $display("-- irq_and_log at cycle %0d", cycle);
