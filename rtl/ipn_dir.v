@@ -53,6 +53,7 @@ module ipn_dir #(
     output wire [ `IPN_PQ_ROW_W-1:0] egress_head_row,
     input  wire                      egress_head_retire,
     input  wire                      egress_head_discard,
+    input  wire                      egress_posted_idle,
     output wire                      egress_flush,
     input  wire                      egress_pay_rd_en,
     input  wire [ `IPN_PQ_ROW_W-1:0] egress_pay_rd_row,
@@ -156,6 +157,7 @@ module ipn_dir #(
 );
 
   wire [`IPN_SEQ_W-1:0] head_seq;
+  wire                  queue_send_empty;
 
   // The posted queue's head sequence number is not needed outside it
   wire                  unused_head_seq;
@@ -212,8 +214,12 @@ module ipn_dir #(
       .discard_cause_egress(discard_cause_egress),
       .doorbell_valid      (egress_doorbell_valid),
       .doorbell_bits       (egress_doorbell_bits),
-      .send_empty          (send_empty)
+      .send_empty          (queue_send_empty)
   );
+
+  // The one-way entry also waits for the last beat of a write to leave the egress port,
+  // because a reset of the ingress port would poison the beats still held there.
+  assign send_empty = queue_send_empty & egress_posted_idle;
 
   // ------------------------------------------------------------------
   // Read path

@@ -487,6 +487,26 @@ module ipn_posted_queue (
   assign doorbell_valid       = doorbell_valid_reg;
   assign doorbell_bits        = doorbell_bits_reg;
 
-  assign send_empty           = 1'b1;
+  // Sendable records
+  // Forward records and doorbell markers that have been written and not yet retired. Skip
+  // records do not count, and entries still waiting for their record count only once it
+  // arrives, so a stream of refused writes cannot hold the one-way entry.
+  reg  [EntryWidth:0] sendable_count_reg;
+  wire                sendable_written;
+  wire                sendable_retired;
+
+  assign sendable_written = rec_fire && (rec_wr_kind != `IPN_PREC_SKIP);
+  assign sendable_retired = retire_fire && (head_kind != `IPN_PREC_SKIP);
+
+  always @(posedge clk) begin
+    if (!rst_n || dropping) begin
+      sendable_count_reg <= 0;
+    end else begin
+      sendable_count_reg <= sendable_count_reg + {{EntryWidth{1'b0}}, sendable_written} -
+          {{EntryWidth{1'b0}}, sendable_retired};
+    end
+  end
+
+  assign send_empty = sendable_count_reg == 0;
 
 endmodule

@@ -487,6 +487,8 @@ module ipn_top #(
   wire                         secure_exit_ready;
   wire                         h2s_send_empty;
   wire                         s2h_send_empty;
+  wire                         host_posted_idle;
+  wire                         secure_posted_idle;
 
   // Commit hold and the lookup-table windows
   wire [     `IPN_WINDOWS-1:0] host_hold;
@@ -674,6 +676,7 @@ module ipn_top #(
       .inbound_head_row             (s2h_head_row),
       .inbound_head_retire          (s2h_head_retire),
       .inbound_head_discard         (s2h_head_discard),
+      .inbound_posted_idle          (host_posted_idle),
       .inbound_flush                (s2h_flush),
       .inbound_retire_count         (s2h_retire_count),
       .inbound_arrival_count        (s2h_arrival_count),
@@ -857,6 +860,7 @@ module ipn_top #(
       .inbound_head_row             (h2s_head_row),
       .inbound_head_retire          (h2s_head_retire),
       .inbound_head_discard         (h2s_head_discard),
+      .inbound_posted_idle          (secure_posted_idle),
       .inbound_flush                (h2s_flush),
       .inbound_retire_count         (h2s_retire_count),
       .inbound_arrival_count        (h2s_arrival_count),
@@ -921,6 +925,7 @@ module ipn_top #(
       .egress_head_row             (h2s_head_row),
       .egress_head_retire          (h2s_head_retire),
       .egress_head_discard         (h2s_head_discard),
+      .egress_posted_idle          (secure_posted_idle),
       .egress_flush                (h2s_flush),
       .egress_pay_rd_en            (h2s_pay_rd_en),
       .egress_pay_rd_row           (h2s_pay_rd_row),
@@ -1050,6 +1055,7 @@ module ipn_top #(
       .egress_head_row             (s2h_head_row),
       .egress_head_retire          (s2h_head_retire),
       .egress_head_discard         (s2h_head_discard),
+      .egress_posted_idle          (host_posted_idle),
       .egress_flush                (s2h_flush),
       .egress_pay_rd_en            (s2h_pay_rd_en),
       .egress_pay_rd_row           (s2h_pay_rd_row),

@@ -27,6 +27,7 @@ module ipn_tx_arbiter (
     input wire                     flush,
     input wire [   `IPN_SEQ_W-1:0] retire_count,
     input wire [   `IPN_SEQ_W-1:0] arrival_count,
+    input wire                     oneway_sender,
 
     // Local completer
     input  wire                         cpl_valid,
@@ -350,9 +351,12 @@ module ipn_tx_arbiter (
   wire [           31:0] cpl_dw2;
   wire [CreditWidth-1:0] cpl_credits;
 
+  // A BAR0 read stamped before a flip into one-way mode may still wait here after it. The
+  // sender then ignores its stamp, because the queue toward it holds only the receiver's
+  // refused writes, and their retirement must not reach the sender's TX stream.
   assign stamp_distance = cpl_stamp - retire_count;
   assign queued_distance = arrival_count - retire_count;
-  assign stamp_blocked = cpl_stamp_en && (stamp_distance != 0) &&
+  assign stamp_blocked = cpl_stamp_en && !oneway_sender && (stamp_distance != 0) &&
       (stamp_distance <= queued_distance);
 
   assign cpl_dw0 = {

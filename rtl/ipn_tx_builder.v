@@ -30,6 +30,7 @@ module ipn_tx_builder (
     input  wire [              `IPN_DW_LANE_W-1:0] cmd_cbuf_dw,
     input  wire                                    discard_req,
     output wire                                    idle,
+    output wire                                    posted_idle,
     output wire                                    refund_valid,
     output wire [                             1:0] refund_ph,
     output wire [         `IPN_RCPL_DATA_CRED_W:0] refund_pd,
@@ -545,7 +546,7 @@ module ipn_tx_builder (
       out_posted_reg <= s0_posted;
     end else if (m_tx_ready) begin
       out_valid_reg <= 1'b0;
-    end else if (flush && out_posted_reg) begin
+    end else if (flush && out_posted_reg && out_valid_reg) begin
       // A waiting beat of a write from the flushed queue is sent poisoned
       out_poison_reg <= 1'b1;
     end
@@ -557,6 +558,10 @@ module ipn_tx_builder (
       out_byte_valid_reg <= beat_byte_valid;
     end
   end
+
+  // No piece of a write is held and no beat of one waits at the output, so a flush of
+  // the posted queue can change nothing on the TX stream
+  assign posted_idle     = idle && !(out_valid_reg && out_posted_reg);
 
   assign m_tx_valid      = out_valid_reg;
   assign m_tx_data       = out_data_reg;

@@ -15,6 +15,7 @@ module ipn_posted_queue_checker (
     input wire [       `IPN_MAX_ROWS_W-1:0] alloc_rows,
     input wire                              rec_fire,
     input wire [            `IPN_SEQ_W-1:0] rec_wr_seq,
+    input wire [      `IPN_PREC_KIND_W-1:0] rec_wr_kind,
     input wire [     `IPN_PQ_ENTRIES-1:0] entry_written,
     input wire                              fetch_fire,
     input wire [      `IPN_PQ_ENTRY_W-1:0] fetch_entry,
@@ -25,11 +26,16 @@ module ipn_posted_queue_checker (
     input wire                              pay_rd_en,
     input wire [         `IPN_PQ_ROW_W-1:0] pay_rd_row,
     input wire                              head_valid,
+    input wire                              head_present,
+    input wire [            `IPN_SEQ_W-1:0] head_seq,
+    input wire [      `IPN_PREC_KIND_W-1:0] head_kind,
+    input wire                              retire_fire,
     input wire                              head_retire,
     input wire                              head_discard,
     input wire                              release_valid,
     input wire [        `IPN_REL_HDR_W-1:0] release_ph,
-    input wire                              head_matches
+    input wire                              head_matches,
+    input wire                              send_empty
 );
 
   // Occupancy bounds and consistency
@@ -79,6 +85,33 @@ module ipn_posted_queue_checker (
   a_drop_empties :
   assert property (@(posedge clk) disable iff (!rst_n) dropping |=> (entries_used == 0));
 
+  // Sendable records, kept as one bit per entry
+  reg [`IPN_PQ_ENTRIES-1:0] sendable_ref;
+
+  always @(posedge clk) begin
+    if (!rst_n || dropping) begin
+      sendable_ref <= {`IPN_PQ_ENTRIES{1'b0}};
+    end else begin
+      if (retire_fire) begin
+        sendable_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]] <= 1'b0;
+      end
+      if (rec_fire && (rec_wr_kind != `IPN_PREC_SKIP)) begin
+        sendable_ref[rec_wr_seq[`IPN_PQ_ENTRY_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  a_send_empty_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) send_empty == (sendable_ref == 0));
+  a_send_empty_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_present && (head_kind != `IPN_PREC_SKIP) |-> !send_empty);
+  a_send_empty_after_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) dropping |=> send_empty);
+  a_send_empty_skip_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_empty && !(rec_fire && (rec_wr_kind != `IPN_PREC_SKIP)) |=> send_empty);
+
 endmodule
 
 bind ipn_posted_queue ipn_posted_queue_checker u_checker (
@@ -94,6 +127,7 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
     .alloc_rows   (alloc_rows),
     .rec_fire     (rec_fire),
     .rec_wr_seq   (rec_wr_seq),
+    .rec_wr_kind  (rec_wr_kind),
     .entry_written(entry_written_reg),
     .fetch_fire   (fetch_fire),
     .fetch_entry  (fetch_entry),
@@ -104,6 +138,10 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
     .pay_rd_en    (pay_rd_en),
     .pay_rd_row   (pay_rd_row),
     .head_valid   (head_valid),
+    .head_present (head_present),
+    .head_seq     (head_seq_reg),
+    .head_kind    (head_kind_reg),
+    .retire_fire  (retire_fire),
     .head_retire  (head_retire),
     .head_discard (head_discard),
     .release_valid(release_valid),
@@ -112,5 +150,6 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
         {head_seq_reg, head_row_reg, head_rec_reg, head_kind_reg, head_rows_reg, head_credits_reg}
         == {fifo_seq_reg[fifo_rd_ptr_reg], fifo_row_reg[fifo_rd_ptr_reg],
             fifo_rec_reg[fifo_rd_ptr_reg], fifo_kind_reg[fifo_rd_ptr_reg],
-            fifo_rows_reg[fifo_rd_ptr_reg], fifo_credits_reg[fifo_rd_ptr_reg]})
+            fifo_rows_reg[fifo_rd_ptr_reg], fifo_credits_reg[fifo_rd_ptr_reg]}),
+    .send_empty   (send_empty)
 );

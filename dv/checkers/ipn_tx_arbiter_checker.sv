@@ -25,6 +25,8 @@ module ipn_tx_arbiter_checker (
     input wire [           `IPN_SEQ_W-1:0] cpl_stamp,
     input wire [           `IPN_SEQ_W-1:0] retire_count,
     input wire [           `IPN_SEQ_W-1:0] arrival_count,
+    input wire                             oneway_sender,
+    input wire                             cpl_cand,
     input wire                             piece_valid,
     input wire                             piece_ready,
     input wire [          `IPN_ADDR_W-1:0] piece_addr,
@@ -169,7 +171,13 @@ module ipn_tx_arbiter_checker (
   assert property (@(posedge clk) disable iff (!rst_n) cpl_ready |-> cpl_valid);
   a_cpl_stamp_passed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_issue && cpl_stamp_en |-> (stamp_distance == 0) || (stamp_distance > queued_distance));
+      cpl_issue && cpl_stamp_en && !$past(oneway_sender) |->
+      (stamp_distance == 0) || (stamp_distance > queued_distance));
+
+  // The one-way sender's local completions never wait for the queue toward it
+  a_sender_ignores_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oneway_sender && cpl_valid && !cpl_ready |=> cpl_cand);
 
   // Handshakes of the new sources: ready only with valid for pieces, and every producer
   // holds valid and its fields until ready. A piece may also be withdrawn while the port
@@ -234,6 +242,8 @@ bind ipn_tx_arbiter ipn_tx_arbiter_checker u_checker (
     .cpl_stamp         (cpl_stamp),
     .retire_count      (retire_count),
     .arrival_count     (arrival_count),
+    .oneway_sender     (oneway_sender),
+    .cpl_cand          (cpl_cand_reg),
     .piece_valid       (piece_valid),
     .piece_ready       (piece_ready),
     .piece_addr        (piece_addr),

@@ -26,6 +26,8 @@ module ipn_tx_builder_checker (
     input wire                   head_retire,
     input wire                   discard_req,
     input wire                   idle,
+    input wire                   posted_idle,
+    input wire                   refund_valid,
     input wire [`IPN_DATA_W-1:0] m_tx_data,
     input wire                   m_tx_valid,
     input wire                   m_tx_ready,
@@ -95,8 +97,22 @@ module ipn_tx_builder_checker (
   a_discard_idle :
   assert property (@(posedge clk) disable iff (!rst_n) discard_req |-> idle);
 
+  // Nothing of a write is left once the builder reports it idle, so a flush then has
+  // nothing to refund or poison
+  a_posted_idle_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      posted_idle && !(cmd_valid && cmd_ready && cmd_posted) |=> posted_idle);
+  a_posted_idle_no_refund :
+  assert property (@(posedge clk) disable iff (!rst_n) posted_idle |-> !refund_valid);
+  a_posted_idle_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) posted_idle |-> !head_retire || discard_req);
+
   // TX stream
   a_tx_idle_in_reset : assert property (@(posedge clk) !rst_n |=> !m_tx_valid);
+  a_tx_idle_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !m_tx_valid |=> m_tx_valid || ($stable(m_tx_data) && $stable(m_tx_sop) &&
+      $stable(m_tx_eop) && $stable(m_tx_byte_valid) && $stable(m_tx_poison)));
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_tx_valid && !m_tx_ready |=> m_tx_valid && $stable(m_tx_data) && $stable(m_tx_sop) &&
@@ -146,6 +162,8 @@ bind ipn_tx_builder ipn_tx_builder_checker u_checker (
     .head_retire    (head_retire),
     .discard_req    (discard_req),
     .idle           (idle),
+    .posted_idle    (posted_idle),
+    .refund_valid   (refund_valid),
     .m_tx_data      (m_tx_data),
     .m_tx_valid     (m_tx_valid),
     .m_tx_ready     (m_tx_ready),
