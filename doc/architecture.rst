@@ -380,12 +380,29 @@ port frees. Concretely:
 * entering one-way mode waits until both trackers are empty and the queue toward the
   sender has drained, so nothing from Y is left queued toward X after the flip.
 
+The pacer sits in the sender's ``ipn_rx_credit``. It keeps the credits the sender is owed
+(everything received less everything released) and, for the exit, how many of them belong
+to records still in the queue. While the mode is live the queue's own releases of the
+sender's records only lower the queued count, and the output carries the pacer's grants
+alone.
+
+Entry runs as extra steps of the commit sequencer. After the usual drain it waits for both
+read paths to report empty, which covers orphans and completions still being returned.
+Then the receiver-to-be's translator decides its posted writes by the receiver's rules
+(``posted_filter``), a guard of 16 cycles lets writes decided before that reach the queue,
+and the flip waits for the queue toward the sender to report that it holds no write and no
+doorbell marker (``send_empty``). The plan first held these writes at the translator
+input instead. Every one of them is dropped by rule 7 after the flip anyway, and a hold
+would have needed a FIFO of up to 96 full requests per port beside the non-posted hold,
+so we decide them at once. The receiver also gets its credits back sooner.
+
 The formal proof runs two copies of the design that share the sender's inputs, the
 management port and the global reset, lets the receiving port's inputs differ after the
 flip, and compares every output of the sending port.
 
 Leaving one-way mode stops the pacer when the commit is requested and flips only when the
-sender's queue can absorb every credit the pacer has granted. At the flip the bridge
+sender's queue can absorb every credit the pacer has granted (``exit_ready``: the owed
+credits cover the queued ones). At the flip the bridge
 returns all credits it has received but not released, except those of records still
 queued, so the sender gets its full credit back.
 

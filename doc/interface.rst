@@ -705,7 +705,9 @@ translation and is decided by that copy. Writing ``COMMIT`` starts a commit:
    requests are then decided under the new copy, in their order, in cycles in which the
    port has no newly received TLP to decide, so posted writes received meanwhile may be
    decided first. A commit goes live within 2,000 cycles after its last affected read
-   drains.
+   drains. A commit that enters or leaves one-way mode also waits for the conditions of
+   `Entering and leaving`_, and goes live within 2,000 cycles after the last of them
+   holds.
 
 Completions route home through their tracker entry and never consult the window set, so
 a remap never misroutes a completion.
@@ -754,8 +756,10 @@ read has ended with its one outcome, every completion has been sent and every or
 retired. Next, Y's posted requests are decided as those of the one-way receiver (rules 2
 and 7) although the mode is not yet live, so Y's writes toward X are dropped and logged
 and Y's BAR0 writes to its own registers still take effect. The flip waits until the
-posted queue toward X holds no write and no doorbell ring. After the flip nothing that
-came from Y is queued toward X.
+posted queue toward X holds no write and no doorbell ring and the last beat of every
+write from Y has left X's TX stream. After the flip nothing that came from Y is queued
+toward X. A BAR0 read completion of X that was stamped before the flip no longer waits
+for its stamp after it.
 
 A commit leaves the mode when the live ``MODE`` enables it and the shadow does not, or
 names the other direction (a change of direction both leaves and enters). The pacer stops
@@ -808,6 +812,12 @@ always does). In containment every new request is refused by rule 7, queued and 
 CA, arriving completions are dropped and logged, and queued posted writes drain normally.
 Writing 1 to ``CONTAIN_STATUS`` bit 0 leaves containment. If a new containing error arrives
 in the same cycle, containment stays.
+
+In live one-way mode containment changes nothing the sender can see, whichever port
+caused it. The sender's non-posted requests get CA by rule 5 before rule 7, its posted
+writes are dropped by rule 7 without an error request, and a
+completion it receives matches no live read in either case, so it is reported as
+unexpected on the sender as without containment.
 
 Audit log
 ---------
