@@ -159,6 +159,8 @@ typedef struct {
   uint32_t data[2];
   uint32_t data_mask[2];
   int oneway_drop;
+  int no_ring;
+  int sender_live;
   int lost;
   int refused_for_reset;
 } outcome_t;
@@ -223,6 +225,9 @@ typedef struct {
   long long stalled_from;
   int bme_hit;
   int reset_hit;
+  long long last_start;
+  long long left_at;
+  long long offered_after;
 } posted_t;
 
 /* What became of a forwarded write that a Bus Master Enable fall or a reset could discard */
@@ -292,6 +297,8 @@ typedef struct {
   uint64_t addr;
   uint32_t header[4];
   int overflow_choices;
+  int overflow_twoway;
+  int overflow_oneway;
   int choice;
   int lost_possible;
   int held;
@@ -327,6 +334,12 @@ static struct {
   long long reset_start[2];
   long long last_tx_start[2];
   tbool_t in_reset[2];
+
+  /* Last beat on each port of a TLP that carried something from the other port, of a read
+   * outcome, and of a completion that retired a piece issued there */
+  long long last_from_other[2];
+  long long last_retire[2];
+  long long last_outcome[2];
 
   set_t shadow;
   set_t live_before;
@@ -491,11 +504,25 @@ static void regs_update(void);
 static void regs_reset_all(void);
 static void regs_reset_port(int port, long long cycle);
 static int regs_bar0_mask(int offset, uint32_t *mask);
-static void regs_bar0_write(const tlp_t *tlp, int certain);
+static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring, int prompt);
 static int regs_bar0_read_check(int port, long long start, long long sent, int offset, int len,
                                 const uint32_t *data);
 static int regs_tx_msix(int port, long long start, const uint32_t *dws, int ndw, int poison);
 static void regs_final_check(void);
+
+/* One-way mode hooks */
+static void ow_reset_all(void);
+static void ow_port_reset(int port, long long cycle);
+static void ow_advance(void);
+static void ow_rx_posted(tlp_t *tlp);
+static void ow_rx_added(tlp_t *tlp);
+static void ow_release(int port, long long cycle, int ph, int pd);
+static void ow_commit_start(long long cycle, int refused);
+static void ow_flip(long long flip, int exact);
+static void ow_interval_write(long long cycle);
+static void ow_credits_write(long long cycle, uint32_t before, uint32_t after);
+static void ow_final_check(void);
+static int sender_live_states(int port, long long a, long long b);
 
 /* ------------------------------------------------------------------------------------ */
 /* Choices */
@@ -1082,15 +1109,19 @@ static void decide_rules(const tlp_t *tlp, const context_t *ctx, outcome_t *out)
     return;
   }
 
-  /* Rule 2 */
+  /* Rule 2, for any DW the write covers */
   if (posted && (tlp->bar_hit & 1) && oneway && sender == other) {
-    int offset = (int)(tlp->addr & 0x3FFC);
+    int i;
 
-    if (offset == BAR0_DB_RING || (offset >= BAR0_SCRATCH && offset < BAR0_SCRATCH + 64)) {
-      out->rule = 2;
-      out->reason = REASON_ONEWAY_RECEIVER_BAR0;
-      count(out, port, CNT_DROP_POSTED);
-      return;
+    for (i = 0; i < tlp->len; i++) {
+      int offset = (int)((tlp->addr + 4u * (unsigned)i) & 0x3FFC);
+
+      if (offset == BAR0_DB_RING || (offset >= BAR0_SCRATCH && offset < BAR0_SCRATCH + 64)) {
+        out->rule = 2;
+        out->reason = REASON_ONEWAY_RECEIVER_BAR0;
+        count(out, port, CNT_DROP_POSTED);
+        return;
+      }
     }
   }
 
@@ -1114,6 +1145,8 @@ static void decide_rules(const tlp_t *tlp, const context_t *ctx, outcome_t *out)
       out->cpl_data = 1;
       for (i = 0; i < tlp->len; i++)
         out->data[i] = bar0_read_value(port, offset + 4 * i, &out->data_mask[i]);
+    } else {
+      out->sender_live = oneway && sender == port;
     }
     return;
   }
@@ -1192,8 +1225,42 @@ static void decide_rules(const tlp_t *tlp, const context_t *ctx, outcome_t *out)
   }
 }
 
+/* A BAR0 write that carries a doorbell ring: it covers DB_RING with some byte enabled */
+static int rings_doorbell(const tlp_t *tlp) {
+  int i;
+
+  if (!m.doorbell_en || !(tlp->bar_hit & 1) || tlp->cls != CLASS_POSTED) return 0;
+  for (i = 0; i < tlp->len; i++) {
+    int be = i == 0 ? tlp->first_be : (i == tlp->len - 1 ? tlp->last_be : 0xF);
+
+    if ((int)((tlp->addr + 4u * (unsigned)i) & 0x3FFC) == BAR0_DB_RING && be) return 1;
+  }
+  return 0;
+}
+
+/* The sender of live one-way mode without room: a write that rule 10 forwards, or a doorbell
+ * ring, is dropped and counted on the receiver. Every other decision stands. */
+static void oneway_overflow(const tlp_t *tlp, outcome_t *out) {
+  int receiver = 1 - tlp->port;
+
+  if (out->kind == OUT_FORWARD) {
+    out->kind = OUT_DROP;
+    out->egress = 0;
+    out->xaddr = 0;
+    out->counter_count = 1;
+  } else if (out->rule == 3 && out->reason == REASON_NONE && rings_doorbell(tlp)) {
+    out->no_ring = 1;
+  } else {
+    return;
+  }
+  out->reason = REASON_OVERFLOW;
+  out->oneway_drop = 1;
+  count(out, receiver, CNT_OVERFLOW_DROP);
+}
+
 static void decide(const tlp_t *tlp, const context_t *ctx, outcome_t *out) {
   int port = tlp->port;
+  int sender_live = oneway_mode(ctx->set) && oneway_sender(ctx->set) == port;
 
   memset(out, 0, sizeof(*out));
   out->kind = OUT_DROP;
@@ -1208,18 +1275,12 @@ static void decide(const tlp_t *tlp, const context_t *ctx, outcome_t *out) {
     out->credits[CRED_NPD] = data_credits(tlp);
   }
 
-  /* Receiver overflow */
-  if (tlp->cls == CLASS_POSTED && ctx->overflow) {
-    if (oneway_mode(ctx->set) && oneway_sender(ctx->set) == port) {
-      out->reason = REASON_OVERFLOW;
-      out->oneway_drop = 1;
-      out->counters[out->counter_count++] = (1 - port) * CNT_COUNT + CNT_OVERFLOW_DROP;
-    } else {
-      memset(out->credits, 0, sizeof(out->credits));
-      out->reason = REASON_OVERFLOW;
-      out->err_type = ERR_RECEIVER_OVERFLOW;
-      count(out, port, CNT_OVERFLOW);
-    }
+  /* Receiver overflow. The sender of live one-way mode goes through the table instead. */
+  if (tlp->cls == CLASS_POSTED && ctx->overflow && !sender_live && tlp->overflow_twoway) {
+    memset(out->credits, 0, sizeof(out->credits));
+    out->reason = REASON_OVERFLOW;
+    out->err_type = ERR_RECEIVER_OVERFLOW;
+    count(out, port, CNT_OVERFLOW);
     goto contain;
   }
 
@@ -1261,6 +1322,8 @@ static void decide(const tlp_t *tlp, const context_t *ctx, outcome_t *out) {
   }
 
   decide_rules(tlp, ctx, out);
+  if (tlp->cls == CLASS_POSTED && ctx->overflow && sender_live && tlp->overflow_oneway)
+    oneway_overflow(tlp, out);
 
 contain:
   if (out->err_type) out->contain = (int)(((m.contain_mask | (1u << 17)) >> out->err_type) & 1);
@@ -1335,6 +1398,8 @@ static void expect_read(tlp_t *tlp, int choice, int alt, const outcome_t *out);
 static void expose_record(posted_t *record, int cause, tally_t *tally, long long cycle, int maybe);
 static int skip_posted(posted_t *record, int dry_run);
 
+static void ow_note_record(const tlp_t *tlp, int alt, posted_t *record);
+
 static void expect_posted(tlp_t *tlp, int choice, int alt, const outcome_t *out) {
   posted_t *record = (posted_t *)calloc(1, sizeof(*record));
   int payload_offset = tlp->hdr;
@@ -1359,6 +1424,8 @@ static void expect_posted(tlp_t *tlp, int choice, int alt, const outcome_t *out)
   record->send_deadline = NEVER;
   record->poison_from = NEVER;
   record->stalled_from = NEVER;
+  record->last_start = NEVER;
+  record->left_at = NEVER;
 
   /* A reset that has already started discards the record at once */
   if (m.reset_last[out->egress] >= tlp->start || m.reset_last[tlp->port] >= tlp->start) {
@@ -1370,6 +1437,7 @@ static void expect_posted(tlp_t *tlp, int choice, int alt, const outcome_t *out)
     record->reset_hit = 1;
   }
   queue_insert(&m.posted[out->egress], &record->item);
+  ow_note_record(tlp, alt, record);
 
   /* Forwarded under the old Bus Master Enable, it is discarded at egress under the new one */
   if (!record->item.done && !cfg_now(out->egress)->bme) {
@@ -1488,8 +1556,8 @@ static void apply_alt(tlp_t *tlp, int choice, int alt) {
   if (out->kind == OUT_FORWARD && tlp->cls == CLASS_POSTED) expect_posted(tlp, choice, alt, out);
   if (out->kind == OUT_FORWARD && tlp->cls == CLASS_NP) expect_read(tlp, choice, alt, out);
   if (out->kind == OUT_COMPLETE) expect_completion(tlp, choice, alt, out);
-  if (out->rule == 3 && tlp->cls == CLASS_POSTED && out->reason == REASON_NONE)
-    regs_bar0_write(tlp, certain);
+  if (out->rule == 3 && tlp->cls == CLASS_POSTED && (out->reason == REASON_NONE || out->no_ring))
+    regs_bar0_write(tlp, choice, alt, out->no_ring, out->sender_live);
   if (out->contain) {
     int entering = tbool_choices(&m.contained, tlp->start, tlp->end + DECIDE_SLACK) & 1;
 
@@ -1742,7 +1810,7 @@ static void advance(long long cycle) {
       revisit();
     }
   }
-
+  ow_advance();
 }
 
 /* ------------------------------------------------------------------------------------ */
@@ -1798,6 +1866,11 @@ static void reset_state(long long cycle) {
   m.hold_chain[0] = m.hold_chain[1] = 0;
   m.irq_watched = 0;
   m.irq_level = 0;
+  for (port = 0; port < 2; port++) {
+    m.last_from_other[port] = -NEVER;
+    m.last_retire[port] = -NEVER;
+    m.last_outcome[port] = -NEVER;
+  }
 
   /* A commit cut short by the reset never counts */
   m.counted_tag = m.commit_tag;
@@ -1815,6 +1888,7 @@ static void reset_state(long long cycle) {
   m.read_check.pending = 0;
   read_reset_all();
   regs_reset_all();
+  ow_reset_all();
   (void)cycle;
 }
 
@@ -1903,6 +1977,7 @@ void ipn_model_port_reset(int port, long long cycle) {
   int i;
 
   advance(cycle);
+  ow_port_reset(port, cycle);
   m.reset_last[port] = cycle;
   if (m.reset_first[port] == NEVER) {
     if (m.trace) printf("IPN_MODEL TRACE: port %s reset from cycle %lld\n", port_names[port], cycle);
@@ -2080,14 +2155,16 @@ void ipn_model_rx_tlp(int port, long long start_cycle, long long cycle, const ui
     return;
   }
 
-  /* A posted TLP beyond the credits we advertised may or may not find room */
+  /* A posted TLP beyond the credits we advertised may or may not find room. The pacer of
+   * one-way mode does not look at the queue, so there the room follows the queue itself. */
   tlp->overflow_choices = 1;
   if (tlp->cls == CLASS_POSTED) {
     int ph = posted_in_use(port, CRED_PH) + 1;
     int pd = posted_in_use(port, CRED_PD) + data_credits(tlp);
-    int oneway = oneway_mode(&m.live) || oneway_mode(&m.live_before);
 
-    if (ph > 64 || pd > 1024 || (oneway && (ph > 48 || pd > 768))) tlp->overflow_choices = 3;
+    tlp->overflow_twoway = ph > 64 || pd > 1024;
+    ow_rx_posted(tlp);
+    if (tlp->overflow_twoway || tlp->overflow_oneway) tlp->overflow_choices = 3;
   }
 
   if (m.recent_count == m.recent_capacity) {
@@ -2097,6 +2174,7 @@ void ipn_model_rx_tlp(int port, long long start_cycle, long long cycle, const ui
   m.recent[m.recent_count++] = tlp;
   hold_check(tlp);
   decide_all(tlp);
+  if (tlp->cls == CLASS_POSTED) ow_rx_added(tlp);
   settle_revisits();
 }
 
@@ -2234,8 +2312,12 @@ static int tx_posted(int port, long long start, long long end, const uint32_t *d
       for (j = queue->head; j < i; j++) skip_posted((posted_t *)queue->slot[j], 0);
       choice_keep(record->item.choice, record->item.alt);
       record->sent += (int)(dws[0] & 0x3FF);
+      record->last_start = start;
+      record->offered_after = m.last_tx_start[port];
+      if (end > m.last_from_other[port]) m.last_from_other[port] = end;
       if (record->sent >= record->len) {
         if (record->fate >= 0) choice_keep(record->fate, FATE_SENT);
+        record->left_at = end;
         finish_posted(record);
       }
       queue_trim(queue);
@@ -2487,6 +2569,7 @@ struct read_s {
   int discarded;
   long long discarded_at;
   int finished;
+  long long finished_at;
   int window;
 
   /* Certain end: status, and the DWs that may still be returned before it */
@@ -3424,7 +3507,10 @@ static void rx_read_completion(tlp_t *tlp) {
     unexpected_cpl(tlp, choice, 1);
     timeout_piece(piece, choice, 1);
     /* No quarantine: in one alternative the tag is free at once */
-    if (intake_take(tlp, piece, choice, 0)) drop_piece(piece);
+    if (intake_take(tlp, piece, choice, 0)) {
+      m.last_retire[port] = tlp->end;
+      drop_piece(piece);
+    }
     update_next_deadline();
     return;
   }
@@ -3436,10 +3522,16 @@ static void rx_read_completion(tlp_t *tlp) {
     m.choice[choice].alive = 3;
     piece->read->loose = 1;
     unexpected_cpl(tlp, choice, 1);
-    if (intake_take(tlp, piece, choice, 0)) drop_piece(piece);
+    if (intake_take(tlp, piece, choice, 0)) {
+      m.last_retire[port] = tlp->end;
+      drop_piece(piece);
+    }
     return;
   }
-  if (intake_take(tlp, piece, -1, 0)) drop_piece(piece);
+  if (intake_take(tlp, piece, -1, 0)) {
+    m.last_retire[port] = tlp->end;
+    drop_piece(piece);
+  }
 }
 
 /* ------------------------------------------------------------------------------------ */
@@ -3575,17 +3667,21 @@ static int read_return(read_t *read, int port, long long start, long long end, c
            port_names[port], end, read->id, read->start, from, from + len, with_data ? 0 : status);
   if (with_data && !(read->attr & 2) && !read_stamp_ok(port, 1 - port, stamp, end, "returned completion"))
     why = "stamp";
+  if (end > m.last_from_other[port]) m.last_from_other[port] = end;
+  if (end > m.last_outcome[port]) m.last_outcome[port] = end;
   if (with_data) {
     read->returned += len;
     rp.returned_bytes[port] += 4 * len;
     if (read->returned >= read->len) {
       read->finished = 1;
+      read->finished_at = end;
       read->item.done = 1;
       rp.outcomes[0]++;
       tally_remove_tag(&m.counter[port][CNT_CA], read_tag_of(read), &i);
     }
   } else {
     read->finished = 1;
+    read->finished_at = end;
     read->item.done = 1;
     rp.outcomes[bridge ? 2 : 1]++;
     if (bridge) {
@@ -3908,6 +4004,7 @@ void ipn_model_rx_release(int port, long long cycle, int ph, int pd, int nph, in
   amount[CRED_NPH] = nph;
   amount[CRED_NPD] = npd;
   for (i = 0; i < CRED_COUNT; i++) m.released[port][i] += amount[i];
+  ow_release(port, cycle, ph, pd);
   if (m.release_checks[port] == 64) check_releases(port, NEVER);
   m.release_check[port][m.release_checks[port]].cycle = cycle;
   memcpy(m.release_check[port][m.release_checks[port]].released, m.released[port],
@@ -4012,6 +4109,7 @@ static int commit_refused(void) {
 
 static void start_commit(long long cycle) {
   m.commit_refused = commit_refused();
+  ow_commit_start(cycle, m.commit_refused);
   m.commit_pending = 1;
   m.commit_tag++;
   m.previous_flip_hi = m.flip_hi;
@@ -4027,7 +4125,8 @@ static void start_commit(long long cycle) {
   tally_add(&m.irq[IRQ_COMMIT_DONE], -1, 0, cycle + 1, HOLD_OPEN, 1, 0, m.commit_tag);
   m.affected = m.written;
   m.written = 0;
-  m.oneway_entry = oneway_mode(&m.shadow) && !oneway_mode(&m.live);
+  m.oneway_entry = oneway_mode(&m.shadow) &&
+                   (!oneway_mode(&m.live) || oneway_sender(&m.shadow) != oneway_sender(&m.live));
   m.commit_start = cycle;
   m.drain_at = cycle;
   m.hold_chain[0] = m.hold_chain[1] = 0;
@@ -4061,7 +4160,10 @@ static void settle_commit(long long cycle) {
   if (m.flip_hi > cycle) m.flip_hi = cycle;
   tally_set_hi(&m.irq[IRQ_COMMIT_DONE], m.commit_tag, cycle);
   tally_set_hi(&m.irq[IRQ_COMMIT_REFUSED], m.commit_tag, cycle);
-  if (!m.commit_refused && !m.flip_known) flip_bounded();
+  if (!m.commit_refused && !m.flip_known) {
+    flip_bounded();
+    ow_flip(m.flip_hi, 0);
+  }
 }
 
 /* A read through an affected window that was decided before the commit must have drained */
@@ -4078,6 +4180,8 @@ static void flip_seen(long long flip) {
   m.flip_lo = flip - 1;
   m.flip_hi = flip;
   flip_bounded();
+  /* The new set is live from the cycle after the flip, and the pacer counts from there */
+  ow_flip(flip + 1, 1);
   m.live_count++;
   if (late > m.live_worst) m.live_worst = late;
   if (m.drain_at > m.commit_start) {
@@ -4206,10 +4310,12 @@ int ipn_model_axi_write(long long cycle, int addr, int data, int strb) {
     m.tick_div = value & 0x3FF;
     return 0;
   case REG_PACER_CREDITS:
+    ow_credits_write(cycle, m.pacer_credits, value & 0x00FFF0FFu);
     m.pacer_credits = value & 0x00FFF0FFu;
     return 0;
   case REG_PACER_INTERVAL:
     m.pacer_interval = value & 0xFFFF;
+    ow_interval_write(cycle);
     return 0;
   case REG_CONTAIN_STATUS:
     if ((value & 1) && (m.contained.after || m.contained.before)) {
@@ -4473,6 +4579,7 @@ int ipn_model_final_check(long long cycle) {
 
   read_final_check();
   regs_final_check();
+  ow_final_check();
   printf("IPN_MODEL: AXI reads predicted exactly %lld, by range %lld, with bits masked %lld\n",
          m.reads_exact, m.reads_ranged, m.reads_masked);
   printf("IPN_MODEL: final check at cycle %lld, %d errors in total, %d found now\n", cycle,
@@ -4484,4 +4591,18 @@ int ipn_model_error_count(void) {
   return m.errors;
 }
 
+void ipn_model_settle(long long cycle) {
+  int port;
+  int i;
+
+  advance(cycle);
+  for (port = 0; port < 2; port++) {
+    queue_t *queue = &m.posted[port];
+
+    for (i = queue->head; i < queue->count; i++) skip_posted((posted_t *)queue->slot[i], 0);
+    queue_trim(queue);
+  }
+}
+
 #include "ipn_model_regs.c"
+#include "ipn_model_oneway.c"

@@ -66,6 +66,10 @@ int ipn_model_final_check(long long cycle);
 /* Total errors counted by the model so far. */
 int ipn_model_error_count(void);
 
+/* The bridge has drained: every expected write that has not left and may have been dropped or
+ * discarded is taken as dropped or discarded now, so that the counters read next are exact. */
+void ipn_model_settle(long long cycle);
+
 /* Added after the first release of this header. Selects which optional units the model
  * expects the design to contain, independent of the build parameters given to
  * ipn_model_init (which only set the BUILD register). Each argument is 1 when the unit is

@@ -5,6 +5,7 @@
 #define REGS_MARKERS 1024
 #define REGS_SETTLE 64
 #define MSIX_VECTORS 32
+#define MSIX_HANDOVER_SLACK 64
 #define BAR0_DB_STATUS 0x0000
 #define BAR0_DB_MASK 0x0004
 #define BAR0_MSIX_TABLE 0x2000
@@ -21,6 +22,8 @@ typedef struct {
   int writer;
   long long start;
   int marker;
+  int choice;
+  int alt;
 } cell_write_t;
 
 typedef struct {
@@ -103,6 +106,8 @@ static void cell_write(cell_t *cell, long long lo, long long hi, uint32_t value,
   write->writer = writer;
   write->start = start;
   write->marker = marker;
+  write->choice = -1;
+  write->alt = 0;
 }
 
 /* Bits that may read as 1 (can1) and as 0 (can0) when sampled in [lo, hi] */
@@ -257,13 +262,19 @@ static int port_may_send(int port, long long lo, long long hi, int *certain) {
   int all = 1;
   int i;
 
+  int sender;
+
   for (i = 0; i < count; i++) {
     int ok = cfgs[i]->msix_en && cfgs[i]->bme && !cfgs[i]->msix_mask;
 
     may |= ok;
     all &= ok;
   }
-  if (oneway_mode(&m.live) || oneway_mode(&m.live_before)) all = 0;
+
+  /* The sender of live one-way mode sends no MSI-X write */
+  sender = sender_live_states(port, lo, hi);
+  if (sender & 2) all = 0;
+  if (!(sender & 1)) may = 0;
   *certain = all;
   return may;
 }
@@ -367,6 +378,7 @@ static int regs_tx_msix(int port, long long start, const uint32_t *dws, int ndw,
     if (vector->owed_hi == 0) continue;
     if (!table_allows(port, n, since, start, addr, data)) continue;
     if (!port_may_send(port, since, start, &port_certain) ||
+        !(sender_live_states(port, start - MSIX_HANDOVER_SLACK, start) & 1) ||
         (cell_certain(&r.table[port][n][3], since, start, 1, &masked) && masked)) {
       model_error("port %s cycle %lld: MSI-X write of vector %d while it may not be sent",
                   port_names[port], start, n);
@@ -537,10 +549,13 @@ static void mask_written(int port, long long lo, long long hi, uint32_t value, u
   }
 }
 
-/* A register write of the port decided at rule 3 */
-static void regs_bar0_write(const tlp_t *tlp, int certain) {
+/* A register write of the port decided at rule 3. A ring dropped for want of room still
+ * writes the other registers it covers. The sender of live one-way mode writes its own
+ * registers promptly, because waiting behind its writes toward the receiver would let the
+ * receiver decide when they land. Its rings still travel in order with those writes. */
+static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring, int prompt) {
   int port = tlp->port;
-  int maybe = !certain;
+  int maybe = alt_state(choice, alt) != STATE_CERTAIN;
   long long lo = tlp->end;
   long long hi = tlp->end + DECIDE_SLACK + REGS_SLACK;
   uint32_t ring = 0;
@@ -552,7 +567,7 @@ static void regs_bar0_write(const tlp_t *tlp, int certain) {
   for (i = 0; i < tlp->len; i++) {
     int offset = (int)((tlp->addr & 0x3FFC) + 4u * (unsigned)i);
 
-    if (offset == BAR0_DB_RING)
+    if (offset == BAR0_DB_RING && !no_ring)
       ring = tlp->dw[tlp->hdr + i] & bytes_mask(i == 0 ? tlp->first_be : tlp->last_be);
   }
   marker = new_marker(port, tlp->start, tlp->end, ring, maybe);
@@ -568,20 +583,25 @@ static void regs_bar0_write(const tlp_t *tlp, int certain) {
     } else if (offset == BAR0_DB_MASK) {
       mask_written(port, lo, hi, data, bits, maybe);
       cell_write(&r.mask[port], lo, hi, data, bits, maybe, port, tlp->start, -1);
-    } else if (offset == BAR0_DB_RING && (data & bits)) {
-      cell_write(&r.status[1 - port], tlp->end, NEVER, 0xFFFFFFFFu, data & bits, maybe, port,
-                 tlp->start, marker);
+    } else if (offset == BAR0_DB_RING && (data & bits) && !no_ring) {
+      cell_t *status = &r.status[1 - port];
+
+      cell_write(status, tlp->end, NEVER, 0xFFFFFFFFu, data & bits, maybe, port, tlp->start,
+                 marker);
+      status->write[status->count - 1].choice = choice;
+      status->write[status->count - 1].alt = alt;
     } else if (offset >= BAR0_SCRATCH && offset < BAR0_SCRATCH + 64) {
       /* Taken either at its decision or in order with the writer's posted stream */
-      cell_write(&r.scratch[(offset - BAR0_SCRATCH) / 4], lo, NEVER, data, bits, maybe, port,
-                 tlp->start, marker);
+      cell_write(&r.scratch[(offset - BAR0_SCRATCH) / 4], lo, prompt ? hi : NEVER, data, bits,
+                 maybe, port, tlp->start, prompt ? -1 : marker);
     } else if (offset >= BAR0_MSIX_TABLE && offset < BAR0_MSIX_TABLE + 16 * MSIX_VECTORS) {
       int n = (offset - BAR0_MSIX_TABLE) / 16;
       int word = (offset / 4) & 3;
 
       if (word == 0) bits &= ~3u;
       if (word == 3) bits &= 1u;
-      cell_write(&r.table[port][n][word], lo, NEVER, data, bits, maybe, port, tlp->start, marker);
+      cell_write(&r.table[port][n][word], lo, prompt ? hi : NEVER, data, bits, maybe, port,
+                 tlp->start, prompt ? -1 : marker);
       if (word == 3) r.vector[port][n].changed_at = hi;
     }
   }
@@ -639,6 +659,36 @@ static uint32_t pba_expect(int port, long long lo, long long hi, uint32_t *known
   return value;
 }
 
+/* A DB_STATUS read settles whether a ring that may not have happened, a ring without room for
+ * one, landed: a bit that no other write can have set shows that it did, and a bit that it would
+ * have left set shows that it did not */
+static void ring_settle(int port, long long lo, long long hi, uint32_t seen) {
+  cell_t *cell = &r.status[port];
+  int i;
+  int j;
+
+  for (i = 0; i < cell->count; i++) {
+    cell_write_t *write = &cell->write[i];
+    uint32_t set_by_others = cell->base;
+    uint32_t cleared = 0;
+    int alone = 1;
+
+    if (!write->maybe || write->choice < 0 || write->marker < 0) continue;
+    if (alt_state(write->choice, write->alt) != STATE_POSSIBLE || write_hi(write) >= lo) continue;
+    for (j = 0; j < cell->count; j++) {
+      const cell_write_t *other = &cell->write[j];
+
+      if (j == i || other->lo > hi) continue;
+      if (other->choice == write->choice) alone = 0;
+      set_by_others |= other->bits & other->value;
+      if (write_hi(other) >= write->lo) cleared |= other->bits & ~other->value;
+    }
+    if (!alone) continue;
+    if (seen & write->bits & ~set_by_others) choice_keep(write->choice, write->alt);
+    else if (~seen & write->bits & ~cleared) choice_drop(write->choice, write->alt);
+  }
+}
+
 /* A BAR0 read completion left the port. start is the read's start beat, sent its first TX beat */
 static int regs_bar0_read_check(int port, long long start, long long sent, int offset, int len,
                                 const uint32_t *data) {
@@ -674,6 +724,7 @@ static int regs_bar0_read_check(int port, long long start, long long sent, int o
       status = IPN_MODEL_MISMATCH;
       continue;
     }
+    if (at == BAR0_DB_STATUS) ring_settle(port, start, sent, data[i]);
     if (cell && at >= BAR0_SCRATCH && at < BAR0_SCRATCH + 64) {
       long long source = cell_source(cell, start, sent, data[i], 1 - port);
 

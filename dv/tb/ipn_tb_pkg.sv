@@ -90,6 +90,7 @@ package ipn_tb_pkg;
   );
   import "DPI-C" function int ipn_model_final_check(input longint cycle);
   import "DPI-C" function int ipn_model_error_count();
+  import "DPI-C" function void ipn_model_settle(input longint cycle);
   import "DPI-C" function int ipn_model_open_reads();
   import "DPI-C" function void ipn_model_irq(
     input longint cycle,
@@ -616,6 +617,13 @@ package ipn_tb_pkg;
     longint last_tx_start_cycle;
     int mismatches;
 
+    // Cycles with posted credits released, and a log of TX TLPs and error requests while enabled
+    longint release_cycles;
+    bit log_tx;
+    longint tx_log_start[$];
+    bit [95:0] tx_log_header[$];
+    longint err_log[$];
+
     // Read pieces the bridge issued, for the memory model behind the port
     bit [127:0] issued_reads[$];
     longint read_pieces;
@@ -702,6 +710,7 @@ package ipn_tb_pkg;
 
     function automatic void sample_release(longint cycle);
       if (!vif.glob_rst_n || !vif.rst_n) return;
+      if (vif.release_ph != 0 || vif.release_pd != 0) release_cycles++;
       if (vif.release_ph != 0 || vif.release_pd != 0 || vif.release_nph != 0 ||
           vif.release_npd != 0)
         ipn_model_rx_release(port, cycle, int'(vif.release_ph), int'(vif.release_pd),
@@ -747,6 +756,10 @@ package ipn_tb_pkg;
       count = tx_words.size() > MAX_DW ? MAX_DW : tx_words.size();
       for (int i = 0; i < count; i++) words[i] = tx_words[i];
       note_tx(cycle, count, words);
+      if (log_tx) begin
+        tx_log_start.push_back(tx_start);
+        tx_log_header.push_back({words[2], words[1], words[0]});
+      end
       if (verbose)
         $display("%0d: %s TX %08h %08h %08h %08h poison %0d", cycle, port_name(port), words[0],
                  words[1], words[2], count > 3 ? words[3] : 0, tx_poisoned);
@@ -767,6 +780,7 @@ package ipn_tb_pkg;
       if (!vif.glob_rst_n || !vif.rst_n || !vif.err_valid || !vif.err_ready) return;
       for (int i = 0; i < 4; i++) header[i] = vif.err_header[32*i+:32];
       err_reqs++;
+      if (log_tx) err_log.push_back(cycle);
       if (verbose)
         $display("%0d: %s error request type %0d header %08h %08h %08h %08h", cycle,
                  port_name(port), vif.err_type, header[0], header[1], header[2], header[3]);
@@ -816,6 +830,7 @@ package ipn_tb_pkg;
     int stale_every;
     int stale_phase;
     int ur_align;
+    int ur_delay;
     bit hold;
     bit interleave;
     int fixed_delay;
@@ -841,6 +856,7 @@ package ipn_tb_pkg;
       gap_max = 3;
       interleave = 1;
       fixed_delay = -1;
+      ur_delay = -1;
       stale_delay = 4000;
     endfunction
 
@@ -907,6 +923,7 @@ package ipn_tb_pkg;
       outstanding[int'(tag)] = 1;
 
       if (ur_align > 0 && addr % 64'(ur_align) == 0) begin
+        if (ur_delay >= 0) due = tb_cycle + ur_delay;
         schedule(due, tag, completion(rid, tag, 1, remaining, int'(addr[6:0]) + lead, addr, 0, tc,
                                       attr));
         return;

@@ -1,0 +1,990 @@
+/* One-way mode: the sender's paced releases, the releases around the flips, the room of the
+ * sender's queue and the drain before entry. Compiled as part of ipn_model.c. */
+
+/* Below this many entries that may be in use, a write of the sender surely finds room */
+#define OW_ROOM_ENTRIES 48
+
+/* Release of a queue entry after the record's last beat, or after the decision of a drop */
+#define OW_LEAVE_SLACK 32
+#define OW_DROP_SLACK (DECIDE_SLACK + 32)
+
+/* A cycle is judged once every TLP whose start beat came in it has been reported */
+#define OW_DEFER (LONGEST_TLP + 8)
+
+/* The release after a flip out of the mode waits this long for the records to settle */
+#define OW_SETTLE_LIMIT 20000
+
+#define OW_SEGMENTS 32
+#define OW_CAPS 16
+#define OW_EXITS 8
+#define OW_PRUNE_EVERY 64
+
+/* Repeated faults of one kind on one port are counted, and only the first ones printed */
+#define OW_PRINTED 12
+
+enum { SEG_PACE, SEG_SILENT };
+enum { FAULT_BETWEEN, FAULT_SILENT, FAULT_CAP, FAULT_OWED, FAULT_SLOW, FAULT_ABOVE, FAULT_BELOW,
+       FAULT_KINDS };
+enum { HOLD_NONE, HOLD_RECORD, HOLD_REGISTER, HOLD_DROP };
+
+/* A posted TLP of a port. Its outcomes say how long it keeps its queue entry. */
+typedef struct {
+  long long seq;
+  long long start;
+  long long end;
+  int ph;
+  int pd;
+  int choice;
+  posted_t *record[MAX_ALTS];
+} ow_entry_t;
+
+/* A nonzero release and the totals released up to and including it */
+typedef struct {
+  long long cycle;
+  int ph;
+  int pd;
+  long long total[2];
+} ow_release_t;
+
+/* Cycles of a port whose posted releases follow one rule: the pacer's ticks, or none at all */
+typedef struct {
+  int kind;
+  long long from;
+  long long until;
+  long long next;
+  int anchored;
+  long long next_tick;
+  int interval;
+} ow_segment_t;
+
+/* A flip out of the mode and the two-way releases that follow it */
+typedef struct {
+  long long flip;
+  int judged;
+  long long next;
+  long long stop;
+} ow_exit_t;
+
+typedef struct {
+  long long recv_hi[2];
+  long long counted_lo[2];
+  long long hold_lo[2];
+  long long hold_hi[2];
+  long long free_lo[2];
+  int holding;
+  int all_free;
+  long long free_by;
+} ow_sum_t;
+
+static struct {
+  ow_entry_t **entry[2];
+  int entries[2];
+  int entry_capacity[2];
+  long long base[2][2];
+  ow_release_t *release[2];
+  int releases[2];
+  int release_capacity[2];
+  long long release_base[2][2];
+  long long released[2][2];
+  ow_segment_t segment[2][OW_SEGMENTS];
+  int segments[2];
+  ow_exit_t exits[2][OW_EXITS];
+  int exit_count[2];
+  struct {
+    long long cycle;
+    uint32_t before;
+    uint32_t after;
+  } caps[OW_CAPS];
+  int cap_count;
+  int leaving;
+  int entering;
+  long long reset_at[2];
+  long long pruned_at;
+  long long faults[2][FAULT_KINDS];
+  long long ticks;
+  long long paced;
+  long long exits_judged;
+  long long entries_judged;
+} ow;
+
+static void ow_fault(int port, int kind, const char *format, ...)
+    __attribute__((format(printf, 3, 4)));
+
+static void ow_fault(int port, int kind, const char *format, ...) {
+  va_list args;
+
+  if (ow.faults[port][kind]++ >= OW_PRINTED) {
+    m.errors++;
+    return;
+  }
+  m.errors++;
+  printf("IPN_MODEL ERROR: ");
+  va_start(args, format);
+  vprintf(format, args);
+  va_end(args);
+  printf("\n");
+}
+
+static int alt_alive(int choice, int alt) {
+  return choice < 0 || alt_state(choice, alt) != STATE_DEAD;
+}
+
+/* ------------------------------------------------------------------------------------ */
+/* State of a port */
+
+static void ow_clear_port(int port) {
+  int i;
+
+  for (i = 0; i < ow.entries[port]; i++) free(ow.entry[port][i]);
+  ow.entries[port] = 0;
+  ow.releases[port] = 0;
+  memset(ow.base[port], 0, sizeof(ow.base[port]));
+  memset(ow.release_base[port], 0, sizeof(ow.release_base[port]));
+  memset(ow.released[port], 0, sizeof(ow.released[port]));
+}
+
+static void ow_reset_all(void) {
+  int port;
+
+  for (port = 0; port < 2; port++) {
+    ow_clear_port(port);
+    ow.segments[port] = 0;
+    ow.exit_count[port] = 0;
+    ow.reset_at[port] = -NEVER;
+    memset(ow.faults[port], 0, sizeof(ow.faults[port]));
+  }
+  ow.cap_count = 0;
+  ow.leaving = -1;
+  ow.entering = -1;
+  ow.pruned_at = -NEVER;
+}
+
+/* Whether the port may be (bit 1) or may not be (bit 0) the sender of live one-way mode for
+ * something that happens in [a, b] */
+static int sender_live_states(int port, long long a, long long b) {
+  int before = oneway_mode(&m.live_before) && oneway_sender(&m.live_before) == port;
+  int after = oneway_mode(&m.live) && oneway_sender(&m.live) == port;
+
+  if (b < m.flip_lo) return 1 << before;
+  if (a > m.flip_hi) return 1 << after;
+  return (1 << before) | (1 << after);
+}
+
+/* ------------------------------------------------------------------------------------ */
+/* Queue entries */
+
+static int hold_kind(const outcome_t *out) {
+  if (out->lost || out->oneway_drop || !out->credits[CRED_PH]) return HOLD_NONE;
+  if (out->kind == OUT_FORWARD) return HOLD_RECORD;
+  if (out->rule == 3 && out->reason == REASON_NONE) return HOLD_REGISTER;
+  return HOLD_DROP;
+}
+
+/* Last cycle in which one outcome may still hold the entry. A register write is consumed in
+ * order behind the earlier forwarded writes of its port, which leave by forward_hi. */
+static long long alt_hold_hi(const ow_entry_t *entry, int alt, long long forward_hi) {
+  const outcome_t *out = &m.choice[entry->choice].alt[alt];
+  const posted_t *record = entry->record[alt];
+  long long hi;
+
+  switch (hold_kind(out)) {
+  case HOLD_DROP:
+    return entry->end + OW_DROP_SLACK;
+  case HOLD_REGISTER:
+    hi = entry->end + OW_DROP_SLACK;
+    if (!out->sender_live && forward_hi > hi) hi = forward_hi;
+    return hi >= NEVER / 2 ? NEVER : hi + REGS_SLACK;
+  case HOLD_RECORD:
+    if (!record) return NEVER;
+    if (record->left_at != NEVER) return record->left_at + OW_LEAVE_SLACK;
+    if (record->reset_hit)
+      return (record->send_deadline != NEVER ? record->send_deadline : entry->end) + OW_LEAVE_SLACK;
+    return NEVER;
+  default:
+    return -NEVER;
+  }
+}
+
+/* Whether one outcome surely still holds the entry in cycle at. The egress builder may take a
+ * record's last piece, and free its entry, as soon as the TLP before it has started on TX. */
+static int alt_holds(const ow_entry_t *entry, int alt, long long at) {
+  const outcome_t *out = &m.choice[entry->choice].alt[alt];
+  const posted_t *record = entry->record[alt];
+
+  if (entry->start > at) return 0;
+  switch (hold_kind(out)) {
+  case HOLD_DROP:
+  case HOLD_REGISTER:
+    return at < entry->end;
+  case HOLD_RECORD:
+    if (!record || record->fate >= 0 || record->reset_hit || record->bme_hit) return 0;
+    if (record->left_at != NEVER) return at < record->offered_after;
+    return !record->item.done && at < m.last_tx_start[record->egress];
+  default:
+    return 0;
+  }
+}
+
+static void entry_credits(const ow_entry_t *entry, long long *lo, long long *hi) {
+  int k;
+
+  if (entry->choice < 0) {
+    lo[0] = hi[0] = entry->ph;
+    lo[1] = hi[1] = entry->pd;
+    return;
+  }
+  lo[0] = lo[1] = NEVER;
+  hi[0] = hi[1] = 0;
+  for (k = 0; k < m.choice[entry->choice].alt_count; k++) {
+    const outcome_t *out = &m.choice[entry->choice].alt[k];
+
+    if (!alt_alive(entry->choice, k)) continue;
+    if (out->credits[CRED_PH] < lo[0]) lo[0] = out->credits[CRED_PH];
+    if (out->credits[CRED_PD] < lo[1]) lo[1] = out->credits[CRED_PD];
+    if (out->credits[CRED_PH] > hi[0]) hi[0] = out->credits[CRED_PH];
+    if (out->credits[CRED_PD] > hi[1]) hi[1] = out->credits[CRED_PD];
+  }
+  if (lo[0] == NEVER) lo[0] = lo[1] = 0;
+}
+
+/* Credits of the port's posted TLPs as seen in cycle at: received (every TLP started, and every
+ * one surely counted), and those surely or possibly holding a queue entry, or surely free */
+static void ow_sum(int port, long long at, ow_sum_t *sum) {
+  long long forward_hi = -NEVER;
+  int i;
+  int c;
+
+  memset(sum, 0, sizeof(*sum));
+  sum->all_free = 1;
+  sum->free_by = -NEVER;
+  for (c = 0; c < 2; c++) {
+    sum->recv_hi[c] = ow.base[port][c];
+    sum->counted_lo[c] = ow.base[port][c];
+    sum->free_lo[c] = ow.base[port][c];
+  }
+  for (i = 0; i < ow.entries[port]; i++) {
+    const ow_entry_t *entry = ow.entry[port][i];
+    long long lo[2];
+    long long hi[2];
+    long long entry_hi = -NEVER;
+    long long record_hi = -NEVER;
+    int possible = entry->choice < 0;
+    int certain = entry->choice >= 0;
+    int k;
+
+    if (entry->start > at) break;
+    entry_credits(entry, lo, hi);
+    if (entry->choice >= 0) {
+      for (k = 0; k < m.choice[entry->choice].alt_count; k++) {
+        long long alt_hi;
+
+        if (!alt_alive(entry->choice, k)) continue;
+        alt_hi = alt_hold_hi(entry, k, forward_hi);
+        if (alt_hi > entry_hi) entry_hi = alt_hi;
+        if (hold_kind(&m.choice[entry->choice].alt[k]) == HOLD_RECORD && alt_hi > record_hi)
+          record_hi = alt_hi;
+        if (alt_hi >= at) possible = 1;
+        if (!alt_holds(entry, k, at)) certain = 0;
+      }
+    } else {
+      entry_hi = NEVER;
+      record_hi = NEVER;
+    }
+    if (record_hi > forward_hi) forward_hi = record_hi;
+    if (entry_hi > sum->free_by) sum->free_by = entry_hi;
+    for (c = 0; c < 2; c++) {
+      sum->recv_hi[c] += hi[c];
+      if (entry->end + DECIDE_SLACK <= at) sum->counted_lo[c] += lo[c];
+      if (possible) sum->hold_hi[c] += hi[c];
+      else sum->free_lo[c] += lo[c];
+      if (certain) sum->hold_lo[c] += lo[c];
+    }
+    if (possible) {
+      sum->holding++;
+      sum->all_free = 0;
+    }
+  }
+}
+
+static ow_entry_t *find_entry(int port, long long seq) {
+  int lo = 0;
+  int hi = ow.entries[port] - 1;
+
+  while (lo <= hi) {
+    int mid = (lo + hi) / 2;
+
+    if (ow.entry[port][mid]->seq == seq) return ow.entry[port][mid];
+    if (ow.entry[port][mid]->seq < seq) lo = mid + 1;
+    else hi = mid - 1;
+  }
+  return NULL;
+}
+
+/* A posted TLP arrived: whether the sender may lack room for it, then its entry */
+static void ow_rx_posted(tlp_t *tlp) {
+  int port = tlp->port;
+  ow_entry_t *entry;
+
+  tlp->overflow_oneway = 0;
+  if (sender_live_states(port, tlp->start, tlp->end + DECIDE_SLACK) & 2) {
+    ow_sum_t sum;
+
+    ow_sum(port, tlp->start, &sum);
+    tlp->overflow_oneway = sum.holding >= OW_ROOM_ENTRIES;
+  }
+  if (ow.entries[port] == ow.entry_capacity[port]) {
+    ow.entry_capacity[port] = ow.entry_capacity[port] ? 2 * ow.entry_capacity[port] : 256;
+    ow.entry[port] = (ow_entry_t **)realloc(ow.entry[port],
+                                            (size_t)ow.entry_capacity[port] * sizeof(ow_entry_t *));
+  }
+  entry = (ow_entry_t *)calloc(1, sizeof(*entry));
+  entry->seq = tlp->seq;
+  entry->start = tlp->start;
+  entry->end = tlp->end;
+  entry->ph = 1;
+  entry->pd = data_credits(tlp);
+  entry->choice = -1;
+  ow.entry[port][ow.entries[port]++] = entry;
+}
+
+static void ow_rx_added(tlp_t *tlp) {
+  ow_entry_t *entry = find_entry(tlp->port, tlp->seq);
+
+  if (entry) entry->choice = tlp->choice;
+}
+
+static void ow_note_record(const tlp_t *tlp, int alt, posted_t *record) {
+  ow_entry_t *entry = find_entry(tlp->port, tlp->seq);
+
+  if (entry && alt < MAX_ALTS) entry->record[alt] = record;
+}
+
+/* ------------------------------------------------------------------------------------ */
+/* Releases */
+
+static void ow_release(int port, long long cycle, int ph, int pd) {
+  ow_release_t *release;
+
+  if (ow.releases[port] == ow.release_capacity[port]) {
+    ow.release_capacity[port] = ow.release_capacity[port] ? 2 * ow.release_capacity[port] : 256;
+    ow.release[port] = (ow_release_t *)realloc(
+        ow.release[port], (size_t)ow.release_capacity[port] * sizeof(ow_release_t));
+  }
+  ow.released[port][0] += ph;
+  ow.released[port][1] += pd;
+  release = &ow.release[port][ow.releases[port]++];
+  release->cycle = cycle;
+  release->ph = ph;
+  release->pd = pd;
+  release->total[0] = ow.released[port][0];
+  release->total[1] = ow.released[port][1];
+}
+
+/* First kept release in cycle at or later */
+static int release_index(int port, long long at) {
+  int lo = 0;
+  int hi = ow.releases[port];
+
+  while (lo < hi) {
+    int mid = (lo + hi) / 2;
+
+    if (ow.release[port][mid].cycle < at) lo = mid + 1;
+    else hi = mid;
+  }
+  return lo;
+}
+
+static void released_through(int port, long long at, long long *total) {
+  int index = release_index(port, at + 1) - 1;
+
+  if (index < 0) {
+    total[0] = ow.release_base[port][0];
+    total[1] = ow.release_base[port][1];
+    return;
+  }
+  total[0] = ow.release[port][index].total[0];
+  total[1] = ow.release[port][index].total[1];
+}
+
+/* Posted releases in [from, to] where the rule allows none */
+static void forbid_releases(int port, long long from, long long to, int kind, const char *why) {
+  int i;
+
+  for (i = release_index(port, from); i < ow.releases[port] && ow.release[port][i].cycle <= to; i++) {
+    const ow_release_t *release = &ow.release[port][i];
+
+    if (!release->ph && !release->pd) continue;
+    ow_fault(port, kind, "port %s cycle %lld: %d PH and %d PD credits released %s",
+             port_names[port], release->cycle, release->ph, release->pd, why);
+  }
+}
+
+/* ------------------------------------------------------------------------------------ */
+/* Pacer */
+
+/* PACER_CREDITS values a tick in cycle at may have used */
+static void cap_range(long long at, int *lo, int *hi) {
+  uint32_t value = m.pacer_credits;
+  int i;
+
+  for (i = ow.cap_count - 1; i >= 0; i--)
+    if (ow.caps[i].cycle > at - 3) value = ow.caps[i].before;
+  lo[0] = hi[0] = (int)(value & 0xFF);
+  lo[1] = hi[1] = (int)((value >> 12) & 0xFFF);
+  for (i = 0; i < ow.cap_count; i++) {
+    int field[2];
+    int c;
+
+    if (ow.caps[i].cycle <= at - 3 || ow.caps[i].cycle > at) continue;
+    field[0] = (int)(ow.caps[i].after & 0xFF);
+    field[1] = (int)((ow.caps[i].after >> 12) & 0xFFF);
+    for (c = 0; c < 2; c++) {
+      if (field[c] < lo[c]) lo[c] = field[c];
+      if (field[c] > hi[c]) hi[c] = field[c];
+    }
+  }
+}
+
+/* A tick releases the smaller of the cap and what the sender is owed, for headers and data */
+static void judge_tick(int port, long long tick, int near_reset) {
+  static const char *const names[2] = {"PH", "PD"};
+  long long before[2];
+  long long after[2];
+  int cap_lo[2];
+  int cap_hi[2];
+  ow_sum_t sum;
+  int c;
+
+  released_through(port, tick - 1, before);
+  released_through(port, tick, after);
+  ow_sum(port, tick, &sum);
+  cap_range(tick, cap_lo, cap_hi);
+  ow.ticks++;
+  for (c = 0; c < 2; c++) {
+    long long released = after[c] - before[c];
+    long long owed_hi = sum.recv_hi[c] - before[c];
+    long long owed_lo = sum.counted_lo[c] - before[c];
+    long long least = owed_lo < cap_lo[c] ? owed_lo : cap_lo[c];
+
+    if (released > cap_hi[c])
+      ow_fault(port, FAULT_CAP, "port %s cycle %lld: pacer tick released %lld %s credits, above "
+               "PACER_CREDITS (%d)", port_names[port], tick, released, names[c], cap_hi[c]);
+    else if (released > owed_hi && !near_reset)
+      ow_fault(port, FAULT_OWED, "port %s cycle %lld: pacer tick released %lld %s credits, the "
+               "sender was owed only %lld", port_names[port], tick, released, names[c], owed_hi);
+    if (released < least)
+      ow_fault(port, FAULT_SLOW, "port %s cycle %lld: pacer tick released %lld %s credits, "
+               "expected at least %lld (owed at least %lld, PACER_CREDITS %d)", port_names[port],
+               tick, released, names[c], least, owed_lo, cap_lo[c]);
+  }
+}
+
+/* Judges the segments of a port up to cycle upto. Ticks in the cycles before a reset of the
+ * port may have counted a TLP that the reset cut off, so their owed bound is not checked. */
+static void ow_judge(int port, long long upto, long long reset) {
+  int i;
+
+  for (i = 0; i < ow.segments[port]; i++) {
+    ow_segment_t *segment = &ow.segment[port][i];
+    long long limit = segment->until < upto ? segment->until : upto;
+    long long at = segment->next;
+
+    if (at > limit) continue;
+    if (segment->kind == SEG_SILENT) {
+      forbid_releases(port, at, limit, FAULT_SILENT,
+                      "while a commit leaving one-way mode runs, before its flip");
+      segment->next = limit + 1;
+      continue;
+    }
+    while (at <= limit) {
+      long long tick;
+
+      if (!segment->anchored) {
+        int k;
+
+        for (k = release_index(port, at); k < ow.releases[port]; k++)
+          if (ow.release[port][k].cycle > limit ||
+              ow.release[port][k].ph || ow.release[port][k].pd)
+            break;
+        if (k == ow.releases[port] || ow.release[port][k].cycle > limit) break;
+        segment->anchored = 1;
+        segment->next_tick = ow.release[port][k].cycle;
+      }
+      while (segment->next_tick < at) segment->next_tick += segment->interval;
+      tick = segment->next_tick;
+      forbid_releases(port, at, tick - 1 < limit ? tick - 1 : limit, FAULT_BETWEEN,
+                      "between pacer ticks of one-way mode");
+      if (tick > limit) break;
+      judge_tick(port, tick, tick > reset - LONGEST_TLP);
+      segment->next_tick = tick + segment->interval;
+      at = tick + 1;
+    }
+    ow.paced += limit + 1 - segment->next;
+    segment->next = limit + 1;
+  }
+}
+
+static void ow_open(int port, int kind, long long from, int anchored, long long first_tick) {
+  ow_segment_t *segment;
+
+  if (ow.segments[port] == OW_SEGMENTS) {
+    ow_judge(port, m.now - OW_DEFER, NEVER);
+    memmove(&ow.segment[port][0], &ow.segment[port][1], (OW_SEGMENTS - 1) * sizeof(ow_segment_t));
+    ow.segments[port]--;
+  }
+  segment = &ow.segment[port][ow.segments[port]++];
+  memset(segment, 0, sizeof(*segment));
+  segment->kind = kind;
+  segment->from = from;
+  segment->next = from;
+  segment->until = NEVER;
+  segment->interval = m.pacer_interval ? (int)m.pacer_interval : 1;
+  segment->anchored = anchored;
+  segment->next_tick = first_tick;
+}
+
+static ow_segment_t *ow_open_segment(int port, int kind) {
+  int i;
+
+  for (i = ow.segments[port] - 1; i >= 0; i--)
+    if (ow.segment[port][i].until == NEVER && ow.segment[port][i].kind == kind)
+      return &ow.segment[port][i];
+  return NULL;
+}
+
+static void ow_close(int port, int kind, long long until) {
+  ow_segment_t *segment = ow_open_segment(port, kind);
+
+  if (segment) segment->until = until;
+}
+
+/* ------------------------------------------------------------------------------------ */
+/* Flip out of the mode */
+
+/* Every alternative of every TLP that started by at is settled */
+static int ow_settled(int port, long long at) {
+  int i;
+
+  for (i = 0; i < ow.entries[port]; i++) {
+    const ow_entry_t *entry = ow.entry[port][i];
+    int k;
+
+    if (entry->start > at) break;
+    if (entry->choice < 0 || popcount(m.choice[entry->choice].alive) != 1) return 0;
+    for (k = 0; k < m.choice[entry->choice].alt_count; k++) {
+      const posted_t *record = entry->record[k];
+
+      if (!alt_alive(entry->choice, k) || !record || record->fate < 0) continue;
+      if (popcount(m.choice[record->fate].alive) != 1) return 0;
+    }
+  }
+  return 1;
+}
+
+/* With the trace on, the TLPs behind a failed bound */
+static void ow_dump(int port, long long at) {
+  int i;
+
+  if (!m.trace) return;
+  for (i = 0; i < ow.entries[port]; i++) {
+    const ow_entry_t *entry = ow.entry[port][i];
+    int k;
+
+    if (entry->start > at) break;
+    if (entry->choice < 0) continue;
+    for (k = 0; k < m.choice[entry->choice].alt_count; k++) {
+      const outcome_t *out = &m.choice[entry->choice].alt[k];
+      const posted_t *record = entry->record[k];
+      long long hi = alt_hold_hi(entry, k, -NEVER);
+
+      if (!alt_alive(entry->choice, k) || hi < at - 200) continue;
+      printf("IPN_MODEL TRACE:   TLP %lld-%lld alternative %d of %d rule %d kind %d credits %d/%d "
+             "holds %d until %lld", entry->start, entry->end, k, popcount(m.choice[entry->choice].alive),
+             out->rule, hold_kind(out), out->credits[CRED_PH], out->credits[CRED_PD],
+             alt_holds(entry, k, at), hi);
+      if (record)
+        printf(", record sent %d of %d, last piece %lld to %lld, fate %d", record->sent, record->len,
+               record->last_start, record->left_at, record->fate);
+      printf("\n");
+    }
+  }
+}
+
+static void judge_bounds(int port, long long at, const char *what) {
+  static const char *const names[2] = {"PH", "PD"};
+  long long released[2];
+  ow_sum_t sum;
+  int c;
+
+  released_through(port, at, released);
+  ow_sum(port, at, &sum);
+  for (c = 0; c < 2; c++) {
+    long long upper = sum.recv_hi[c] - sum.hold_lo[c];
+
+    if (released[c] > upper)
+      ow_fault(port, FAULT_ABOVE, "port %s cycle %lld: %lld %s credits released in total %s, but "
+               "only %lld were received and not held by queued records", port_names[port], at,
+               released[c], names[c], what, upper);
+    if (released[c] < sum.free_lo[c])
+      ow_fault(port, FAULT_BELOW, "port %s cycle %lld: %lld %s credits released in total %s, but "
+               "%lld belong to TLPs that have left the queue", port_names[port], at, released[c],
+               names[c], what, sum.free_lo[c]);
+    if (released[c] > upper || released[c] < sum.free_lo[c]) ow_dump(port, at);
+  }
+}
+
+/* At the flip the queue must cover every credit the sender holds, and in the cycle after it
+ * every owed credit not held by a queued record is released */
+static void judge_exit(int port, long long flip) {
+  static const char *const names[2] = {"PH", "PD"};
+  long long at_flip[2];
+  long long after[2];
+  ow_sum_t before;
+  ow_sum_t next;
+  int c;
+
+  ow.exits_judged++;
+  released_through(port, flip, at_flip);
+  released_through(port, flip + 1, after);
+  ow_sum(port, flip, &before);
+  ow_sum(port, flip + 1, &next);
+  for (c = 0; c < 2; c++) {
+    long long upper = next.recv_hi[c] - next.hold_lo[c];
+
+    if (at_flip[c] > before.recv_hi[c] - before.hold_lo[c])
+      model_error("port %s cycle %lld: flip out of one-way mode while queued records held %lld %s "
+                  "credits and the sender was owed only %lld", port_names[port], flip,
+                  before.hold_lo[c], names[c], before.recv_hi[c] - at_flip[c]);
+    if (after[c] > upper || after[c] < before.free_lo[c])
+      model_error("port %s cycle %lld: %lld %s credits released in the cycle after the flip out of "
+                  "one-way mode, expected %lld to %lld", port_names[port], flip + 1,
+                  after[c] - at_flip[c], names[c], before.free_lo[c] - at_flip[c],
+                  upper - at_flip[c]);
+    if (after[c] > upper || after[c] < before.free_lo[c] ||
+        at_flip[c] > before.recv_hi[c] - before.hold_lo[c])
+      ow_dump(port, flip);
+  }
+}
+
+/* After the flip the releases follow the records until those of the mode have all left */
+static void ow_exits(int port, long long upto, int force) {
+  int i;
+  int kept = 0;
+
+  for (i = 0; i < ow.exit_count[port]; i++) {
+    ow_exit_t *exit = &ow.exits[port][i];
+    long long limit = exit->stop < upto ? exit->stop : upto;
+    int done = 0;
+    int k;
+
+    if (!exit->judged) {
+      if (exit->flip + 1 > limit) {
+        ow.exits[port][kept++] = *exit;
+        continue;
+      }
+      if (!force && !ow_settled(port, exit->flip + 1) && m.now < exit->flip + OW_SETTLE_LIMIT) {
+        ow.exits[port][kept++] = *exit;
+        continue;
+      }
+      judge_exit(port, exit->flip);
+      exit->judged = 1;
+      exit->next = exit->flip + 2;
+    }
+    for (k = release_index(port, exit->next); k < ow.releases[port]; k++) {
+      if (ow.release[port][k].cycle > limit) break;
+      judge_bounds(port, ow.release[port][k].cycle, "after the flip out of one-way mode");
+    }
+    if (limit >= exit->next) exit->next = limit + 1;
+
+    /* Done once every TLP of the mode has surely left its entry */
+    {
+      ow_sum_t sum;
+
+      ow_sum(port, exit->flip, &sum);
+      if (sum.free_by < limit) {
+        if (sum.free_by > exit->flip + 1)
+          judge_bounds(port, sum.free_by, "once the records of the mode left");
+        done = 1;
+      }
+      if (exit->stop <= upto || force) done = 1;
+    }
+    if (!done) ow.exits[port][kept++] = *exit;
+  }
+  ow.exit_count[port] = kept;
+}
+
+/* ------------------------------------------------------------------------------------ */
+/* Flip into the mode */
+
+/* Before the flip every read has ended with its outcome sent and every piece has retired, and
+ * nothing from the receiver is left toward the sender */
+static void ow_entry_checks(int sender, long long flip, int exact) {
+  int receiver = 1 - sender;
+  queue_t *queue;
+  int port;
+  int tag;
+  int i;
+
+  ow.entries_judged++;
+  if (exact && m.last_from_other[sender] > flip)
+    model_error("port %s cycle %lld: a TLP from port %s left after the flip into one-way mode in "
+                "cycle %lld", port_names[sender], m.last_from_other[sender], port_names[receiver],
+                flip);
+  for (port = 0; port < 2; port++) {
+    if (exact && m.last_retire[port] > flip)
+      model_error("port %s cycle %lld: a read piece retired after the flip into one-way mode in "
+                  "cycle %lld", port_names[port], m.last_retire[port], flip);
+    if (exact && m.last_outcome[port] > flip)
+      model_error("port %s cycle %lld: a read outcome left after the flip into one-way mode in "
+                  "cycle %lld", port_names[port], m.last_outcome[port], flip);
+  }
+
+  if (read_model()) {
+    for (port = 0; port < 2; port++) {
+      queue = &rp.reads[port];
+      for (i = queue->head; i < queue->count; i++) {
+        read_t *read = (read_t *)queue->slot[i];
+        int state = read_state(read);
+
+        if (state == STATE_DEAD || read->finished || read->discarded) continue;
+        if (state == STATE_POSSIBLE && read->issued == 0 && read->returned == 0 && !read->ended &&
+            choice_drop(read->item.choice, read->item.alt))
+          continue;
+        model_error("port %s cycle %lld: flip into one-way mode while the read of cycle %lld had "
+                    "not ended (%d of %d DWs issued, %d returned)", port_names[port], flip,
+                    read->start, read->issued, read->len, read->returned);
+      }
+    }
+
+    /* A piece past the start of its timeout window may have timed out */
+    for (port = 0; port < 2; port++)
+      for (tag = 0; tag < TAGS; tag++) {
+        const piece_t *piece = rp.live[port][tag];
+
+        if (!piece || piece->tie_choice >= 0 || flip >= piece->deadline_lo) continue;
+        model_error("port %s cycle %lld: flip into one-way mode while the piece with tag %d issued "
+                    "in cycle %lld had not retired", port_names[port], flip, tag, piece->issued);
+      }
+  }
+
+  queue = &m.posted[sender];
+  for (i = queue->head; i < queue->count; i++) {
+    posted_t *record = (posted_t *)queue->slot[i];
+
+    if (record->item.done || alt_state(record->item.choice, record->item.alt) == STATE_DEAD)
+      continue;
+    if (skip_posted(record, 1)) {
+      skip_posted(record, 0);
+      continue;
+    }
+    model_error("port %s cycle %lld: flip into one-way mode while the write from port %s of cycle "
+                "%lld was still queued (%d of %d DWs sent)", port_names[sender], flip,
+                port_names[receiver], record->start, record->sent, record->len);
+  }
+  queue_trim(queue);
+
+  /* Rings of the receiver still on their way have landed by the flip, or never will */
+  if (r.on)
+    for (i = 0; i < REGS_MARKERS; i++) {
+      marker_t *marker = &r.marker[i];
+
+      if (!marker->used || marker->ingress != receiver || marker->hi != NEVER) continue;
+      marker->hi = flip;
+      if (marker->ring) ring_land(sender, marker);
+    }
+}
+
+/* ------------------------------------------------------------------------------------ */
+/* Hooks */
+
+static void ow_commit_start(long long cycle, int refused) {
+  int live_on = oneway_mode(&m.live);
+  int shadow_on = oneway_mode(&m.shadow);
+  int turned = live_on && shadow_on && oneway_sender(&m.live) != oneway_sender(&m.shadow);
+  int leaving = live_on && (!shadow_on || turned) ? oneway_sender(&m.live) : -1;
+  int entering = shadow_on && (!live_on || turned) ? oneway_sender(&m.shadow) : -1;
+
+  ow.leaving = -1;
+  ow.entering = -1;
+  if (leaving >= 0) {
+    /* The pacer stops at the COMMIT write and restarts its interval if the commit is refused */
+    ow_judge(leaving, m.now - OW_DEFER, NEVER);
+    ow_close(leaving, SEG_PACE, cycle);
+    if (refused) ow_open(leaving, SEG_PACE, cycle + 1, 0, 0);
+    else ow_open(leaving, SEG_SILENT, cycle + 1, 0, 0);
+  }
+  if (refused) return;
+  ow.leaving = leaving;
+  ow.entering = entering;
+  if (m.trace && (leaving >= 0 || entering >= 0))
+    printf("IPN_MODEL TRACE: commit in cycle %lld leaves one-way mode of %s, enters that of %s\n",
+           cycle, leaving >= 0 ? port_names[leaving] : "none",
+           entering >= 0 ? port_names[entering] : "none");
+}
+
+static void ow_flip(long long flip, int exact) {
+  int interval = m.pacer_interval ? (int)m.pacer_interval : 1;
+  int i;
+
+  if (ow.leaving >= 0) {
+    int port = ow.leaving;
+    ow_segment_t *silent = ow_open_segment(port, SEG_SILENT);
+
+    if (silent) silent->until = exact ? flip : silent->from - 1;
+    if (exact && ow.exit_count[port] < OW_EXITS) {
+      ow_exit_t *exit = &ow.exits[port][ow.exit_count[port]++];
+
+      exit->flip = flip;
+      exit->judged = 0;
+      exit->next = flip + 2;
+      exit->stop = NEVER;
+    }
+  }
+  if (ow.entering >= 0) {
+    int port = ow.entering;
+
+    for (i = 0; i < ow.exit_count[port]; i++)
+      if (ow.exits[port][i].stop > flip) ow.exits[port][i].stop = flip;
+    ow_close(port, SEG_PACE, flip);
+    ow_open(port, SEG_PACE, flip + 1, exact, flip + interval);
+    ow_entry_checks(port, flip, exact);
+  }
+  ow.leaving = -1;
+  ow.entering = -1;
+}
+
+static void ow_interval_write(long long cycle) {
+  int port;
+
+  for (port = 0; port < 2; port++) {
+    if (!ow_open_segment(port, SEG_PACE)) continue;
+    ow_close(port, SEG_PACE, cycle);
+    ow_open(port, SEG_PACE, cycle + 1, 0, 0);
+  }
+}
+
+static void ow_credits_write(long long cycle, uint32_t before, uint32_t after) {
+  if (ow.cap_count == OW_CAPS) {
+    memmove(&ow.caps[0], &ow.caps[1], (OW_CAPS - 1) * sizeof(ow.caps[0]));
+    ow.cap_count--;
+  }
+  ow.caps[ow.cap_count].cycle = cycle;
+  ow.caps[ow.cap_count].before = before;
+  ow.caps[ow.cap_count].after = after;
+  ow.cap_count++;
+}
+
+/* A reset of the port clears the owed count and restarts the pacer's interval */
+static void ow_port_reset(int port, long long cycle) {
+  ow_segment_t *pace;
+
+  if (cycle != ow.reset_at[port] + 1) {
+    ow_judge(port, cycle - 1, cycle);
+    ow_exits(port, cycle - 1, 1);
+    ow.exit_count[port] = 0;
+    pace = ow_open_segment(port, SEG_PACE);
+    if (pace) {
+      pace->until = cycle - 1;
+      ow_open(port, SEG_PACE, cycle + 1, 0, 0);
+    }
+  }
+  pace = ow_open_segment(port, SEG_PACE);
+  if (pace && pace->from <= cycle) {
+    pace->from = cycle + 1;
+    pace->next = cycle + 1;
+    pace->anchored = 0;
+  }
+  ow.reset_at[port] = cycle;
+  ow_clear_port(port);
+}
+
+/* Entries and releases that no judgement can need any more are folded away */
+static void ow_prune(int port) {
+  long long oldest = m.now - OW_DEFER - LONGEST_TLP;
+  int kept = 0;
+  int i;
+  int index;
+
+  for (i = 0; i < ow.segments[port]; i++) {
+    ow_segment_t *segment = &ow.segment[port][i];
+
+    if (segment->next <= segment->until && segment->next < oldest) oldest = segment->next;
+  }
+  for (i = 0; i < ow.exit_count[port]; i++) {
+    long long from = ow.exits[port][i].judged ? ow.exits[port][i].flip : ow.exits[port][i].flip - 1;
+
+    if (from < oldest) oldest = from;
+  }
+  oldest -= 2;
+
+  for (i = 0; i < ow.segments[port]; i++) {
+    ow_segment_t *segment = &ow.segment[port][i];
+
+    if (segment->until != NEVER && segment->next > segment->until) continue;
+    ow.segment[port][kept++] = *segment;
+  }
+  ow.segments[port] = kept;
+
+  kept = 0;
+  for (i = 0; i < ow.entries[port]; i++) {
+    ow_entry_t *entry = ow.entry[port][i];
+    long long lo[2];
+    long long hi[2];
+    int k;
+    int gone = entry->choice >= 0 && entry->end + DECIDE_SLACK < oldest &&
+               popcount(m.choice[entry->choice].alive) == 1;
+
+    if (gone) {
+      entry_credits(entry, lo, hi);
+      gone = lo[0] == hi[0] && lo[1] == hi[1];
+    }
+    for (k = 0; gone && k < m.choice[entry->choice].alt_count; k++)
+      if (alt_alive(entry->choice, k) && alt_hold_hi(entry, k, -NEVER) >= oldest) gone = 0;
+    if (gone) {
+      ow.base[port][0] += lo[0];
+      ow.base[port][1] += lo[1];
+      free(entry);
+      continue;
+    }
+    ow.entry[port][kept++] = entry;
+  }
+  ow.entries[port] = kept;
+
+  index = release_index(port, oldest);
+  if (index > 0) {
+    ow.release_base[port][0] = ow.release[port][index - 1].total[0];
+    ow.release_base[port][1] = ow.release[port][index - 1].total[1];
+    memmove(&ow.release[port][0], &ow.release[port][index],
+            (size_t)(ow.releases[port] - index) * sizeof(ow_release_t));
+    ow.releases[port] -= index;
+  }
+}
+
+static void ow_advance(void) {
+  int port;
+
+  for (port = 0; port < 2; port++) {
+    ow_judge(port, m.now - OW_DEFER, NEVER);
+    if (ow.exit_count[port]) ow_exits(port, m.now - OW_DEFER, 0);
+  }
+  if (m.now >= ow.pruned_at + OW_PRUNE_EVERY) {
+    ow.pruned_at = m.now;
+    for (port = 0; port < 2; port++) ow_prune(port);
+  }
+}
+
+static void ow_final_check(void) {
+  int port;
+  int kind;
+
+  for (port = 0; port < 2; port++) {
+    ow_judge(port, m.now, NEVER);
+    ow_exits(port, m.now, 1);
+    for (kind = 0; kind < FAULT_KINDS; kind++)
+      if (ow.faults[port][kind] > OW_PRINTED)
+        printf("IPN_MODEL: port %s: %lld more one-way release errors like the last one printed "
+               "of their kind\n", port_names[port], ow.faults[port][kind] - OW_PRINTED);
+  }
+  printf("IPN_MODEL: one-way: %lld cycles paced, %lld pacer ticks judged, %lld exits and %lld "
+         "entries checked\n", ow.paced, ow.ticks, ow.exits_judged, ow.entries_judged);
+}
