@@ -324,6 +324,7 @@ module tb;
       .flush             (flush),
       .retire_count      (retire_count),
       .arrival_count     (arrival_count),
+      .oneway_sender     (1'b0),
       .cpl_valid         (cpl_valid),
       .cpl_ready         (cpl_ready),
       .cpl_status        (cpl_status),
