@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and
 the plan. Each finding below was shown with a concrete failing case, and the plan was
 fixed before the RTL was written. A second reading of the plan added the findings R1 to
-R5, and a reading of the first RTL added RF1 to RF4. The last column names the test or run that covers the finding. "Planned" marks a
+R5, a reading of the first RTL added RF1 to RF4, and the one-way engine's design and its
+isolation runs added RF5 to RF8. The last column names the test or run that covers the finding. "Planned" marks a
 test that does not exist yet, and the reason is given in the known-issues list of the
 README.
 
@@ -47,8 +48,9 @@ README.
        the value or gets an MSI-X.
      - high
      - Rule 2 drops the receiver's BAR0 writes that reach the sender, before BAR0 decode.
-     - Planned: formal isolation proof and a one-way test where the receiver writes
-       every scratchpad and rings every doorbell (one-way mode and doorbells not built).
+     - Top-level ``top_oneway_dr3_*`` (the receiver writes every scratchpad and rings
+       every doorbell bit; the sender's scratchpads, ``DB_STATUS`` and MSI-X show
+       nothing). ``make isolation`` (receiver BAR0 variant) and ``make formal``.
    * - DR4
      - Leaving one-way mode while the pacer has granted credits that the queue cannot
        hold. The partner spends them after the flip and writes are dropped in two-way
@@ -56,7 +58,10 @@ README.
      - medium
      - The pacer stops when the mode-off commit is requested, and the flip waits until
        free space covers the granted but unused credits.
-     - Planned: one-way exit test with a slow receiver (one-way mode not built).
+     - Top-level ``top_oneway_exit_*`` (a slow receiver, a mode-off commit while the
+       partner has spent none, some and all of its credits, then every held credit spent
+       at once, with no drop after the flip). Credit unit test ``unit_credit_*`` and the
+       sequencer's ``ctrl_unit_commit`` (the flip waits for ``exit_ready``).
    * - DR5
      - One-way H to S. A host read answered CA locally carried the host's posted stamp,
        so its completion waited for a host write to leave port S, whose credits belong
@@ -66,8 +71,9 @@ README.
        the posted queue toward their own port, and none on the sender's port in one-way
        mode.
      - ``top_local_cpl_*`` (UR and CA completions leave without waiting for posted
-       writes). Planned: formal isolation proof and a one-way test with the receiver's
-       credits withheld (one-way mode not built).
+       writes), ``top_oneway_dr5_*`` (the receiver's credits withheld, the sender's reads
+       answered CA at once). ``make isolation`` (credits withheld variant) and
+       ``make formal``.
    * - DR6
      - The host writes data that is queued for lack of S credits, then a scratchpad
        flag. The secure side reads the flag at once and then reads stale data.
@@ -140,7 +146,8 @@ README.
        orphan retired), then holds the blocked side's posted writes and drains the
        queue toward the sender.
      - Message model (``make model``, weak-drain variant gives the counterexample).
-       Planned: top-level one-way entry with an orphan at the ring head.
+       Top-level ``top_oneway_entry_orphan_*``, ``top_oneway_reads_outstanding_*`` and
+       ``top_model_oneway_weak_drain_1``. Sequencer unit test ``ctrl_unit_commit``.
    * - R2
      - In one-way mode every posted TLP of the sender needed room in the forwarding
        queue, so the receiver could stall its credits and make the sender's own
@@ -148,9 +155,9 @@ README.
      - high
      - The sender's BAR0 register writes and error reports are processed without queue
        room. Only forwarded writes and doorbell rings can be overflow drops.
-     - Planned: formal isolation proof and a one-way test with the receiver's credits
-       withheld (one-way mode not built). The parser passes every posted TLP to the
-       translator with its immediate data, whether or not it found room.
+     - Top-level ``top_oneway_withheld_*`` (the receiver's credits withheld, the sender's
+       BAR0 writes take effect and its errors are reported). Translator unit test
+       (sender overflow cases). ``make isolation`` and ``make formal``.
    * - R3
      - An overflow-dropped write got an arrival number but no record, so it never
        retired, and a later stamped completion waited for ever.
@@ -165,8 +172,8 @@ README.
      - medium
      - At the flip out of one-way mode every received and unreleased credit is released,
        except those of records still queued, which are released as they leave.
-     - Planned: one-way exit test after a burst drained before the pacer released
-       anything (one-way mode not built).
+     - Top-level ``top_oneway_exit_*``. Credit unit test ``unit_credit_*`` (exit release
+       equal to owed less queued, checked every cycle).
    * - R5
      - Writes queued toward a port were sent after that port's Bus Master Enable was
        cleared, because only stamps and credits were checked at egress.
@@ -201,3 +208,36 @@ README.
      - medium
      - Paths with less than about 10% of the period left are pipelined in the RTL.
      - ``make synth``; the figures and the remaining misses are in the README.
+   * - RF5
+     - The plan held the receiver-to-be's posted writes during a one-way entry. Every
+       held write is dropped by rule 7 after the flip, and the hold needed a FIFO of up to
+       96 full requests per port beside the non-posted hold.
+     - low
+     - From the second phase of the entry the receiver's posted requests are decided by
+       the receiver's rules (``posted_filter``), and the flip waits for the queue toward
+       the sender to hold no write and no doorbell marker.
+     - ``ctrl_unit_commit``, the translator unit test (filter cases), the one-way entry
+       tests and ``make isolation``.
+   * - RF6
+     - A one-way sender's posted TLP without queue room took no row write slots, so its
+       record reached the translator a cycle earlier than with room. The sender's error
+       requests and register writes moved with the receiver's credits.
+     - high
+     - A posted TLP without an entry keeps its row write slots with the writes
+       suppressed.
+     - ``make isolation`` (found there: the credits-withheld and slow receiver variants
+       differed in the sender's error requests), parser unit tests.
+   * - RF7
+     - A BAR0 read of the sender stamped before the flip into one-way mode still waited
+       after it, on the retirement of the receiver's refused writes or its reset.
+     - medium
+     - The sender's egress ignores local completion stamps while the mode is live.
+     - Arbiter bound checker, ``make isolation``.
+   * - RF8
+     - A reset of the receiver after the flip poisoned beats of a receiver's write still
+       waiting on the sender's TX stream, and a stale flag raised the poison bit on an
+       idle stream.
+     - medium
+     - The entry also waits until the sender's egress holds no posted beat
+       (``posted_idle``), and a flush only marks a valid beat.
+     - Builder bound checker (``a_tx_idle_steady``), ``make isolation`` (reset variant).

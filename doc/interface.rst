@@ -732,7 +732,9 @@ PD for a TLP with data, for every posted TLP received from X (dropped, malformed
 BAR0 writes included), less every posted credit released to X. Every ``PACER_INTERVAL``
 cycles it releases the smaller of the ``PACER_CREDITS`` header field and the owed
 headers, and likewise for data. The first release comes ``PACER_INTERVAL`` cycles after
-the flip, and the interval restarts when the pacer resumes after a refused commit. The
+the flip cycle, and the interval restarts when the pacer resumes after a refused commit.
+In this section the flip cycle is the first cycle in which the new set is live, which is
+the cycle in which ``IRQ_STATUS`` bit 0 is set. The
 pacer never looks at the queue or at Y. A reset of X's port clears the count and restarts
 the interval, because X's controller restarts its credits. For example, with ``PACER_CREDITS`` 0x0004_0004
 and ``PACER_INTERVAL`` 256, X receives at most 4 headers and 64 data credits (1 KB) every
@@ -765,9 +767,9 @@ A commit leaves the mode when the live ``MODE`` enables it and the shadow does n
 names the other direction (a change of direction both leaves and enters). The pacer stops
 when the ``COMMIT`` write is accepted. The flip waits until, for headers and for data,
 the credits X is owed are at least the credits of X's records still in the queue, so the
-queue's free space covers every credit X holds. In the cycle after the flip the port
-releases every owed credit except those of X's records still queued, which are released
-as the records leave. A commit that stays in the mode changes nothing of the pacer.
+queue's free space covers every credit X holds. In the cycle after the flip cycle the
+port releases every owed credit except those of X's records still queued, which are
+released as the records leave. A commit that stays in the mode changes nothing of the pacer.
 
 The isolation property: from the flip into one-way mode until a commit leaving it is
 requested, every output of X's port (TX stream, receive releases and initial credits,

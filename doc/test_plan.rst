@@ -307,30 +307,65 @@ Test                           What it drives
                                ``RESET_DISCARD``, and a global reset leaves the log empty
 =============================  ==================================================================
 
+One-way mode tests
+------------------
+
+These tests run on both seeds in both directions (the seed picks the sender). The model
+judges the sender's posted releases cycle by cycle against the pacer, the exit release
+against the owed and queued credits, and the entry against the read paths and the queue
+toward the sender. Writes of the sender may be forwarded or dropped in order, and the
+drops must add up to the receiver's ``OVERFLOW_DROP`` and ``DROP_COUNT``.
+
+=============================  ==================================================================
+Test                           What it drives
+=============================  ==================================================================
+``oneway_entry_orphan``        Entry while multi-piece reads whose first piece gets UR are in
+                               flight; the flip waits until every orphan retired (R1)
+``oneway_reads_outstanding``   Entry with reads outstanding from both sides, the newly blocked
+                               side included; each ends with one outcome before the flip
+``oneway_withheld``            The receiver's credits withheld; the sender's writes beyond the
+                               room are dropped, its BAR0 writes take effect and its errors are
+                               reported (R2)
+``oneway_exit``                A slow receiver, then a mode-off commit while the sender has spent
+                               none, some or all of its credits, and every held credit spent at
+                               once after the flip; no drop and no overflow (DR4, R4)
+``oneway_dr3``                 The receiver writes every scratchpad and rings every doorbell bit;
+                               the sender sees nothing of it (DR3)
+``oneway_dr5``                 The receiver's credits withheld; the sender's reads answered CA at
+                               once (DR5)
+``oneway_pacer``               Pacer rates against ``PACER_CREDITS`` and ``PACER_INTERVAL``,
+                               intervals 0 and 1 included
+``oneway_overflow``            Overflow drops counted on the receiver only, with ``IRQ_STATUS``
+                               bit 5, and nothing on the sender's counters or error requests
+``oneway_reset_global``,       Each reset alone while the mode is live, in mid-traffic, and an
+``oneway_reset_host``,         access in the first cycle after it ends
+``oneway_reset_secure``
+``oneway_toggle``              The mode switched on and off and its direction changed under full
+                               traffic with the scoreboard running
+=============================  ==================================================================
+
+Isolation runs
+--------------
+
+``make isolation`` runs its own testbench (``dv/iso``) 16 times: for each sender, the same
+sender stimulus and management sequence against eight receiver behaviours (idle, credits
+and TX ready withheld, six port resets, malformed and out-of-window traffic with stale and
+foreign completions, BAR0 writes to every scratchpad and doorbell and BAR0 reads, config
+shadow changes with error ready held low, a random mix, and a slow receiver). Every run is
+identical up to cycle 5000, by which time the mode must be live, and ``dv/iso/compare.py``
+compares every output of the sender's port in each cycle from 5000 to 27000 against the
+idle run. A remap commit that stays in the mode runs in the middle. Any difference fails.
+``make formal`` proves the same property on two copies of the design (see the README for
+its sizes and depth).
+
 Planned tests
 -------------
-
-These wait for units that are not built yet. Each names the finding or model case it
-covers.
 
 =============================  ==================================================================
 Test                           What it will drive
 =============================  ==================================================================
 ``commit_drain``               ``commit_dr1`` extended to the lookup-table windows, which the
-                               testbench does not open yet
-``oneway_receiver_bar0``       One-way mode with the receiver writing every scratchpad and ringing
-                               every doorbell; the sender sees nothing (DR3)
-``oneway_exit``                One-way exit with a slow receiver and a partner that spends all
-                               held credits at once, and exit after a burst drained before the
-                               pacer released anything; zero drops after the flip and all
-                               credits back (DR4, R4)
-``oneway_withheld``            One-way mode with the receiver's credits withheld: the sender's
-                               BAR0 writes, reads and error reports are unchanged (DR5, R2)
-``oneway_entry_orphan``        One-way entry with reads outstanding and an orphan at the ring
-                               head; the flip waits for both trackers to empty (R1). The case
-                               without an orphan is ``model_oneway_weak_drain`` above
-``isolation``                  Formal: two copies sharing the sender's inputs, outputs of the
-                               sending port equal (DR3, DR5, R2)
+                               top-level commit tests do not open yet
 =============================  ==================================================================
 
 Unit tests
