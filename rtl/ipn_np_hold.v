@@ -32,6 +32,7 @@ module ipn_np_hold (
     input wire                            req_poisoned,
     input wire                            req_malformed,
     input wire                            req_has_entry,
+    input wire                            req_sender_full,
     input wire [          `IPN_SEQ_W-1:0] req_seq,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits,
     input wire [          `IPN_SEQ_W-1:0] req_stamp,
@@ -55,6 +56,7 @@ module ipn_np_hold (
     output wire                            fwd_poisoned,
     output wire                            fwd_malformed,
     output wire                            fwd_has_entry,
+    output wire                            fwd_sender_full,
     output wire [          `IPN_SEQ_W-1:0] fwd_seq,
     output wire [`IPN_TLP_DATA_CRED_W-1:0] fwd_data_credits,
     output wire [          `IPN_SEQ_W-1:0] fwd_stamp
@@ -201,6 +203,7 @@ module ipn_np_hold (
   assign fwd_poisoned = pass ? req_poisoned : head_record[RecPoisoned];
   assign fwd_malformed = pass ? req_malformed : head_record[RecMalformed];
   assign fwd_has_entry = pass ? req_has_entry : 1'b0;
+  assign fwd_sender_full = pass ? req_sender_full : 1'b0;
   assign fwd_seq = pass ? req_seq : {`IPN_SEQ_W{1'b0}};
   assign fwd_data_credits = pass ? req_data_credits : head_record[RecCredits+:`IPN_TLP_DATA_CRED_W];
   assign fwd_stamp = pass ? req_stamp : head_record[RecStamp+:`IPN_SEQ_W];

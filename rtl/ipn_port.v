@@ -250,6 +250,7 @@ module ipn_port #(
   wire                            req_poisoned;
   wire                            req_malformed;
   wire                            req_has_entry;
+  wire                            req_sender_full;
   wire [          `IPN_SEQ_W-1:0] req_seq;
   wire [       `IPN_PQ_ROW_W-1:0] req_row;
   wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits;
@@ -365,6 +366,7 @@ module ipn_port #(
       .s_rx_bar_hit          (s_rx_bar_hit),
       .s_rx_poison           (s_rx_poison),
       .cfg_mps               (cfg_mps),
+      .oneway_sender         (oneway_sender),
       .alloc_valid           (outbound_alloc_valid),
       .alloc_rows            (outbound_alloc_rows),
       .alloc_data_credits    (outbound_alloc_data_credits),
@@ -393,6 +395,7 @@ module ipn_port #(
       .req_poisoned          (req_poisoned),
       .req_malformed         (req_malformed),
       .req_has_entry         (req_has_entry),
+      .req_sender_full       (req_sender_full),
       .req_seq               (req_seq),
       .req_row               (req_row),
       .req_data_credits      (req_data_credits),
@@ -430,6 +433,7 @@ module ipn_port #(
   wire                            held_poisoned;
   wire                            held_malformed;
   wire                            held_has_entry;
+  wire                            held_sender_full;
   wire [          `IPN_SEQ_W-1:0] held_seq;
   wire [`IPN_TLP_DATA_CRED_W-1:0] held_data_credits;
   wire [          `IPN_SEQ_W-1:0] held_stamp;
@@ -457,6 +461,7 @@ module ipn_port #(
       .req_poisoned    (req_poisoned),
       .req_malformed   (req_malformed),
       .req_has_entry   (req_has_entry),
+      .req_sender_full (req_sender_full),
       .req_seq         (req_seq),
       .req_data_credits(req_data_credits),
       .req_stamp       (req_stamp),
@@ -478,6 +483,7 @@ module ipn_port #(
       .fwd_poisoned    (held_poisoned),
       .fwd_malformed   (held_malformed),
       .fwd_has_entry   (held_has_entry),
+      .fwd_sender_full (held_sender_full),
       .fwd_seq         (held_seq),
       .fwd_data_credits(held_data_credits),
       .fwd_stamp       (held_stamp)
@@ -509,6 +515,7 @@ module ipn_port #(
       .req_poisoned       (held_poisoned),
       .req_malformed      (held_malformed),
       .req_has_entry      (held_has_entry),
+      .req_sender_full    (held_sender_full),
       .req_seq            (held_seq),
       .req_stamp          (held_stamp),
       .req_data_credits   (held_data_credits),

@@ -20,6 +20,7 @@ module ipn_rx_parser (
     input  wire [`IPN_BAR_HIT_W-1:0] s_rx_bar_hit,
     input  wire                      s_rx_poison,
     input  wire [    `IPN_MPS_W-1:0] cfg_mps,
+    input  wire                      oneway_sender,
 
     output wire                            alloc_valid,
     output wire [     `IPN_MAX_ROWS_W-1:0] alloc_rows,
@@ -51,6 +52,7 @@ module ipn_rx_parser (
     output wire                            req_poisoned,
     output wire                            req_malformed,
     output wire                            req_has_entry,
+    output wire                            req_sender_full,
     output wire [          `IPN_SEQ_W-1:0] req_seq,
     output wire [       `IPN_PQ_ROW_W-1:0] req_row,
     output wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits,
@@ -107,7 +109,8 @@ module ipn_rx_parser (
   localparam integer RecHeader = RecBarHit + `IPN_BAR_HIT_W;
   localparam integer RecKind = RecHeader + `IPN_HDR_W;
   localparam integer RecPosted = RecKind + `IPN_KIND_W;
-  localparam integer RecWidth = RecPosted + 1;
+  localparam integer RecSenderFull = RecPosted + 1;
+  localparam integer RecWidth = RecSenderFull + 1;
 
   // Completion record layout
   localparam integer CplRecMalformed = 0;
@@ -163,6 +166,7 @@ module ipn_rx_parser (
   reg                             ctx_malformed_reg;
   reg                             ctx_poison_reg;
   reg                             ctx_entry_reg;
+  reg                             ctx_sender_full_reg;
   reg  [          `IPN_SEQ_W-1:0] ctx_seq_reg;
   reg  [       `IPN_PQ_ROW_W-1:0] ctx_row_reg;
   reg  [     `IPN_MAX_ROWS_W-1:0] ctx_rows_reg;
@@ -250,6 +254,10 @@ module ipn_rx_parser (
       {`IPN_TLP_DATA_CRED_W{1'b0}};
   wire [`IPN_MAX_ROWS_W-1:0] new_rows = with_data ? row_count : {`IPN_MAX_ROWS_W{1'b0}};
   wire new_entry = new_posted & alloc_ok;
+
+  // A one-way sender's TLP without room is decided by the table, also when the mode has
+  // ended by the time it reaches the translator, so the role is taken with the room.
+  wire new_sender_full = new_posted & ~alloc_ok & oneway_sender;
 
   assign alloc_valid = beat_start & new_posted;
   assign alloc_rows = new_rows;
@@ -449,21 +457,22 @@ module ipn_rx_parser (
 
   always @(posedge clk) begin
     if (beat_start) begin
-      ctx_cpl_reg       <= new_cpl;
-      ctx_posted_reg    <= new_posted;
-      ctx_kind_reg      <= new_kind;
-      ctx_with_data_reg <= with_data;
-      ctx_header_reg    <= new_header;
-      ctx_bar_hit_reg   <= in_bar_hit_reg;
-      ctx_immediate_reg <= new_immediate;
-      ctx_expected_reg  <= new_expected;
-      ctx_entry_reg     <= new_entry;
-      ctx_seq_reg       <= alloc_seq;
-      ctx_row_reg       <= alloc_row;
-      ctx_rows_reg      <= new_rows;
-      ctx_credits_reg   <= new_credits;
-      ctx_stamp_reg     <= posted_arrival_count;
-      ctx_id_reg        <= id_reg;
+      ctx_cpl_reg         <= new_cpl;
+      ctx_posted_reg      <= new_posted;
+      ctx_kind_reg        <= new_kind;
+      ctx_with_data_reg   <= with_data;
+      ctx_header_reg      <= new_header;
+      ctx_bar_hit_reg     <= in_bar_hit_reg;
+      ctx_immediate_reg   <= new_immediate;
+      ctx_expected_reg    <= new_expected;
+      ctx_entry_reg       <= new_entry;
+      ctx_sender_full_reg <= new_sender_full;
+      ctx_seq_reg         <= alloc_seq;
+      ctx_row_reg         <= alloc_row;
+      ctx_rows_reg        <= new_rows;
+      ctx_credits_reg     <= new_credits;
+      ctx_stamp_reg       <= posted_arrival_count;
+      ctx_id_reg          <= id_reg;
     end
     if (beat_start | beat_cont) begin
       ctx_count_reg     <= cur_count;
@@ -476,6 +485,7 @@ module ipn_rx_parser (
 
   // Records of the truncated TLP and of the TLP ending on this beat
   wire [RecWidth-1:0] old_record = {
+    ctx_sender_full_reg,
     ctx_posted_reg,
     ctx_kind_reg,
     ctx_header_reg,
@@ -491,6 +501,7 @@ module ipn_rx_parser (
     ctx_id_reg
   };
   wire [RecWidth-1:0] cur_record = beat_start ? {
+    new_sender_full,
     new_posted,
     new_kind,
     new_header,
@@ -505,6 +516,7 @@ module ipn_rx_parser (
     posted_arrival_count,
     id_reg
   } : {
+    ctx_sender_full_reg,
     ctx_posted_reg,
     ctx_kind_reg,
     ctx_header_reg,
@@ -590,6 +602,7 @@ module ipn_rx_parser (
   assign req_poisoned = req_head[RecPoisoned];
   assign req_malformed = req_head[RecMalformed];
   assign req_has_entry = req_head[RecEntry];
+  assign req_sender_full = req_head[RecSenderFull];
   assign req_seq = req_head[RecSeq+:`IPN_SEQ_W];
   assign req_row = req_head[RecRow+:`IPN_PQ_ROW_W];
   assign req_data_credits = req_head[RecCredits+:`IPN_TLP_DATA_CRED_W];

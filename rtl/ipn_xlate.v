@@ -40,6 +40,7 @@ module ipn_xlate #(
     input wire                            req_poisoned,
     input wire                            req_malformed,
     input wire                            req_has_entry,
+    input wire                            req_sender_full,
     input wire [          `IPN_SEQ_W-1:0] req_seq,
     input wire [          `IPN_SEQ_W-1:0] req_stamp,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits,
@@ -135,7 +136,7 @@ module ipn_xlate #(
       `IPN_TLP_DATA_CRED_W + 1;
 
   // Decisions taken in the first stage
-  localparam integer FlagsWidth = 14;
+  localparam integer FlagsWidth = 15;
   localparam integer FlagWindowHit = 4;
   localparam integer SizeMin = {{(32 - `IPN_WIN_SIZE_W) {1'b0}}, `IPN_WIN_SIZE_MIN};
   localparam integer SizeMax = {{(32 - `IPN_WIN_SIZE_W) {1'b0}}, `IPN_WIN_SIZE_MAX};
@@ -300,6 +301,7 @@ module ipn_xlate #(
   wire [FlagsWidth-1:0] entry_flags;
 
   assign entry_flags = {
+    req_sender_full,
     entry_overflow,
     entry_malformed,
     entry_poisoned,
@@ -502,6 +504,7 @@ module ipn_xlate #(
           check_last_be, check_requester_id, check_tag, check_tc, check_attr, check_immediate,
           check_seq, check_stamp, check_data_credits, check_epoch} = check_record_reg;
 
+  wire check_sender_full;
   wire check_overflow;
   wire check_malformed;
   wire check_poisoned;
@@ -517,9 +520,9 @@ module ipn_xlate #(
   wire check_oneway_sender;
   wire check_oneway_receiver;
 
-  assign {check_overflow, check_malformed, check_poisoned, check_unsupported, check_vendor1,
-          check_bar0, check_bar0_size_ok, check_reaches_peer, check_ring, check_window_hit,
-          check_allow_posted, check_allow_np, check_oneway_sender,
+  assign {check_sender_full, check_overflow, check_malformed, check_poisoned, check_unsupported,
+          check_vendor1, check_bar0, check_bar0_size_ok, check_reaches_peer, check_ring,
+          check_window_hit, check_allow_posted, check_allow_np, check_oneway_sender,
           check_oneway_receiver} = check_flags_reg;
 
   wire [Ranges-1:0] check_in_range;
@@ -553,7 +556,9 @@ module ipn_xlate #(
     decision_forwarded = 1'b0;
     decision_read_forward = 1'b0;
 
-    if (check_overflow && !check_oneway_sender) begin
+    // The role at the start beat decides, where the room was checked, because a sender's
+    // write can still be in the parser when a commit leaves the mode.
+    if (check_overflow && !check_sender_full) begin
       decision_err_type = `IPN_ERR_RECEIVER_OVERFLOW;
       decision_reason   = `IPN_REASON_OVERFLOW;
     end else if (check_malformed) begin

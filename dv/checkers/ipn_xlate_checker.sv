@@ -13,6 +13,7 @@ module ipn_xlate_checker #(
     input logic [     `IPN_KIND_W-1:0] req_kind,
     input logic [      `IPN_HDR_W-1:0] req_header,
     input logic                        req_has_entry,
+    input logic                        req_sender_full,
     input logic [      `IPN_SEQ_W-1:0] req_seq,
     input logic [      `IPN_RID_W-1:0] req_requester_id,
     input logic [      `IPN_TAG_W-1:0] req_tag,
@@ -42,11 +43,9 @@ module ipn_xlate_checker #(
   localparam integer Latency = 4;
   localparam integer SideBit = SIDE % 2;
 
-  // One-way roles as a record samples them on entry
-  logic entry_sender;
+  // One-way role as a record samples it on entry
   logic entry_receiver_live;
 
-  assign entry_sender = oneway_enable[live_epoch] && (oneway_dir[live_epoch] == SideBit[0]);
   assign entry_receiver_live = oneway_enable[live_epoch] &&
       (oneway_dir[live_epoch] != SideBit[0]);
 
@@ -61,6 +60,10 @@ module ipn_xlate_checker #(
 
   a_np_without_entry :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_posted |-> !req_has_entry);
+
+  a_sender_full_without_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_sender_full |-> req_posted && !req_has_entry);
 
   // One event per record at a fixed latency
   a_event_follows_record :
@@ -117,7 +120,7 @@ module ipn_xlate_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       reg_wr_valid |-> ev_valid && ev_posted && (ev_err_type == `IPN_ERR_NONE) &&
       (rec_wr_valid ? (rec_wr_kind != `IPN_PREC_FORWARD) && (ev_reason == `IPN_REASON_NONE) :
-       $past(entry_sender, Latency) &&
+       $past(req_sender_full, Latency) &&
        (ev_reason inside {`IPN_REASON_NONE, `IPN_REASON_OVERFLOW})));
 
   // Decisions this build can take
@@ -168,17 +171,18 @@ module ipn_xlate_checker #(
           `IPN_ERR_COMPLETER_ABORT, `IPN_ERR_RECEIVER_OVERFLOW, `IPN_ERR_MALFORMED,
           `IPN_ERR_UNSUPPORTED});
 
-  // Overflow is a receiver overflow, except on the one-way sender where it is a silent drop
+  // Overflow is a receiver overflow, except for a TLP that found no room while its port was the
+  // one-way sender, which is a silent drop whatever the mode at its decision
   a_overflow_posted :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_valid && (ev_reason == `IPN_REASON_OVERFLOW) |->
       ev_posted && !rec_wr_valid && !ev_forwarded && !$past(req_has_entry, Latency) &&
-      (ev_err_type == ($past(entry_sender, Latency) ? `IPN_ERR_NONE :
-                                                       `IPN_ERR_RECEIVER_OVERFLOW)));
+      (ev_err_type == ($past(req_sender_full, Latency) ? `IPN_ERR_NONE :
+                                                          `IPN_ERR_RECEIVER_OVERFLOW)));
 
   a_sender_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_valid && $past(entry_sender, Latency) |-> ev_err_type != `IPN_ERR_RECEIVER_OVERFLOW);
+      ev_valid && $past(req_sender_full, Latency) |-> ev_err_type != `IPN_ERR_RECEIVER_OVERFLOW);
 
   // Secure ranges guard host-to-secure traffic only
   if (SIDE != 0) begin : g_secure_side
@@ -212,6 +216,7 @@ bind ipn_xlate ipn_xlate_checker #(
     .req_kind        (req_kind),
     .req_header      (req_header),
     .req_has_entry   (req_has_entry),
+    .req_sender_full (req_sender_full),
     .req_seq         (req_seq),
     .req_requester_id(req_requester_id),
     .req_tag         (req_tag),

@@ -154,6 +154,7 @@ module tb;
   wire                            req_poisoned;
   wire                            req_malformed;
   wire                            req_has_entry;
+  wire                            req_sender_full;
   wire [         `IPN_SEQ_W-1:0] req_seq;
   wire [      `IPN_PQ_ROW_W-1:0] req_row;
   wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits;
@@ -183,6 +184,7 @@ module tb;
       .s_rx_bar_hit          (s_rx_bar_hit),
       .s_rx_poison           (s_rx_poison),
       .cfg_mps               (cfg_mps),
+      .oneway_sender         (oneway_sender),
       .alloc_valid           (alloc_valid),
       .alloc_rows            (alloc_rows),
       .alloc_data_credits    (alloc_data_credits),
@@ -211,6 +213,7 @@ module tb;
       .req_poisoned          (req_poisoned),
       .req_malformed         (req_malformed),
       .req_has_entry         (req_has_entry),
+      .req_sender_full       (req_sender_full),
       .req_seq               (req_seq),
       .req_row               (req_row),
       .req_data_credits      (req_data_credits),
@@ -282,6 +285,11 @@ module tb;
   reg refuse_reg = 1'b0;
   int refuse_percent = 0;
 
+  // One-way role of the port, and whether each posted TLP found no room in it, by arrival
+  reg oneway_sender = 1'b0;
+  bit sender_full_expected[$];
+  int sender_full_seen = 0;
+
   assign alloc_ok = alloc_valid & ~refuse_reg;
   assign alloc_seq = arrival_count_reg;
   assign alloc_row = row_pointer_reg;
@@ -323,6 +331,7 @@ module tb;
 
     cycle <= cycle + 1;
     refuse_reg <= ($urandom % 100) < refuse_percent;
+    oneway_sender <= $urandom % 2;
 
     // Credit releases: one cycle after the inputs, zero in reset
     if (rx_init_ph != 64 || rx_init_pd != 1024 || rx_init_nph != 32 || rx_init_npd != 32 ||
@@ -366,6 +375,7 @@ module tb;
       if (req_valid | cpl_valid | pay_wr_valid | alloc_valid | cpl_beat_valid | rx_posted_valid)
         error("output valid while in reset");
       void'(pm_port_reset(cycle, int'(arrival_count_reg)));
+      sender_full_expected.delete();
       for (int r = 0; r < 256; r++) begin
         row_owned[r]   = 1'b0;
         row_written[r] = 1'b0;
@@ -381,6 +391,7 @@ module tb;
             ))
           error("allocation request differs from the model");
         if (!rx_posted_valid) error("alloc_valid without rx_posted_valid");
+        sender_full_expected.push_back(!alloc_ok && oneway_sender);
         if (alloc_ok) begin
           for (int k = 0; k < alloc_rows; k++) begin
             if (row_owned[(row_pointer_reg+k)%256]) error("row allocated twice");
@@ -408,6 +419,14 @@ module tb;
 
       // Request records
       if (req_valid) begin
+        if (!req_posted) begin
+          if (req_sender_full) error("non-posted record marked as the sender's without room");
+        end else if (sender_full_expected.size() == 0) begin
+          error("posted record without an allocation");
+        end else if (req_sender_full != sender_full_expected.pop_front()) begin
+          error("sender-without-room flag differs from the role and room at the start beat");
+        end
+        if (req_sender_full) sender_full_seen++;
         for (int k = 0; k < 4; k++) header[k] = req_header[32*k+:32];
         if (pm_req(
                 cycle, int'(req_posted), int'(req_kind), header, req_addr, int'(req_length),
@@ -773,8 +792,9 @@ module tb;
     errors += pm_errors() + dut.u_checker.failures + credit.u_checker.failures;
     $display("tb: %0d request records, %0d completion records, %0d completion beats checked",
              requests_checked, completions_checked, beats_checked);
-    $display("tb: %0d payload rows compared, %0d malformed, %0d poisoned, %0d refusals, %0d resets",
-             rows_checked, malformed_seen, poisoned_seen, refusals_seen, resets_done);
+    $display("tb: %0d payload rows compared, %0d malformed, %0d poisoned, %0d refusals (%0d to the one-way sender), %0d resets",
+             rows_checked, malformed_seen, poisoned_seen, refusals_seen, sender_full_seen,
+             resets_done);
     if (pm_outstanding() != 0) begin
       errors++;
       $display("tb: %0d expected events never seen", pm_outstanding());

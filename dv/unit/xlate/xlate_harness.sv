@@ -37,6 +37,7 @@ module xlate_harness #(
     logic        poisoned;
     logic        malformed;
     logic        has_entry;
+    logic        sender_full;
     logic [7:0]  seq;
     logic [8:0]  data_credits;
   } request_t;
@@ -271,6 +272,7 @@ module xlate_harness #(
       .req_poisoned       (req.poisoned),
       .req_malformed      (req.malformed),
       .req_has_entry      (req.has_entry),
+      .req_sender_full    (req.sender_full),
       .req_seq            (req.seq),
       .req_data_credits   (req.data_credits),
       .live_epoch         (live_epoch),
@@ -436,7 +438,7 @@ module xlate_harness #(
     sender   = b.oneway_enable && (b.oneway_dir == SIDE[0]);
     receiver = (b.oneway_enable && (b.oneway_dir != SIDE[0])) || (filter && r.posted);
 
-    if (r.posted && !r.has_entry && !sender) begin
+    if (r.posted && !r.has_entry && !r.sender_full) begin
       o.err_type = `IPN_ERR_RECEIVER_OVERFLOW;
       o.reason   = `IPN_REASON_OVERFLOW;
       return o;
@@ -571,14 +573,13 @@ module xlate_harness #(
     return o;
   endfunction
 
-  // On the one-way sender a posted TLP without an entry is decided by the table. What would
-  // have been queued (a forward or a ring) is an overflow drop, everything else stands.
+  // A posted TLP that found no room while its port was the one-way sender is decided by the
+  // table, under whichever mode is live at its decision. What would have been queued (a
+  // forward or a ring) is an overflow drop, everything else stands.
   function automatic outcome_t decide(request_t r, bank_t b, logic epoch, logic filter);
     outcome_t o;
-    bit sender;
     o = decide_table(r, b, epoch, filter);
-    sender = b.oneway_enable && (b.oneway_dir == SIDE[0]);
-    if (sender && r.posted && !r.has_entry && o.rec_kind != `IPN_PREC_SKIP) begin
+    if (r.sender_full && o.rec_kind != `IPN_PREC_SKIP) begin
       o.err_type  = `IPN_ERR_NONE;
       o.reason    = `IPN_REASON_OVERFLOW;
       o.forwarded = 0;
@@ -670,6 +671,7 @@ module xlate_harness #(
 
     r.posted = r.kind inside {`IPN_KIND_MWR, `IPN_KIND_MSG, `IPN_KIND_MSG_VENDOR1};
     r.has_entry = r.posted && !chance(miss_percent);
+    r.sender_full = r.posted && !r.has_entry && chance(50);
     r.malformed = chance(4) || r.kind == `IPN_KIND_RESERVED;
     r.poisoned = chance(5);
     r.at = chance(92) ? 2'b00 : 2'($urandom % 3 + 1);
@@ -835,6 +837,7 @@ module xlate_harness #(
   int              overflow_register_writes;
   int              overflow_malformed;
   int              overflow_reported;
+  int              overflow_outside_mode;
   logic [31:0]     register_salt;
 
   // Cases of the entry filter and of the sender without queue room
@@ -848,7 +851,8 @@ module xlate_harness #(
       if (!r.posted && (o.np_action == `IPN_NP_FORWARD || o.np_action == `IPN_NP_BAR0_READ))
         filter_np_decisions++;
     end
-    if (sender && r.posted && !r.has_entry) begin
+    if (r.sender_full && !sender) overflow_outside_mode++;
+    if (r.sender_full) begin
       if (o.reason == `IPN_REASON_OVERFLOW && o.reg_valid) overflow_ring_drops++;
       else if (o.reason == `IPN_REASON_OVERFLOW) overflow_forward_drops++;
       else if (o.reg_valid) overflow_register_writes++;
@@ -1260,10 +1264,11 @@ module xlate_harness #(
       fail($sformatf("entry filter: %0d BAR0 drops, %0d window drops, %0d non-posted decisions",
                      filter_bar0_drops, filter_window_drops, filter_np_decisions));
     if (overflow_forward_drops == 0 || overflow_register_writes == 0 || overflow_malformed == 0 ||
-        overflow_reported == 0 || (DOORBELL_EN != 0 && overflow_ring_drops == 0))
-      fail($sformatf("sender without room: %0d forwards, %0d rings dropped, %0d register writes, %0d malformed, %0d reported",
+        overflow_reported == 0 || (DOORBELL_EN != 0 && overflow_ring_drops == 0) ||
+        overflow_outside_mode == 0)
+      fail($sformatf("sender without room: %0d forwards, %0d rings dropped, %0d register writes, %0d malformed, %0d reported, %0d decided outside the mode",
                      overflow_forward_drops, overflow_ring_drops, overflow_register_writes,
-                     overflow_malformed, overflow_reported));
+                     overflow_malformed, overflow_reported, overflow_outside_mode));
     $display("side %0d: entry filter %0d BAR0 drops, %0d window drops, %0d non-posted decisions",
              SIDE, filter_bar0_drops, filter_window_drops, filter_np_decisions);
     $display("side %0d: sender without room %0d forwards and %0d rings dropped, %0d register writes, %0d malformed, %0d reported",
