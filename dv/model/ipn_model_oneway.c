@@ -180,20 +180,21 @@ static int hold_kind(const outcome_t *out) {
   return HOLD_DROP;
 }
 
-/* Last cycle in which one outcome may still hold the entry. A register write is consumed in
- * order behind the earlier forwarded writes of its port, which leave by forward_hi. */
-static long long alt_hold_hi(const ow_entry_t *entry, int alt, long long forward_hi) {
+/* Last cycle in which one outcome may still hold the entry. Records retire strictly in order at
+ * the head of the queue, so a dropped or consumed TLP's entry is held at least one cycle past
+ * every entry ahead of it, and those may hold theirs until ahead_hi. */
+static long long alt_hold_hi(const ow_entry_t *entry, int alt, long long ahead_hi) {
   const outcome_t *out = &m.choice[entry->choice].alt[alt];
   const posted_t *record = entry->record[alt];
   long long hi;
 
   switch (hold_kind(out)) {
   case HOLD_DROP:
-    return entry->end + OW_DROP_SLACK;
   case HOLD_REGISTER:
     hi = entry->end + OW_DROP_SLACK;
-    if (!out->sender_live && forward_hi > hi) hi = forward_hi;
-    return hi >= NEVER / 2 ? NEVER : hi + REGS_SLACK;
+    if (ahead_hi >= NEVER / 2) return NEVER;
+    if (ahead_hi + 1 > hi) hi = ahead_hi + 1;
+    return hold_kind(out) == HOLD_REGISTER ? hi + REGS_SLACK : hi;
   case HOLD_RECORD:
     if (!record) return NEVER;
     if (record->left_at != NEVER) return record->left_at + OW_LEAVE_SLACK;
@@ -206,8 +207,9 @@ static long long alt_hold_hi(const ow_entry_t *entry, int alt, long long forward
 }
 
 /* Whether one outcome surely still holds the entry in cycle at. The egress builder may take a
- * record's last piece, and free its entry, as soon as the TLP before it has started on TX. */
-static int alt_holds(const ow_entry_t *entry, int alt, long long at) {
+ * record's last piece, and free its entry, as soon as the TLP before it has started on TX. An
+ * entry behind one that is surely held is surely held too (ahead_held). */
+static int alt_holds(const ow_entry_t *entry, int alt, long long at, int ahead_held) {
   const outcome_t *out = &m.choice[entry->choice].alt[alt];
   const posted_t *record = entry->record[alt];
 
@@ -215,14 +217,31 @@ static int alt_holds(const ow_entry_t *entry, int alt, long long at) {
   switch (hold_kind(out)) {
   case HOLD_DROP:
   case HOLD_REGISTER:
-    return at < entry->end;
+    return ahead_held || at < entry->end;
   case HOLD_RECORD:
     if (!record || record->fate >= 0 || record->reset_hit || record->bme_hit) return 0;
+    if (ahead_held) return 1;
     if (record->left_at != NEVER) return at < record->offered_after;
     return !record->item.done && at < m.last_tx_start[record->egress];
   default:
     return 0;
   }
+}
+
+/* Last cycle in which any live outcome of the entry may hold it, given the entries ahead */
+static long long entry_hold_hi(const ow_entry_t *entry, long long ahead_hi) {
+  long long hi = -NEVER;
+  int k;
+
+  if (entry->choice < 0) return NEVER;
+  for (k = 0; k < m.choice[entry->choice].alt_count; k++) {
+    long long alt_hi;
+
+    if (!alt_alive(entry->choice, k)) continue;
+    alt_hi = alt_hold_hi(entry, k, ahead_hi);
+    if (alt_hi > hi) hi = alt_hi;
+  }
+  return hi;
 }
 
 static void entry_credits(const ow_entry_t *entry, long long *lo, long long *hi) {
@@ -250,7 +269,8 @@ static void entry_credits(const ow_entry_t *entry, long long *lo, long long *hi)
 /* Credits of the port's posted TLPs as seen in cycle at: received (every TLP started, and every
  * one surely counted), and those surely or possibly holding a queue entry, or surely free */
 static void ow_sum(int port, long long at, ow_sum_t *sum) {
-  long long forward_hi = -NEVER;
+  long long ahead_hi = -NEVER;
+  int ahead_held = 0;
   int i;
   int c;
 
@@ -267,7 +287,6 @@ static void ow_sum(int port, long long at, ow_sum_t *sum) {
     long long lo[2];
     long long hi[2];
     long long entry_hi = -NEVER;
-    long long record_hi = -NEVER;
     int possible = entry->choice < 0;
     int certain = entry->choice >= 0;
     int k;
@@ -279,18 +298,16 @@ static void ow_sum(int port, long long at, ow_sum_t *sum) {
         long long alt_hi;
 
         if (!alt_alive(entry->choice, k)) continue;
-        alt_hi = alt_hold_hi(entry, k, forward_hi);
+        alt_hi = alt_hold_hi(entry, k, ahead_hi);
         if (alt_hi > entry_hi) entry_hi = alt_hi;
-        if (hold_kind(&m.choice[entry->choice].alt[k]) == HOLD_RECORD && alt_hi > record_hi)
-          record_hi = alt_hi;
         if (alt_hi >= at) possible = 1;
-        if (!alt_holds(entry, k, at)) certain = 0;
+        if (!alt_holds(entry, k, at, ahead_held)) certain = 0;
       }
     } else {
       entry_hi = NEVER;
-      record_hi = NEVER;
     }
-    if (record_hi > forward_hi) forward_hi = record_hi;
+    if (entry_hi > ahead_hi) ahead_hi = entry_hi;
+    if (certain) ahead_held = 1;
     if (entry_hi > sum->free_by) sum->free_by = entry_hi;
     for (c = 0; c < 2; c++) {
       sum->recv_hi[c] += hi[c];
@@ -583,30 +600,37 @@ static int ow_settled(int port, long long at) {
 
 /* With the trace on, the TLPs behind a failed bound */
 static void ow_dump(int port, long long at) {
+  long long ahead_hi = -NEVER;
+  int ahead_held = 0;
   int i;
 
   if (!m.trace) return;
   for (i = 0; i < ow.entries[port]; i++) {
     const ow_entry_t *entry = ow.entry[port][i];
+    long long entry_hi = entry_hold_hi(entry, ahead_hi);
+    int certain = entry->choice >= 0;
     int k;
 
     if (entry->start > at) break;
-    if (entry->choice < 0) continue;
-    for (k = 0; k < m.choice[entry->choice].alt_count; k++) {
+    for (k = 0; entry->choice >= 0 && k < m.choice[entry->choice].alt_count; k++) {
       const outcome_t *out = &m.choice[entry->choice].alt[k];
       const posted_t *record = entry->record[k];
-      long long hi = alt_hold_hi(entry, k, -NEVER);
+      long long hi = alt_hold_hi(entry, k, ahead_hi);
+      int holds = alt_holds(entry, k, at, ahead_held);
 
-      if (!alt_alive(entry->choice, k) || hi < at - 200) continue;
+      if (!alt_alive(entry->choice, k)) continue;
+      if (!holds) certain = 0;
+      if (hi < at - 200) continue;
       printf("IPN_MODEL TRACE:   TLP %lld-%lld alternative %d of %d rule %d kind %d credits %d/%d "
              "holds %d until %lld", entry->start, entry->end, k, popcount(m.choice[entry->choice].alive),
-             out->rule, hold_kind(out), out->credits[CRED_PH], out->credits[CRED_PD],
-             alt_holds(entry, k, at), hi);
+             out->rule, hold_kind(out), out->credits[CRED_PH], out->credits[CRED_PD], holds, hi);
       if (record)
         printf(", record sent %d of %d, last piece %lld to %lld, fate %d", record->sent, record->len,
                record->last_start, record->left_at, record->fate);
       printf("\n");
     }
+    if (entry_hi > ahead_hi) ahead_hi = entry_hi;
+    if (certain) ahead_held = 1;
   }
 }
 
@@ -807,11 +831,13 @@ static void ow_commit_start(long long cycle, int refused) {
   ow.leaving = -1;
   ow.entering = -1;
   if (leaving >= 0) {
-    /* The pacer stops at the COMMIT write and restarts its interval if the commit is refused */
+    /* The pacer stops as the COMMIT write takes effect, at the end of its cycle, so a tick of
+     * that cycle still shows in the next one. It restarts its interval if the commit is
+     * refused. */
     ow_judge(leaving, m.now - OW_DEFER, NEVER);
-    ow_close(leaving, SEG_PACE, cycle);
-    if (refused) ow_open(leaving, SEG_PACE, cycle + 1, 0, 0);
-    else ow_open(leaving, SEG_SILENT, cycle + 1, 0, 0);
+    ow_close(leaving, SEG_PACE, cycle + 1);
+    if (refused) ow_open(leaving, SEG_PACE, cycle + 2, 0, 0);
+    else ow_open(leaving, SEG_SILENT, cycle + 2, 0, 0);
   }
   if (refused) return;
   ow.leaving = leaving;
@@ -901,6 +927,7 @@ static void ow_port_reset(int port, long long cycle) {
 /* Entries and releases that no judgement can need any more are folded away */
 static void ow_prune(int port) {
   long long oldest = m.now - OW_DEFER - LONGEST_TLP;
+  long long ahead_hi = -NEVER;
   int kept = 0;
   int i;
   int index;
@@ -930,16 +957,15 @@ static void ow_prune(int port) {
     ow_entry_t *entry = ow.entry[port][i];
     long long lo[2];
     long long hi[2];
-    int k;
+    long long entry_hi = entry_hold_hi(entry, ahead_hi);
     int gone = entry->choice >= 0 && entry->end + DECIDE_SLACK < oldest &&
-               popcount(m.choice[entry->choice].alive) == 1;
+               popcount(m.choice[entry->choice].alive) == 1 && entry_hi < oldest;
 
+    if (entry_hi > ahead_hi) ahead_hi = entry_hi;
     if (gone) {
       entry_credits(entry, lo, hi);
       gone = lo[0] == hi[0] && lo[1] == hi[1];
     }
-    for (k = 0; gone && k < m.choice[entry->choice].alt_count; k++)
-      if (alt_alive(entry->choice, k) && alt_hold_hi(entry, k, -NEVER) >= oldest) gone = 0;
     if (gone) {
       ow.base[port][0] += lo[0];
       ow.base[port][1] += lo[1];

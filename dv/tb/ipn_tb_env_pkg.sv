@@ -4597,6 +4597,7 @@ package ipn_tb_env_pkg;
       watchdog_cycles = 400000;
       bring_up(layout);
       for (int round = 0; round < 3; round++) begin
+        int lost[2] = '{0, 0};
         set_pacer(4 + 4 * round, 64 + 64 * round, 64 << round);
         set_mode(1, x);
         posted_stream(x, 120);
@@ -4615,6 +4616,7 @@ package ipn_tb_env_pkg;
         cycles($urandom_range(30, 2));
         for (int p = 0; p < 2; p++)
           if (which == 2 || which == p) begin
+            lost[p] = rx[p].pending.size();
             rx[p].pending.delete();
             send(p, bar0_read(p, BAR0_DROP_COUNT, 1));
             send(p, window_write(p));
@@ -4639,6 +4641,10 @@ package ipn_tb_env_pkg;
           commit_expect(0);
           set_pacer(4, 64, 64);
           set_mode(1, x);
+          // The global reset empties the queues of both controllers, while the paced sender
+          // still holds most of its stream, so the TLPs it took are made up with writes
+          posted_stream(x, lost[x]);
+          posted_stream(y, lost[y]);
         end
         posted_stream(x, 60);
         posted_stream(y, 30);
