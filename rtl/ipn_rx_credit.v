@@ -52,6 +52,25 @@ module ipn_rx_credit (
   localparam reg [DataW-1:0] RelDataMax = {{(DataW - RelDataW) {1'b0}}, {RelDataW{1'b1}}};
   localparam reg [IntervalW-1:0] IntervalOne = 1;
 
+  // Posted arrivals, registered because the parser's decode and the queue's room decision
+  // both come late in their cycle
+  reg                arrival_valid_reg;
+  reg                arrival_entry_reg;
+  reg [TlpDataW-1:0] arrival_credits_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrival_valid_reg <= 1'b0;
+    end else begin
+      arrival_valid_reg <= rx_posted_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    arrival_entry_reg   <= rx_posted_has_entry;
+    arrival_credits_reg <= rx_posted_data_credits;
+  end
+
   // Posted inputs of this cycle
   wire             missed;
   wire [ HdrW-1:0] received_headers;
@@ -63,13 +82,12 @@ module ipn_rx_credit (
   wire [ HdrW-1:0] pacer_headers;
   wire [DataW-1:0] pacer_data;
 
-  assign missed = rx_posted_valid & ~rx_posted_has_entry;
-  assign received_headers = {{(HdrW - 1) {1'b0}}, rx_posted_valid};
-  assign received_data = rx_posted_valid ?
-      {{(DataW - TlpDataW) {1'b0}}, rx_posted_data_credits} : {DataW{1'b0}};
+  assign missed = arrival_valid_reg & ~arrival_entry_reg;
+  assign received_headers = {{(HdrW - 1) {1'b0}}, arrival_valid_reg};
+  assign received_data = arrival_valid_reg ?
+      {{(DataW - TlpDataW) {1'b0}}, arrival_credits_reg} : {DataW{1'b0}};
   assign missed_headers = {{(HdrW - 1) {1'b0}}, missed};
-  assign missed_data = missed ? {{(DataW - TlpDataW) {1'b0}}, rx_posted_data_credits} :
-      {DataW{1'b0}};
+  assign missed_data = missed ? {{(DataW - TlpDataW) {1'b0}}, arrival_credits_reg} : {DataW{1'b0}};
   assign queue_headers = posted_release_valid ?
       {{(HdrW - RelHdrW) {1'b0}}, posted_release_ph} : {HdrW{1'b0}};
   assign queue_data = posted_release_valid ?

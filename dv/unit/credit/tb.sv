@@ -130,6 +130,9 @@ module tb;
   int     misses_two_way;
   int     resets_sender;
   int     resets_exit;
+  bit     arrival_valid;
+  bit     arrival_entry;
+  int     arrival_credits;
 
   function automatic void model_reset();
     for (int c = 0; c < 2; c++) begin
@@ -143,6 +146,7 @@ module tb;
     was_sender = 0;
     was_running = 0;
     elapsed = 0;
+    arrival_valid = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -171,8 +175,9 @@ module tb;
       // what this cycle brings
       queue_release[Headers] = posted_release_valid ? longint'(posted_release_ph) : 0;
       queue_release[Data] = posted_release_valid ? longint'(posted_release_pd) : 0;
-      received[Headers] = rx_posted_valid ? 1 : 0;
-      received[Data] = rx_posted_valid ? longint'(rx_posted_data_credits) : 0;
+      // arrivals count from the cycle after their start beat
+      received[Headers] = arrival_valid ? 1 : 0;
+      received[Data] = arrival_valid ? longint'(arrival_credits) : 0;
 
       // the release of the next cycle
       if (oneway_sender && !pacer_stop) begin
@@ -222,15 +227,18 @@ module tb;
       due_nph = (np_release_valid ? 1 : 0) + (read_release_valid ? 1 : 0);
       due_npd = np_release_valid ? longint'(np_release_data_credits) : 0;
 
-      if (rx_posted_valid && !rx_posted_has_entry) begin
+      if (arrival_valid && !arrival_entry) begin
         if (oneway_sender) misses_sender++;
         else misses_two_way++;
       end
       for (int c = 0; c < 2; c++) begin
         owed[c] += received[c];
         queued[c] -= queue_release[c];
-        if (rx_posted_valid && rx_posted_has_entry) queued[c] += received[c];
+        if (arrival_valid && arrival_entry) queued[c] += received[c];
       end
+      arrival_valid = rx_posted_valid;
+      arrival_entry = rx_posted_has_entry;
+      arrival_credits = rx_posted_data_credits;
       was_sender  = oneway_sender;
       was_running = oneway_sender && !pacer_stop;
     end
