@@ -1023,8 +1023,9 @@ static int host_write_leaves(int k, long long out_at) {
   return ipn_model_tx_tlp(SECURE, out_at, out_at, out, n, 0);
 }
 
-/* Pacer of 2 headers and 2 data credits every 10 cycles from the flip in cycle 1000. Six
- * one-DW writes come in cycles 1002 to 1013. fault selects a planted error. */
+/* Pacer of 2 headers and 2 data credits every 10 cycles, counted from cycle 1001, the first
+ * cycle of the new set after the flip in cycle 1000. Six one-DW writes come in cycles 1002 to
+ * 1013. fault selects a planted error. */
 static int pacer_run(int fault) {
   static const long long arrival[6] = {1002, 1004, 1006, 1008, 1011, 1013};
   int before;
@@ -1044,39 +1045,39 @@ static int pacer_run(int fault) {
   for (k = 0; k < 6; k++) host_write_leaves(k, 1016 + 2 * k);
   switch (fault) {
   case 0:
-    ipn_model_rx_release(HOST, 1010, 2, 2, 0, 0);
-    ipn_model_rx_release(HOST, 1020, 2, 2, 0, 0);
-    ipn_model_rx_release(HOST, 1030, 2, 2, 0, 0);
-    break;
-  case 1:
-    /* A record's own release between ticks */
-    ipn_model_rx_release(HOST, 1010, 2, 2, 0, 0);
-    ipn_model_rx_release(HOST, 1017, 1, 1, 0, 0);
-    ipn_model_rx_release(HOST, 1020, 2, 2, 0, 0);
-    ipn_model_rx_release(HOST, 1030, 1, 1, 0, 0);
-    break;
-  case 2:
-    /* Above the cap */
-    ipn_model_rx_release(HOST, 1010, 3, 2, 0, 0);
-    ipn_model_rx_release(HOST, 1020, 2, 2, 0, 0);
-    ipn_model_rx_release(HOST, 1030, 1, 2, 0, 0);
-    break;
-  case 3:
-    /* The owed credits stop draining */
-    ipn_model_rx_release(HOST, 1010, 2, 2, 0, 0);
-    break;
-  case 4:
-    /* First tick one cycle late */
     ipn_model_rx_release(HOST, 1011, 2, 2, 0, 0);
     ipn_model_rx_release(HOST, 1021, 2, 2, 0, 0);
     ipn_model_rx_release(HOST, 1031, 2, 2, 0, 0);
     break;
+  case 1:
+    /* A record's own release between ticks */
+    ipn_model_rx_release(HOST, 1011, 2, 2, 0, 0);
+    ipn_model_rx_release(HOST, 1018, 1, 1, 0, 0);
+    ipn_model_rx_release(HOST, 1021, 2, 2, 0, 0);
+    ipn_model_rx_release(HOST, 1031, 1, 1, 0, 0);
+    break;
+  case 2:
+    /* Above the cap */
+    ipn_model_rx_release(HOST, 1011, 3, 2, 0, 0);
+    ipn_model_rx_release(HOST, 1021, 2, 2, 0, 0);
+    ipn_model_rx_release(HOST, 1031, 1, 2, 0, 0);
+    break;
+  case 3:
+    /* The owed credits stop draining */
+    ipn_model_rx_release(HOST, 1011, 2, 2, 0, 0);
+    break;
+  case 4:
+    /* First tick one cycle late */
+    ipn_model_rx_release(HOST, 1012, 2, 2, 0, 0);
+    ipn_model_rx_release(HOST, 1022, 2, 2, 0, 0);
+    ipn_model_rx_release(HOST, 1032, 2, 2, 0, 0);
+    break;
   default:
     /* More than the sender was ever owed */
-    ipn_model_rx_release(HOST, 1010, 2, 2, 0, 0);
-    ipn_model_rx_release(HOST, 1020, 2, 2, 0, 0);
-    ipn_model_rx_release(HOST, 1030, 2, 2, 0, 0);
-    ipn_model_rx_release(HOST, 1040, 1, 0, 0, 0);
+    ipn_model_rx_release(HOST, 1011, 2, 2, 0, 0);
+    ipn_model_rx_release(HOST, 1021, 2, 2, 0, 0);
+    ipn_model_rx_release(HOST, 1031, 2, 2, 0, 0);
+    ipn_model_rx_release(HOST, 1041, 1, 0, 0, 0);
     break;
   }
   now = 1400;
@@ -1111,7 +1112,7 @@ static int exit_run(int fault) {
   now = 1200;
   if (fault == 1) ipn_model_rx_release(HOST, 1220, 1, 1, 0, 0);
   irq_commit(0, 1250);
-  ipn_model_rx_release(HOST, 1251, fault == 2 ? 4 : 2, fault == 2 ? 4 : 2, 0, 0);
+  ipn_model_rx_release(HOST, 1252, fault == 2 ? 4 : 2, fault == 2 ? 4 : 2, 0, 0);
   now = 1300;
   host_write_leaves(2, 1300);
   if (fault != 3) ipn_model_rx_release(HOST, 1302, 1, 1, 0, 0);
