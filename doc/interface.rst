@@ -432,6 +432,8 @@ credits through ``*_rx_release_*`` and the controller adds them to its advertise
   `One-way mode`_).
 * The credits of a TLP discarded by a reset may be released before its end beat has
   arrived.
+* Records leave the posted queue in arrival order, so the record of a dropped or consumed
+  TLP leaves only after every earlier record of its direction.
 
 With payloads of at most 256 bytes a posted TLP takes at most four 64-byte rows of the
 16 KB posted buffer, so 64 headers and 1024 data credits always fit. Space is reserved at
@@ -765,7 +767,8 @@ for its stamp after it.
 
 A commit leaves the mode when the live ``MODE`` enables it and the shadow does not, or
 names the other direction (a change of direction both leaves and enters). The pacer stops
-when the ``COMMIT`` write is accepted. The flip waits until, for headers and for data,
+at the end of the cycle in which the ``COMMIT`` write is accepted, so a grant of that
+cycle still shows on the release outputs in the next one. The flip waits until, for headers and for data,
 the credits X is owed are at least the credits of X's records still in the queue, so the
 queue's free space covers every credit X holds. In the cycle after the flip cycle the
 port releases every owed credit except those of X's records still queued, which are
