@@ -665,7 +665,9 @@ module ipn_ctrl_regs #(
   // ------------------------------------------------------------------
   // AXI read channel
   // Stage 1 samples every candidate word in the acceptance cycle, so a write accepted in
-  // the same cycle is not seen. Stage 2 picks the region.
+  // the same cycle is not seen. Stage 2 picks the region. The segment tables read one
+  // cycle later and their word arrives in the cycle rvalid rises, so it goes out directly
+  // in that cycle and is kept in rdata_reg after it.
   wire                     read_accept;
   wire [             15:0] read_addr;
   wire [              3:0] read_counter_index;
@@ -681,6 +683,7 @@ module ipn_ctrl_regs #(
   reg  [             31:0] read_live_reg;
   reg                      rvalid_reg;
   reg  [             31:0] rdata_reg;
+  reg                      segment_word_reg;
   reg  [             31:0] read_word;
 
   wire [             31:0] build_word;
@@ -695,10 +698,7 @@ module ipn_ctrl_regs #(
   wire [31:0] contain_status_word;
 
   assign read_accept = s_axil_arvalid && !read_pending_reg;
-  // Every accepted read also reads the segment tables at its address bits, without waiting
-  // for the region decode, because the AXI inputs arrive late in the cycle. Only a segment
-  // region uses the data.
-  assign segment_read = read_accept;
+  assign segment_read = read_accept && (read_region == RegionSegments);
   assign read_addr = {s_axil_araddr[15:2], 2'b00};
   assign read_counter_index = read_addr[5:2];
 
@@ -761,6 +761,7 @@ module ipn_ctrl_regs #(
       read_region_reg  <= RegionNone;
       rvalid_reg       <= 1'b0;
       rdata_reg        <= 32'd0;
+      segment_word_reg <= 1'b0;
     end else begin
       if (read_accept) begin
         read_pending_reg <= 1'b1;
@@ -775,6 +776,11 @@ module ipn_ctrl_regs #(
         rdata_reg  <= read_word;
       end else if (s_axil_rready) begin
         rvalid_reg <= 1'b0;
+      end
+
+      segment_word_reg <= read_stage_reg && (read_region_reg == RegionSegments);
+      if (segment_word_reg) begin
+        rdata_reg <= segment_read_data;
       end
     end
   end
@@ -796,14 +802,13 @@ module ipn_ctrl_regs #(
       RegionSecureCounters: read_word = read_secure_counter_reg;
       RegionShadow: read_word = read_shadow_reg;
       RegionLive: read_word = read_live_reg;
-      RegionSegments: read_word = segment_read_data;
       default: read_word = 32'd0;
     endcase
   end
 
   assign s_axil_arready = !read_pending_reg;
   assign s_axil_rvalid  = rvalid_reg;
-  assign s_axil_rdata   = rdata_reg;
+  assign s_axil_rdata   = segment_word_reg ? segment_read_data : rdata_reg;
   assign s_axil_rresp   = `IPN_AXI_RESP_OKAY;
 
   // Protection bits carry nothing here, and event bits 0 and 1 belong to the commit.

@@ -2,8 +2,9 @@
 // Each side has a shadow table written through AXI and two live tables, one per epoch,
 // read by that side's translator. A commit copies both shadow tables into the live
 // tables of the inactive epoch, one row per cycle, and on the way checks every host
-// segment against the shadow secure ranges for the lock. Valid bits live in flops, so
-// the tables need no clearing after reset.
+// segment against the shadow secure ranges for the lock. Register reads and writes reach
+// the shadow tables one cycle after their AXI acceptance, so no late AXI input steers the
+// table ports. Valid bits live in flops, so the tables need no clearing after reset.
 
 `include "ipn_defs.vh"
 
@@ -13,7 +14,8 @@ module ipn_seg_tables #(
     input wire clk,
     input wire rst_n,
 
-    // register access: word 0 holds valid and target bits 31:13, word 1 bits 63:32
+    // register access: word 0 holds valid and target bits 31:13, word 1 bits 63:32.
+    // rd_data holds the word in the second cycle after rd_en, and in that cycle only.
     input  wire                      wr_en,
     input  wire                      wr_side,
     input  wire [`IPN_SEGMENT_W-1:0] wr_index,
@@ -94,8 +96,45 @@ module ipn_seg_tables #(
       wire                  copy_fetch;
       wire                  copy_last;
 
+      // Register access, one cycle after acceptance
+      reg                   access_wr_en_reg;
+      reg                   access_wr_side_reg;
+      reg  [IndexWidth-1:0] access_wr_index_reg;
+      reg                   access_wr_high_reg;
+      reg  [          31:0] access_wr_data_reg;
+      reg                   access_rd_en_reg;
+      reg  [IndexWidth-1:0] access_rd_index_reg;
+      reg                   read_side_reg;
+      reg                   read_high_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          access_wr_en_reg <= 1'b0;
+          access_rd_en_reg <= 1'b0;
+        end else begin
+          access_wr_en_reg <= wr_en;
+          access_rd_en_reg <= rd_en;
+        end
+      end
+
+      // The write is delayed along with the read, so a read accepted together with a write
+      // still returns the old word.
+      always @(posedge clk) begin
+        if (wr_en) begin
+          access_wr_side_reg  <= wr_side;
+          access_wr_index_reg <= wr_index;
+          access_wr_high_reg  <= wr_high;
+          access_wr_data_reg  <= wr_data;
+        end
+        if (rd_en) begin
+          access_rd_index_reg <= rd_index;
+          read_side_reg       <= rd_side;
+          read_high_reg       <= rd_high;
+        end
+      end
+
       // A register read takes the shadow read ports, so the copy waits that cycle
-      assign copy_fetch = copy_active_reg && !rd_en;
+      assign copy_fetch = copy_active_reg && !access_rd_en_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -173,10 +212,12 @@ module ipn_seg_tables #(
 
         assign lookup_epoch = side_lookup_addr[side*AddrWidth+IndexWidth];
         assign lookup_index = side_lookup_addr[side*AddrWidth+:IndexWidth];
-        assign write_low = wr_en && (wr_side == side[0]) && !wr_high;
-        assign write_high = wr_en && (wr_side == side[0]) && wr_high;
-        assign shadow_rd_en = rd_en || copy_fetch;
-        assign shadow_rd_index = rd_en ? rd_index : copy_index_reg;
+        assign write_low = access_wr_en_reg && (access_wr_side_reg == side[0]) &&
+            !access_wr_high_reg;
+        assign write_high = access_wr_en_reg && (access_wr_side_reg == side[0]) &&
+            access_wr_high_reg;
+        assign shadow_rd_en = access_rd_en_reg || copy_fetch;
+        assign shadow_rd_index = access_rd_en_reg ? access_rd_index_reg : copy_index_reg;
 
         always @(posedge clk) begin
           if (!rst_n) begin
@@ -194,21 +235,21 @@ module ipn_seg_tables #(
             lookup_valid_reg      <= 1'b0;
           end else begin
             if (write_low) begin
-              shadow_valid_reg[wr_index] <= wr_data[0];
-              low_written_reg[wr_index]  <= 1'b1;
+              shadow_valid_reg[access_wr_index_reg] <= access_wr_data_reg[0];
+              low_written_reg[access_wr_index_reg]  <= 1'b1;
             end
             if (write_high) begin
-              high_written_reg[wr_index] <= 1'b1;
+              high_written_reg[access_wr_index_reg] <= 1'b1;
             end
             if (copy_fetch) begin
               fetched_valid_reg <= shadow_valid_reg[copy_index_reg];
               fetched_low_reg   <= low_written_reg[copy_index_reg];
               fetched_high_reg  <= high_written_reg[copy_index_reg];
             end
-            if (rd_en) begin
-              read_valid_reg        <= shadow_valid_reg[rd_index];
-              read_low_reg          <= low_written_reg[rd_index];
-              read_high_written_reg <= high_written_reg[rd_index];
+            if (access_rd_en_reg) begin
+              read_valid_reg        <= shadow_valid_reg[access_rd_index_reg];
+              read_low_reg          <= low_written_reg[access_rd_index_reg];
+              read_high_written_reg <= high_written_reg[access_rd_index_reg];
             end
             if (fetch_valid_reg) begin
               live_valid_reg[copy_epoch_reg][fetch_index_reg] <= fetched_valid_reg;
@@ -225,8 +266,8 @@ module ipn_seg_tables #(
         ) u_shadow_low (
             .clk    (clk),
             .wr_en  (write_low),
-            .wr_addr(wr_index),
-            .wr_data(wr_data[31:`IPN_SEG_TARGET_LSB]),
+            .wr_addr(access_wr_index_reg),
+            .wr_data(access_wr_data_reg[31:`IPN_SEG_TARGET_LSB]),
             .rd_en  (shadow_rd_en),
             .rd_addr(shadow_rd_index),
             .rd_data(shadow_low[side*LowWidth+:LowWidth])
@@ -238,8 +279,8 @@ module ipn_seg_tables #(
         ) u_shadow_high (
             .clk    (clk),
             .wr_en  (write_high),
-            .wr_addr(wr_index),
-            .wr_data(wr_data),
+            .wr_addr(access_wr_index_reg),
+            .wr_data(access_wr_data_reg),
             .rd_en  (shadow_rd_en),
             .rd_addr(shadow_rd_index),
             .rd_data(shadow_high[side*HighWidth+:HighWidth])
@@ -281,17 +322,7 @@ module ipn_seg_tables #(
       assign secure_lookup_valid = side_lookup_valid[1];
       assign secure_lookup_target = side_lookup_target[TargetWidth+:TargetWidth];
 
-      // Register reads, one cycle after rd_en
-      reg read_side_reg;
-      reg read_high_reg;
-
-      always @(posedge clk) begin
-        if (rd_en) begin
-          read_side_reg <= rd_side;
-          read_high_reg <= rd_high;
-        end
-      end
-
+      // Register reads, two cycles after rd_en
       assign rd_data = read_high_reg ? shadow_high_masked[read_side_reg*HighWidth+:HighWidth] : {
         shadow_low_masked[read_side_reg*LowWidth+:LowWidth],
         {(`IPN_SEG_TARGET_LSB - 1) {1'b0}},

@@ -3,17 +3,22 @@
 `include "ipn_defs.vh"
 
 module ipn_ctrl_regs_checker #(
-    parameter integer SET_WIDTH = 1
+    parameter integer SET_WIDTH     = 1,
+    parameter integer LUT_WINDOW_EN = 1
 ) (
     input logic                      clk,
     input logic                      rst_n,
+    input logic [              15:0] s_axil_awaddr,
+    input logic [              31:0] s_axil_wdata,
     input logic                      s_axil_awvalid,
     input logic                      s_axil_awready,
     input logic                      s_axil_wvalid,
     input logic                      s_axil_wready,
+    input logic                      segment_write,
     input logic                      s_axil_bvalid,
     input logic                      s_axil_bready,
     input logic [               1:0] s_axil_bresp,
+    input logic [              15:0] s_axil_araddr,
     input logic                      s_axil_arvalid,
     input logic                      s_axil_arready,
     input logic                      s_axil_rvalid,
@@ -98,6 +103,38 @@ module ipn_ctrl_regs_checker #(
   a_rresp_okay :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rresp == `IPN_AXI_RESP_OKAY);
 
+  // Segment words, {side, segment, word}, as a read accepted now must return them. A write
+  // accepted in the same cycle is seen by later reads only.
+  localparam int SegmentWords = 4 * `IPN_SEGMENTS;
+
+  logic [31:0] segment_words[SegmentWords];
+  logic [ 1:0] segment_check;
+  logic [31:0] segment_expect[2];
+
+  wire segment_address = (s_axil_araddr & 16'hF800) == `IPN_REG_SEGMENTS_HOST;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (segment_words[index]) segment_words[index] <= '0;
+      segment_check <= '0;
+    end else begin
+      if (write_accept && segment_write && LUT_WINDOW_EN != 0)
+        segment_words[s_axil_awaddr[10:2]] <=
+            s_axil_awaddr[2] ? s_axil_wdata : (s_axil_wdata & 32'hFFFF_E001);
+      segment_check <= {segment_check[0], read_handshake && segment_address};
+      segment_expect[0] <= segment_words[s_axil_araddr[10:2]];
+      segment_expect[1] <= segment_expect[0];
+    end
+  end
+
+  a_segment_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      segment_check[1] |-> s_axil_rvalid && (s_axil_rdata == segment_expect[1]));
+  c_segment_read_over_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_handshake && segment_address && write_accept && segment_write &&
+      (s_axil_awaddr[10:2] == s_axil_araddr[10:2]));
+
   // Side-effect pulses come only from an accepted write
   a_clear_on_write :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -160,17 +197,22 @@ module ipn_ctrl_regs_checker #(
 endmodule
 
 bind ipn_ctrl_regs ipn_ctrl_regs_checker #(
-    .SET_WIDTH(SetWidth)
+    .SET_WIDTH    (SetWidth),
+    .LUT_WINDOW_EN(LUT_WINDOW_EN)
 ) u_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .s_axil_awaddr       (s_axil_awaddr),
+    .s_axil_wdata        (s_axil_wdata),
     .s_axil_awvalid      (s_axil_awvalid),
     .s_axil_awready      (s_axil_awready),
     .s_axil_wvalid       (s_axil_wvalid),
     .s_axil_wready       (s_axil_wready),
+    .segment_write       (segment_write),
     .s_axil_bvalid       (s_axil_bvalid),
     .s_axil_bready       (s_axil_bready),
     .s_axil_bresp        (s_axil_bresp),
+    .s_axil_araddr       (s_axil_araddr),
     .s_axil_arvalid      (s_axil_arvalid),
     .s_axil_arready      (s_axil_arready),
     .s_axil_rvalid       (s_axil_rvalid),
