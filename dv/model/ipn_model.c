@@ -27,6 +27,7 @@
 #define HOLD_ONSET 300
 #define HELD_SLACK 400
 #define HELD_TAG_BASE 0x20000000
+#define HOLD_HISTORY 8
 #define HOLD_OPEN (NEVER / 2)
 #define MAX_ALTS 8
 #define CFG_HISTORY 16
@@ -255,6 +256,7 @@ typedef struct {
   int optional;
   int unordered;
   int held;
+  int chained;
 } error_request_t;
 
 typedef struct {
@@ -303,7 +305,7 @@ typedef struct {
   int lost_possible;
   int held;
   int hold_tag;
-  long long hold_from;
+  int hold_sure;
 } tlp_t;
 
 /* ------------------------------------------------------------------------------------ */
@@ -359,9 +361,10 @@ static struct {
   int oneway_entry;
   long long commit_start;
   int flip_known;
-  long long previous_flip_hi;
+  long long flip_history[HOLD_HISTORY];
   long long drain_at;
-  int hold_chain[2];
+  int chain_tag[2];
+  int chain_sure[2];
   int irq_level;
   int irq_watched;
   long long live_worst;
@@ -1347,23 +1350,36 @@ static void note_shadow_write(int offset) {
   m.written |= ((offset & 0x3F) == 0x10 ? 2 : 1) << (2 * (offset >= 0x40));
 }
 
+/* Last cycle of the flip of a commit, HOLD_OPEN while it is not bounded */
+static long long flip_bound(int tag) {
+  if (tag == m.commit_tag) return m.flip_known ? m.flip_hi : HOLD_OPEN;
+  if (tag > 0 && tag < m.commit_tag && m.commit_tag - tag < HOLD_HISTORY)
+    return m.flip_history[tag % HOLD_HISTORY];
+  return -NEVER;
+}
+
+/* Last cycle in which the waiting requests of a commit may still be decided */
+static long long drain_bound(int tag) {
+  long long flip = flip_bound(tag);
+
+  return flip >= HOLD_OPEN ? HOLD_OPEN : flip + HELD_SLACK;
+}
+
 /* Last cycle in which a held request may still be decided */
 static long long held_until(const tlp_t *tlp) {
-  long long until = tlp->end + DECIDE_SLACK;
+  long long until;
 
   if (!tlp->held) return -NEVER;
-  if (tlp->hold_tag == m.commit_tag)
-    until = m.flip_known ? m.flip_hi + HELD_SLACK : HOLD_OPEN;
-  else if (tlp->hold_tag == m.commit_tag - 1)
-    until = m.previous_flip_hi + HELD_SLACK;
+  until = drain_bound(tlp->hold_tag);
   return until > tlp->end + DECIDE_SLACK ? until : tlp->end + DECIDE_SLACK;
 }
 
-/* The set a held request is decided by, once the hold has surely taken effect */
+/* The set a request that surely waited for its commit's flip is decided by. When a later commit
+ * may flip before it is decided, both sets stay open. */
 static const set_t *held_set(const tlp_t *tlp) {
-  if (!tlp->held || tlp->start <= tlp->hold_from + HOLD_ONSET) return NULL;
+  if (!tlp->held || !tlp->hold_sure) return NULL;
   if (tlp->hold_tag == m.commit_tag) return &m.live;
-  if (tlp->hold_tag == m.commit_tag - 1) return &m.live_before;
+  if (tlp->hold_tag == m.commit_tag - 1 && held_until(tlp) < m.flip_lo) return &m.live_before;
   return NULL;
 }
 
@@ -1371,23 +1387,39 @@ static int held_tag(const tlp_t *tlp) {
   return tlp->held ? HELD_TAG_BASE + tlp->hold_tag : 0;
 }
 
+/* Requests that may wait behind a waiting request of their port */
+static int may_chain(const tlp_t *tlp) {
+  return tlp->cls == CLASS_NP && tlp->kind != KIND_RESERVED && tlp->fmt != 4 &&
+         !malformed_static(tlp);
+}
+
 /* A non-posted request waits when it hits an affected window's BAR, or behind one that waits,
- * also after the flip until the waiting ones are decided. Malformed requests never wait. */
+ * also after the flip until the waiting ones are decided. The chain of a port outlives the start
+ * of the next commit, because under steady traffic its requests may still wait then. */
 static void hold_check(tlp_t *tlp) {
   int port = tlp->port;
+  int chained;
+  int hit;
 
-  if (!m.commit_tag || m.commit_refused || tlp->cls != CLASS_NP) return;
-  if (tlp->kind == KIND_RESERVED || tlp->fmt == 4 || malformed_static(tlp)) return;
-  if (tlp->end + DECIDE_SLACK < m.commit_start) return;
-  if (m.flip_known && tlp->start > m.flip_hi + (m.hold_chain[port] ? HELD_SLACK : 0)) return;
-  if (!m.hold_chain[port] &&
-      (!(m.oneway_entry || (window_bit(port, tlp->bar_hit) & m.affected)) ||
-       (m.flip_known && tlp->start > m.flip_hi)))
-    return;
+  if (!m.commit_tag || !may_chain(tlp)) return;
+  chained = m.chain_tag[port] && tlp->start <= drain_bound(m.chain_tag[port]);
+  hit = !m.commit_refused && tlp->end + DECIDE_SLACK >= m.commit_start &&
+        !(m.flip_known && tlp->start > m.flip_hi) &&
+        (m.oneway_entry || (window_bit(port, tlp->bar_hit) & m.affected));
+  if (!chained && !hit) return;
+
   tlp->held = 1;
-  tlp->hold_tag = m.commit_tag;
-  tlp->hold_from = m.commit_start;
-  m.hold_chain[port] = 1;
+  if (hit) {
+    tlp->hold_tag = m.commit_tag;
+    tlp->hold_sure = tlp->start > m.commit_start + HOLD_ONSET;
+  } else {
+    /* Behind a request that surely waits for the flip, this one waits for it too */
+    tlp->hold_tag = m.chain_tag[port];
+    tlp->hold_sure = m.chain_sure[port];
+  }
+  if (m.chain_tag[port] != tlp->hold_tag) m.chain_sure[port] = 0;
+  m.chain_tag[port] = tlp->hold_tag;
+  m.chain_sure[port] |= tlp->hold_sure;
 }
 
 /* ------------------------------------------------------------------------------------ */
@@ -1546,7 +1578,10 @@ static void apply_alt(tlp_t *tlp, int choice, int alt) {
       tally_add(&m.credit[tlp->port][i], choice, alt, 0, tlp->end + REVISIT_HORIZON,
                 out->credits[i], 0, 0);
   if (out->err_type) {
-    expect_error(tlp, choice, alt, out->err_type)->held = tlp->held;
+    error_request_t *error = expect_error(tlp, choice, alt, out->err_type);
+
+    error->held = tlp->held;
+    error->chained = may_chain(tlp) && out->err_type != ERR_MALFORMED;
     tally_add(&m.irq[IRQ_ERR_HOST + tlp->port], choice, alt, lo, hi, 1, 0, held_tag(tlp));
   }
   if (out->oneway_drop) {
@@ -1702,10 +1737,10 @@ static void decide_all(tlp_t *tlp) {
 
     if (m.trace)
       printf("IPN_MODEL TRACE: port %s rx %lld-%lld %s addr 0x%llx len %d: outcome %d rule %d "
-             "kind %d error %d to 0x%llx%s\n",
+             "kind %d error %d to 0x%llx%s%s\n",
              port_names[tlp->port], tlp->start, tlp->end, type_name(tlp->fmt, tlp->type),
              (unsigned long long)tlp->addr, tlp->len, k, out->rule, out->kind, out->err_type,
-             (unsigned long long)out->xaddr, out->lost ? " lost" : "");
+             (unsigned long long)out->xaddr, out->lost ? " lost" : "", tlp->held ? " held" : "");
     apply_alt(tlp, tlp->choice, k);
   }
 }
@@ -1862,8 +1897,9 @@ static void reset_state(long long cycle) {
   m.affected = 0;
   m.oneway_entry = 0;
   m.flip_known = 0;
-  m.previous_flip_hi = -NEVER;
-  m.hold_chain[0] = m.hold_chain[1] = 0;
+  for (i = 0; i < HOLD_HISTORY; i++) m.flip_history[i] = -NEVER;
+  m.chain_tag[0] = m.chain_tag[1] = 0;
+  m.chain_sure[0] = m.chain_sure[1] = 0;
   m.irq_watched = 0;
   m.irq_level = 0;
   for (port = 0; port < 2; port++) {
@@ -3945,6 +3981,9 @@ int ipn_model_err_req(int port, long long cycle, int type, const uint32_t *heade
   error_request_t *first = NULL;
 
   advance(cycle);
+  if (m.trace)
+    printf("IPN_MODEL TRACE: port %s cycle %lld: error request type %d for header %08x %08x %08x\n",
+           port_names[port], cycle, type, header[0], header[1], header[2]);
   tally_add(&m.counter[port][CNT_ERR_SENT], -1, 0, cycle, cycle + 4, 1, 0, 0);
   if (read_model() && float_match(port, type, header)) return IPN_MODEL_OK;
   queue_trim(queue);
@@ -3955,21 +3994,34 @@ int ipn_model_err_req(int port, long long cycle, int type, const uint32_t *heade
     if (error->item.done || state == STATE_DEAD) continue;
     if (!first) first = error;
     if (error->type == type && !memcmp(error->header, header, sizeof(error->header))) {
+      error_request_t *passed = NULL;
       int j;
 
+      /* A held request may be decided after later TLPs of its port, except after a later
+       * request that waits behind it */
       for (j = queue->head; j < i && !error->unordered; j++) {
         error_request_t *earlier = (error_request_t *)queue->slot[j];
 
         if (earlier->item.done || alt_state(earlier->item.choice, earlier->item.alt) == STATE_DEAD)
           continue;
         if (earlier->unordered) continue;
-        if (earlier->held && !error->held) continue;
-        if (!choice_drop(earlier->item.choice, earlier->item.alt)) earlier->item.done = 1;
+        if (earlier->held && !error->chained) continue;
+        if (choice_drop(earlier->item.choice, earlier->item.alt)) continue;
+        if (earlier->held && !earlier->optional) {
+          if (!passed) passed = earlier;
+          continue;
+        }
+        earlier->item.done = 1;
       }
       choice_keep(error->item.choice, error->item.alt);
       error->item.done = 1;
       queue_trim(queue);
-      return IPN_MODEL_OK;
+      if (!passed) return IPN_MODEL_OK;
+      model_error("port %s cycle %lld: error request passes that of an earlier request it waits "
+                  "behind", port_names[port], cycle);
+      print_header("earlier header", passed->header, 4, 0);
+      print_header("seen header", header, 4, 0);
+      return IPN_MODEL_MISMATCH;
     }
     if (state == STATE_CERTAIN && !error->optional && !error->unordered && !error->held &&
         type != ERR_UNEXPECTED_CPL &&
@@ -4111,8 +4163,8 @@ static void start_commit(long long cycle) {
   m.commit_refused = commit_refused();
   ow_commit_start(cycle, m.commit_refused);
   m.commit_pending = 1;
+  m.flip_history[m.commit_tag % HOLD_HISTORY] = m.flip_hi;
   m.commit_tag++;
-  m.previous_flip_hi = m.flip_hi;
   m.flip_known = 0;
   m.irq_watched = m.irq_enable == 1 && !m.irq_level;
   if (m.commit_refused) {
@@ -4129,7 +4181,6 @@ static void start_commit(long long cycle) {
                    (!oneway_mode(&m.live) || oneway_sender(&m.shadow) != oneway_sender(&m.live));
   m.commit_start = cycle;
   m.drain_at = cycle;
-  m.hold_chain[0] = m.hold_chain[1] = 0;
   m.live_before = m.live;
   m.live = m.shadow;
   if (!segments_present()) memset(m.live.segment, 0, sizeof(m.live.segment));

@@ -495,6 +495,107 @@ static void test_commit_hold(void) {
         "held read answered under the old set refused");
 }
 
+static void send_read(uint64_t addr, int tag, uint32_t *header) {
+  uint32_t read[8];
+  int n = build_mrd(read, addr, 1, 0xF, 0, 0x0A00, tag);
+
+  ipn_model_rx_tlp(HOST, now, now, read, n, addr >= HOST_BAR2 ? 2 : 0, 0);
+  memcpy(header, read, 3 * sizeof(uint32_t));
+  header[3] = 0;
+  now += 2;
+}
+
+static void answer_read(int tag, int lower) {
+  uint32_t cpl[8];
+  int n = build_cpl(cpl, HOST_RID, 4, 4, 0x0A00, tag, lower, NULL, 0);
+
+  check(ipn_model_tx_tlp(HOST, now, now, cpl, n, 0) == IPN_MODEL_OK, "held read answered CA");
+  ipn_model_rx_release(HOST, now, 0, 0, 1, 0);
+  now += 2;
+}
+
+/* Requests still waiting after a flip keep their chain when the next commit starts, so a read
+ * that arrives then may be reported after a later write, but never after a later read */
+static void test_commit_chain(void) {
+  uint32_t write[8];
+  uint32_t held[7][4];
+  uint32_t late[4];
+  int n;
+  int before;
+  int ok;
+
+  start();
+  open_windows(0x12300000ull, 0x00500000ull, 3);
+  axi_write(0x0044, 1);
+  axi_write(0x0040, 1);
+  before = ipn_model_error_count();
+
+  /* H's window stops taking reads, and a read waits for the flip */
+  axi_write(0x0400, 1 | 1u << 1 | 20u << 8);
+  axi_write(0x0010, 1);
+  now += 320;
+  send_read(HOST_BAR2 + 0x40, 1, held[0]);
+  now += 60;
+  ipn_model_irq(now, 1);
+  now += 2;
+
+  /* A read after the flip waits behind it, and a commit of S's window starts meanwhile */
+  send_read(HOST_BAR2 + 0x44, 2, held[1]);
+  axi_write(0x0040, 1);
+  ipn_model_irq(now, 0);
+  axi_write(0x0448, 0x00600000u);
+  axi_write(0x0010, 1);
+  send_read(HOST_BAR2 + 0x48, 3, held[2]);
+  send_read(HOST_BAR2 + 0x4C, 4, held[3]);
+  send_read(HOST_BAR2 + 0x50, 5, held[4]);
+  n = build_mwr(write, 0x70000000ull, 1, 0xF, 0, HOST_RID, 3, 0, 0);
+  ipn_model_rx_tlp(HOST, now, now, write, n, 0, 0);
+  release_posted(HOST, 1);
+  now += 20;
+
+  check(ipn_model_err_req(HOST, now++, 15, held[0]) == IPN_MODEL_OK, "first held read reported");
+  check(ipn_model_err_req(HOST, now++, 15, held[1]) == IPN_MODEL_OK, "chained read reported");
+  memcpy(late, write, 3 * sizeof(uint32_t));
+  late[3] = 0;
+  check(ipn_model_err_req(HOST, now++, 20, late) == IPN_MODEL_OK,
+        "report of a later write passes a read chained across the next commit");
+  check(ipn_model_err_req(HOST, now++, 15, held[2]) == IPN_MODEL_OK, "that read reported after");
+  check(ipn_model_error_count() == before, "chain across commits accepted");
+  check(ipn_model_err_req(HOST, now++, 15, held[4]) == IPN_MODEL_MISMATCH,
+        "read reported before an earlier chained read refused");
+  answer_read(1, 0x40);
+  answer_read(2, 0x44);
+  answer_read(3, 0x48);
+  answer_read(4, 0x4C);
+  answer_read(5, 0x50);
+
+  /* Past the drain bound, a read still never passes one that waited, and a write no longer
+   * passes a read */
+  now += 400;
+  send_read(0x70000100ull, 6, held[5]);
+  n = build_mwr(write, 0x70000200ull, 1, 0xF, 0, HOST_RID, 4, 0, 0);
+  ipn_model_rx_tlp(HOST, now, now, write, n, 0, 0);
+  release_posted(HOST, 1);
+  now += 20;
+  check(ipn_model_err_req(HOST, now++, 20, held[5]) == IPN_MODEL_MISMATCH,
+        "later read reported before a held read refused");
+  check(ipn_model_err_req(HOST, now++, 15, held[3]) == IPN_MODEL_OK, "passed read still taken");
+  memcpy(late, write, 3 * sizeof(uint32_t));
+  check(ipn_model_err_req(HOST, now++, 20, late) == IPN_MODEL_OK, "write reported after both");
+  send_read(0x70000300ull, 7, held[6]);
+  n = build_mwr(write, 0x70000400ull, 1, 0xF, 0, HOST_RID, 5, 0, 0);
+  ipn_model_rx_tlp(HOST, now, now, write, n, 0, 0);
+  release_posted(HOST, 1);
+  now += 20;
+  memcpy(late, write, 3 * sizeof(uint32_t));
+  check(ipn_model_err_req(HOST, now, 20, late) == IPN_MODEL_MISMATCH,
+        "write report before a read after the drain bound refused");
+  now += 100;
+  before = ipn_model_error_count();
+  axi_read(0x0014, 0x00030004, &ok);
+  check(ok && ipn_model_error_count() == before, "both commits done");
+}
+
 static void test_mps_change(void) {
   uint32_t in[80];
   uint32_t out[80];
@@ -1826,6 +1927,7 @@ int main(void) {
   test_malformed_containment();
   test_commit_either_set();
   test_commit_hold();
+  test_commit_chain();
   test_mps_change();
   test_bme_discard();
   test_port_reset();
