@@ -472,7 +472,8 @@ Posted header queue        2      64 x about 100      macros
 Non-posted queue           2      32 x 120            flops
 Completion buffer          4      256 x 512           macros
 Tracker static fields      2      128 x about 96      macros
-Segment tables             6      128 x 64            macros
+Segment shadow tables      4      128 x 19, 128 x 32  flops
+Segment live tables        2      256 x 51            macros
 Audit log                  2      128 x about 180     macros
 =========================  =====  ==================  ==========================
 

@@ -4654,6 +4654,9 @@ package ipn_tb_env_pkg;
         set_mode(0, x);
         posted_stream(x, 20);
         posted_stream(y, 20);
+        // A port reset empties its own controller's queue as well. The TLPs it took are made
+        // up here, with the mode off, so that no later reset meets them.
+        if (which != 2) for (int p = 0; p < 2; p++) posted_stream(p, lost[p]);
         wait_both_idle(40000, test_name);
         cycles(300);
       end
