@@ -78,7 +78,7 @@ package iso_pkg;
   // One port's controller: sends TLPs within the bridge's credits, takes the bridge's TLPs
   // and error requests, and hands back partner credits at a set pace.
   class iso_agent;
-    virtual iso_port_if vif;
+    virtual ipn_port_if vif;
     string name;
     iso_rng stim;
     iso_rng ctrl;
@@ -121,7 +121,7 @@ package iso_pkg;
     int errors_taken[32];
     int cycles_stalled;
 
-    function new(string name, virtual iso_port_if vif, bit [31:0] seed);
+    function new(string name, virtual ipn_port_if vif, bit [31:0] seed);
       this.name = name;
       this.vif = vif;
       stim = new(seed);

@@ -3,6 +3,7 @@
 -f dv/checkers/checkers.f
 dv/tb/ipn_port_if.sv
 dv/tb/ipn_mgmt_if.sv
+dv/tb/ipn_tb_dut.sv
 dv/tb/ipn_tb_pkg.sv
 dv/tb/ipn_tb_env_pkg.sv
 dv/tb/ipn_tb_port_checker.sv
