@@ -437,6 +437,29 @@ module ipn_posted_queue (
   wire [`IPN_REL_DATA_W-1:0] retire_release;
   wire [`IPN_REL_DATA_W-1:0] dropped_credits_clipped;
 
+  // Discarded writes and rings
+  // Those already written are the sendable count. A record that arrives while the queue
+  // drops, or behind the retire pointer, belongs to an entry flushed before its decision and
+  // counts if it is a write or a ring, so skip records of dropped TLPs never count. A late
+  // record is charged to the last flush, because a port in reset writes no records.
+  reg                        flush_cause_egress_reg;
+  wire                       late_record;
+  wire [       EntryWidth:0] discarded_count;
+  reg  [       EntryWidth:0] sendable_count_reg;
+
+  assign late_record = rec_wr_valid && (dropping || rec_offset[`IPN_SEQ_W-1]) &&
+      (rec_wr_kind != `IPN_PREC_SKIP);
+  assign discarded_count = (dropping ? sendable_count_reg : {(EntryWidth + 1) {1'b0}}) +
+      {{EntryWidth{1'b0}}, late_record};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_cause_egress_reg <= 1'b0;
+    end else if (dropping) begin
+      flush_cause_egress_reg <= ingress_rst_n;
+    end
+  end
+
   assign dropped_any = dropped_count != 0;
   assign retire_release = {{(`IPN_REL_DATA_W - `IPN_TLP_DATA_CRED_W) {1'b0}}, retire_credits};
   assign dropped_headers = {{(`IPN_REL_HDR_W - EntryWidth - 1) {1'b0}}, dropped_count};
@@ -462,16 +485,18 @@ module ipn_posted_queue (
       release_valid_reg        <= dropped_any && ingress_rst_n;
       release_ph_reg           <= ingress_rst_n ? dropped_headers : 0;
       release_pd_reg           <= ingress_rst_n ? dropped_credits_clipped : 0;
-      discard_valid_reg        <= dropped_any;
-      discard_count_reg        <= dropped_count;
+      discard_valid_reg        <= discarded_count != 0;
+      discard_count_reg        <= discarded_count;
       discard_cause_egress_reg <= ingress_rst_n;
       doorbell_valid_reg       <= 1'b0;
     end else begin
-      release_valid_reg  <= retire_fire;
-      release_ph_reg     <= {{(`IPN_REL_HDR_W - 1) {1'b0}}, retire_fire};
-      release_pd_reg     <= retire_fire ? retire_release : 0;
-      discard_valid_reg  <= 1'b0;
-      doorbell_valid_reg <= retire_fire && (head_kind == `IPN_PREC_DOORBELL);
+      release_valid_reg        <= retire_fire;
+      release_ph_reg           <= {{(`IPN_REL_HDR_W - 1) {1'b0}}, retire_fire};
+      release_pd_reg           <= retire_fire ? retire_release : 0;
+      discard_valid_reg        <= late_record;
+      discard_count_reg        <= discarded_count;
+      discard_cause_egress_reg <= flush_cause_egress_reg;
+      doorbell_valid_reg       <= retire_fire && (head_kind == `IPN_PREC_DOORBELL);
       if (retire_fire && (head_kind == `IPN_PREC_DOORBELL)) begin
         doorbell_bits_reg <= head_addr[`IPN_DOORBELLS-1:0];
       end
@@ -491,9 +516,8 @@ module ipn_posted_queue (
   // Forward records and doorbell markers that have been written and not yet retired. Skip
   // records do not count, and entries still waiting for their record count only once it
   // arrives, so a stream of refused writes cannot hold the one-way entry.
-  reg  [EntryWidth:0] sendable_count_reg;
-  wire                sendable_written;
-  wire                sendable_retired;
+  wire sendable_written;
+  wire sendable_retired;
 
   assign sendable_written = rec_fire && (rec_wr_kind != `IPN_PREC_SKIP);
   assign sendable_retired = retire_fire && (head_kind != `IPN_PREC_SKIP);

@@ -13,6 +13,7 @@ module ipn_posted_queue_checker (
     input wire                              alloc_valid,
     input wire                              alloc_ok,
     input wire [       `IPN_MAX_ROWS_W-1:0] alloc_rows,
+    input wire                              rec_wr_valid,
     input wire                              rec_fire,
     input wire [            `IPN_SEQ_W-1:0] rec_wr_seq,
     input wire [      `IPN_PREC_KIND_W-1:0] rec_wr_kind,
@@ -34,6 +35,8 @@ module ipn_posted_queue_checker (
     input wire                              head_discard,
     input wire                              release_valid,
     input wire [        `IPN_REL_HDR_W-1:0] release_ph,
+    input wire                              discard_valid,
+    input wire [                       6:0] discard_count,
     input wire                              head_matches,
     input wire                              send_empty
 );
@@ -112,6 +115,66 @@ module ipn_posted_queue_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       send_empty && !(rec_fire && (rec_wr_kind != `IPN_PREC_SKIP)) |=> send_empty);
 
+  // Entries flushed before their record was written, kept by arrival number. A new
+  // allocation of an arrival number clears what an earlier flush left of it.
+  localparam integer Seqs = 1 << `IPN_SEQ_W;
+
+  reg  [      Seqs-1:0] flushed_ref;
+  reg  [      Seqs-1:0] flush_unwritten;
+  reg  [`IPN_SEQ_W-1:0] flush_seq;
+  wire                  alloc_fire;
+  wire [      Seqs-1:0] alloc_bit;
+  wire [      Seqs-1:0] record_bit;
+  wire                  record_flushed;
+
+  assign alloc_fire = alloc_valid && alloc_ok;
+  assign alloc_bit = alloc_fire ? ({{(Seqs - 1) {1'b0}}, 1'b1} << arrival_count) : 0;
+  assign record_bit = rec_wr_valid ? ({{(Seqs - 1) {1'b0}}, 1'b1} << rec_wr_seq) : 0;
+  assign record_flushed = rec_wr_valid && (dropping || flushed_ref[rec_wr_seq]);
+
+  always @* begin
+    flush_unwritten = alloc_bit;
+    for (int offset = 0; offset < `IPN_PQ_ENTRIES; offset++) begin
+      flush_seq = retire_count + offset[`IPN_SEQ_W-1:0];
+      if ((offset < entries_used) && !entry_written[flush_seq[`IPN_PQ_ENTRY_W-1:0]]) begin
+        flush_unwritten[flush_seq] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flushed_ref <= 0;
+    end else if (dropping) begin
+      flushed_ref <= (flushed_ref | flush_unwritten) & ~record_bit;
+    end else begin
+      flushed_ref <= flushed_ref & ~record_bit & ~alloc_bit;
+    end
+  end
+
+  // Every record either fills a live entry or belongs to a flushed one
+  a_record_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_wr_valid && !dropping |-> rec_fire != flushed_ref[rec_wr_seq]);
+
+  // Discards count the written writes and rings of a flush, and each write or ring whose
+  // record arrives for a flushed entry, never a skip record
+  reg [`IPN_PQ_ENTRY_W:0] discard_expected;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      discard_expected <= 0;
+    end else begin
+      discard_expected <= (dropping ? $countones(sendable_ref) : 0) +
+          (record_flushed && (rec_wr_kind != `IPN_PREC_SKIP));
+    end
+  end
+
+  a_discard_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (discard_valid == (discard_expected != 0)) &&
+      (!discard_valid || (discard_count == discard_expected)));
+
 endmodule
 
 bind ipn_posted_queue ipn_posted_queue_checker u_checker (
@@ -125,6 +188,7 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
     .alloc_valid  (alloc_valid),
     .alloc_ok     (alloc_ok),
     .alloc_rows   (alloc_rows),
+    .rec_wr_valid (rec_wr_valid),
     .rec_fire     (rec_fire),
     .rec_wr_seq   (rec_wr_seq),
     .rec_wr_kind  (rec_wr_kind),
@@ -146,6 +210,8 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
     .head_discard (head_discard),
     .release_valid(release_valid),
     .release_ph   (release_ph),
+    .discard_valid(discard_valid),
+    .discard_count(discard_count),
     .head_matches (
         {head_seq_reg, head_row_reg, head_rec_reg, head_kind_reg, head_rows_reg, head_credits_reg}
         == {fifo_seq_reg[fifo_rd_ptr_reg], fifo_row_reg[fifo_rd_ptr_reg],

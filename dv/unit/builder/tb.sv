@@ -486,11 +486,13 @@ module tb;
     bit dropped;
   } record_t;
 
-  // Queue entry from allocation until its credits come back
+  // Queue entry from allocation until its credits come back. Sendable entries hold a written
+  // write or doorbell marker, which a reset discard counts.
   typedef struct {
     int seq;
     int credits;
     int cycle;
+    bit sendable;
   } entry_t;
 
   typedef struct {
@@ -580,6 +582,7 @@ module tb;
   longint unreleased_pd_total = 0;
   longint lump_ph_total = 0;
   longint discard_total = 0;
+  longint discard_expected_total = 0;
   int flush_hits = 0;
   int flush_count = 0;
   int bme_discards = 0;
@@ -607,7 +610,11 @@ module tb;
   int egress_hits = 0;
   int egress_drop_allocs = 0;
   int dropped_records = 0;
+  int late_records = 0;
   int lumps = 0;
+  bit late_record = 1'b0;
+  bit late_record_last = 1'b0;
+  bit flush_cause_egress = 1'b0;
   bit egress_tail = 1'b0;
   bit dropping_last = 1'b0;
   bit ingress_alive_last = 1'b1;
@@ -686,7 +693,7 @@ module tb;
     record.dropped = 1'b0;
     alloc_total++;
     alloc_credit_total += credits;
-    outstanding.push_back('{seq: alloc_seq, credits: credits, cycle: cycle});
+    outstanding.push_back('{seq: alloc_seq, credits: credits, cycle: cycle, sendable: 1'b0});
     bm_write_define(next_id, record.addr[63:32], record.addr[31:0], record.length,
                     record.first_be, record.last_be, record.tc, record.attr);
     for (int row = 0; row < rows; row++) begin
@@ -1292,45 +1299,60 @@ module tb;
   endtask
 
   // Credit releases and discard reports against the entries allocated so far. A lump
-  // covers every entry allocated before this cycle.
+  // covers every entry allocated before this cycle. A discard report counts the sendable
+  // entries of the lump and a write or marker whose record came for a flushed entry.
   task automatic check_release();
     int count = 0;
+    int sendable = 0;
+    int expected = 0;
+    bit expected_cause;
     longint credits = 0;
     entry_t entry;
 
-    if (discard_valid) begin
-      lumps++;
-      if (!dropping_last) fail("discard report without a reset in the cycle before");
-      if (discard_cause_egress != ingress_alive_last) begin
-        fail($sformatf("discard cause egress %0d, ingress was %0s", discard_cause_egress,
-                       ingress_alive_last ? "alive" : "in reset"));
-      end
+    if (dropping_last) begin
       while (outstanding.size() != 0 && outstanding[0].cycle < cycle) begin
         entry = outstanding.pop_front();
         count++;
+        sendable += entry.sendable;
         credits += entry.credits;
       end
+      if (count != 0) lumps++;
       dropped_records += count;
-      if (discard_count != count) begin
-        fail($sformatf("discard count %0d for %0d dropped records", discard_count, count));
-      end
-      if (ingress_alive_last) begin
-        if (!release_valid) fail("discard report without a credit release");
-        if (release_ph != count || release_pd != credits) begin
+      if (ingress_alive_last && count != 0) begin
+        if (!release_valid) fail("lump without a credit release");
+        else if (release_ph != count || release_pd != credits) begin
           fail($sformatf("lump release %0d/%0d for %0d records holding %0d data credits",
                          release_ph, release_pd, count, credits));
         end
       end else begin
         // The ingress port restarts its credits from the initial values
-        if (release_valid) fail("credit release to an ingress port in reset");
-        unreleased_ph_total += count;
-        unreleased_pd_total += credits;
+        if (release_valid) begin
+          fail(ingress_alive_last ? "credit release without a queued record" :
+                                    "credit release to an ingress port in reset");
+        end
+        unreleased_ph_total += ingress_alive_last ? 0 : count;
+        unreleased_pd_total += ingress_alive_last ? 0 : credits;
       end
-    end else begin
-      if (dropping_last && outstanding.size() != 0 && outstanding[0].cycle < cycle) begin
-        fail($sformatf("reset dropped %0d queued records without a discard report",
-                       outstanding.size()));
+    end
+
+    expected = sendable + late_record_last;
+    expected_cause = dropping_last ? ingress_alive_last : flush_cause_egress;
+    discard_expected_total += expected;
+    if (discard_valid != (expected != 0)) begin
+      fail($sformatf("discard report %0d where %0d writes and markers were dropped",
+                     discard_valid, expected));
+    end else if (discard_valid) begin
+      if (discard_count != expected) begin
+        fail($sformatf("discard count %0d for %0d dropped writes and markers", discard_count,
+                       expected));
       end
+      if (discard_cause_egress != expected_cause) begin
+        fail($sformatf("discard cause egress %0d, expected %0d", discard_cause_egress,
+                       expected_cause));
+      end
+    end
+
+    if (!dropping_last) begin
       if (release_valid) begin
         if (outstanding.size() == 0 || outstanding[0].cycle >= cycle) begin
           fail("credit release without a queued record");
@@ -1592,8 +1614,17 @@ module tb;
         void'(pending_rows.pop_front());
         rows_written++;
       end
+      late_record = 1'b0;
       if (rec_wr_valid) begin
         record = pending_records.pop_front();
+        if (record.dropped || !ingress_rst_n || !egress_rst_n || egress_tail) begin
+          late_record = record.kind != `IPN_PREC_SKIP;
+          late_records += late_record;
+        end else if (record.kind != `IPN_PREC_SKIP) begin
+          foreach (outstanding[index]) begin
+            if (outstanding[index].seq == record.seq) outstanding[index].sendable = 1'b1;
+          end
+        end
         if (record.kind == `IPN_PREC_FORWARD && !record.dropped) begin
           expected_writes.push_back('{id: id_of_seq[record.seq], seq: record.seq,
                                       length: record.length, offset: 0, discarded: 1'b0});
@@ -1657,7 +1688,7 @@ module tb;
       if (release_valid) begin
         release_ph_total += release_ph;
         release_pd_total += release_pd;
-        if (discard_valid) lump_ph_total += release_ph;
+        if (dropping_last) lump_ph_total += release_ph;
       end
       if (discard_valid) discard_total += discard_count;
       check_release();
@@ -1679,6 +1710,8 @@ module tb;
       if (egress_reset_left > 0) egress_reset_left--;
       dropping_last = !ingress_rst_n || !egress_rst_n || egress_tail;
       ingress_alive_last = ingress_rst_n;
+      late_record_last = late_record;
+      if (dropping_last) flush_cause_egress = ingress_rst_n;
 
       // Stop the stimulus, wait for everything to drain, then run the three bursts (read
       // pieces, returned completions of one beat, and a mix with MSI-X writes) and the three
@@ -1740,12 +1773,12 @@ module tb;
       fail($sformatf("released %0d data credits (and %0d dropped by an ingress reset) for %0d",
                      release_pd_total, unreleased_pd_total, alloc_credit_total));
     end
-    if (discard_total != lump_ph_total + unreleased_ph_total) begin
-      fail("discard count differs from the lump releases and the ingress-reset drops");
+    if (lump_ph_total + unreleased_ph_total != dropped_records) begin
+      fail("the lump releases and the ingress-reset drops differ from the dropped records");
     end
-    if (discard_total != dropped_records) begin
-      fail($sformatf("%0d discards reported for %0d dropped records", discard_total,
-                     dropped_records));
+    if (discard_total != discard_expected_total) begin
+      fail($sformatf("%0d discards reported for %0d dropped writes and markers", discard_total,
+                     discard_expected_total));
     end
     if (outstanding.size() != 0) begin
       fail($sformatf("%0d records never released", outstanding.size()));
@@ -1753,6 +1786,7 @@ module tb;
     if (egress_resets == 0 || egress_drop_allocs == 0) begin
       fail("no allocation while the egress port was in reset");
     end
+    if (late_records == 0) fail("no write or marker record came for a flushed entry");
     if (tlps_checked < MIN_TLPS) begin
       fail($sformatf("only %0d TLPs checked, %0d needed", tlps_checked, MIN_TLPS));
     end
@@ -1782,6 +1816,8 @@ module tb;
              bme_discards, doorbells_seen, mixed_mps_writes, cycle);
     $display("egress resets %0d (%0d with traffic), %0d allocations dropped, %0d lumps of %0d",
              egress_resets, egress_hits, egress_drop_allocs, lumps, dropped_records);
+    $display("discards %0d, of which %0d came with a record after the flush", discard_total,
+             late_records);
     $display("MRd %0d, returned %0d (poisoned %0d, reported sent %0d, rows read %0d), MSI-X %0d",
              read_tlps, return_tlps, poisoned_returns, returns_sent, cbuf_reads, msix_tlps);
     $display("an MRd started at most %0d TX-ready cycles after its piece was taken",
