@@ -163,7 +163,6 @@ typedef struct {
   int no_ring;
   int sender_live;
   int lost;
-  int refused_for_reset;
 } outcome_t;
 
 typedef struct {
@@ -1177,7 +1176,6 @@ static void decide_rules(const tlp_t *tlp, const context_t *ctx, outcome_t *out)
   if (ctx->dest_reset || !ctx->out_cfg->bme) {
     out->rule = 6;
     out->reason = REASON_DEST_UNAVAILABLE;
-    out->refused_for_reset = ctx->dest_reset;
     if (posted) {
       count(out, port, CNT_DROP_POSTED);
     } else {
@@ -1558,17 +1556,6 @@ static void apply_alt(tlp_t *tlp, int choice, int alt) {
     if (counter == CNT_RX_TLP && !tlp->lost_possible) continue;
     tally_add(&m.counter[port][counter], choice, alt, lo, hi, 1, 0, held_tag(tlp));
   }
-
-  /* A write that saw its destination in reset was still in the bridge when the reset began, so
-   * its record was flushed and counted whatever the decision. One refused for Bus Master Enable
-   * may have been dropped before the reset came. */
-  if (out->rule == 6 && tlp->cls == CLASS_POSTED && m.reset_last[1 - tlp->port] >= tlp->start)
-    tally_add(&m.counter[1 - tlp->port][CNT_RESET_DISCARD], choice, alt, lo, hi, 1,
-              !out->refused_for_reset, 0);
-
-  /* A lost write had a record from its start beat, which the reset may have counted */
-  if (out->lost && tlp->cls == CLASS_POSTED)
-    tally_add(&m.counter[tlp->port][CNT_RESET_DISCARD], choice, alt, lo, hi, 1, 1, 0);
 
   /* A revisit may still add an alternative to a settled choice, so credit events stay apart
    * from the base until the TLP can no longer be revisited. Folding them earlier counted the
@@ -2023,10 +2010,9 @@ void ipn_model_port_reset(int port, long long cycle) {
     lose_recent(port, cycle);
 
     /* The testbench does not report a TLP that the reset cut off halfway, yet its start beat
-     * may have been decoded and its record flushed */
+     * may have been decoded. It is never decided, so it counts in no other counter. */
     tally_add(&m.counter[port][CNT_RX_TLP], -1, 0, cycle - LONGEST_TLP, cycle + EVENT_LATENCY, 1, 1,
               0);
-    tally_add(&m.counter[port][CNT_RESET_DISCARD], -1, 0, cycle, cycle + EVENT_LATENCY, 1, 1, 0);
   }
 
   /* Posted records through the port whose first beat had not left. The oldest write toward the
@@ -4545,6 +4531,9 @@ void ipn_model_axi_read_result(long long cycle, int addr, int data) {
     if ((long long)value < m.read_check.lo || (long long)value > m.read_check.hi)
       model_error("AXI cycle %lld: register 0x%04x %s read %u, expected %lld to %lld", cycle, addr,
                   name, value, m.read_check.lo, m.read_check.hi);
+    else if (m.trace)
+      printf("IPN_MODEL TRACE: AXI cycle %lld register %s read %u, allowed %lld to %lld\n", cycle,
+             name, value, m.read_check.lo, m.read_check.hi);
   }
   m.read_check.pending = 0;
 

@@ -40,6 +40,7 @@ typedef struct {
   long long end;
   long long hi;
   uint32_t ring;
+  int is_ring;
   int maybe;
 } marker_t;
 
@@ -456,19 +457,19 @@ static void regs_reset_port(int port, long long cycle) {
     r.vector[port][n].changed_at = cycle;
   }
 
-  /* Register writes of the port and rings through it that have not been consumed are discarded
-   * and counted, but may have been consumed first */
+  /* Register writes of the port and rings through it that may still wait are discarded, but may
+   * have been consumed first. Only a discarded ring counts. */
   for (i = 0; i < REGS_MARKERS; i++) {
     marker_t *marker = &r.marker[i];
 
     if (!marker->used || marker->hi <= cycle || marker->start > cycle) continue;
-    if (marker->ingress != port && !(marker->ring && 1 - marker->ingress == port)) continue;
-    tally_add(&m.counter[port][CNT_RESET_DISCARD], -1, 0, cycle, cycle + EVENT_LATENCY, 1, 1, 0);
-    if (!marker->ring) {
+    if (marker->ingress != port && !(marker->is_ring && 1 - marker->ingress == port)) continue;
+    if (!marker->is_ring) {
       marker->maybe = 1;
       if (marker->hi == NEVER) marker->hi = cycle;
       continue;
     }
+    tally_add(&m.counter[port][CNT_RESET_DISCARD], -1, 0, cycle, cycle + EVENT_LATENCY, 1, 1, 0);
     marker->maybe = 1;
     if (marker->hi == NEVER) {
       marker->hi = cycle;
@@ -559,6 +560,7 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring, 
   long long lo = tlp->end;
   long long hi = tlp->end + DECIDE_SLACK + REGS_SLACK;
   uint32_t ring = 0;
+  int is_ring = 0;
   int marker;
   int i;
 
@@ -567,10 +569,24 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring, 
   for (i = 0; i < tlp->len; i++) {
     int offset = (int)((tlp->addr & 0x3FFC) + 4u * (unsigned)i);
 
-    if (offset == BAR0_DB_RING && !no_ring)
+    if (offset == BAR0_DB_RING && !no_ring) {
       ring = tlp->dw[tlp->hdr + i] & bytes_mask(i == 0 ? tlp->first_be : tlp->last_be);
+      is_ring = (i == 0 ? tlp->first_be : tlp->last_be) != 0;
+    }
+  }
+
+  /* A reset of either port that has already started discards the ring at once, like a write */
+  if (is_ring && (m.reset_last[1 - port] >= tlp->start || m.reset_last[port] >= tlp->start)) {
+    int reset_port = m.reset_last[1 - port] >= tlp->start ? 1 - port : port;
+
+    tally_add(&m.counter[reset_port][CNT_RESET_DISCARD], choice, alt, m.now,
+              m.now + EVENT_LATENCY, 1, 0, 0);
+    ring = 0;
+    is_ring = 0;
+    no_ring = 1;
   }
   marker = new_marker(port, tlp->start, tlp->end, ring, maybe);
+  if (marker >= 0) r.marker[marker].is_ring = is_ring;
   for (i = 0; i < tlp->len; i++) {
     int offset = (int)((tlp->addr & 0x3FFC) + 4u * (unsigned)i);
     int be = i == 0 ? tlp->first_be : tlp->last_be;

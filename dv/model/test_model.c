@@ -139,6 +139,17 @@ static int accepts(int addr, uint32_t value) {
   return ok && ipn_model_error_count() == errors;
 }
 
+/* 1 when the model refuses value. A range check reports an error, which is added to wrong,
+ * while an exact value is refused through the read mask alone. */
+static int refuses(int addr, uint32_t value, int *wrong) {
+  int errors = ipn_model_error_count();
+  int ok;
+
+  axi_read(addr, value, &ok);
+  *wrong += ipn_model_error_count() - errors;
+  return !ok || ipn_model_error_count() != errors;
+}
+
 static void reset_port(int port, int cycles) {
   int i;
 
@@ -701,8 +712,52 @@ static void test_port_reset(void) {
   release_posted(HOST, 1);
   axi_read(0x020C, 1, &ok);
   check(ok, "DROP_POSTED on port H");
+  axi_read(0x02B0, 1, &ok);
+  check(ok, "RESET_DISCARD leaves out the write refused by rule 6");
   now += 100;
   check(ipn_model_final_check(now) == before + 1, "reset test counts one error");
+}
+
+/* A ring whose start beat comes while S is in reset is discarded and counted, the scratchpad
+ * write beside it is not. A write that may have been lost in the pipeline counts at most once. */
+static void test_reset_ring(void) {
+  uint32_t in[16];
+  int n;
+  int before;
+  int wrong = 0;
+
+  start();
+  ipn_model_set_features(0, 1, 0);
+  open_windows(0x12300000ull, 0x00500000ull, 3);
+  before = ipn_model_error_count();
+
+  reset_port(SECURE, 3);
+  n = build_mwr(in, HOST_BAR0 + 0x8, 1, 0xF, 0, HOST_RID, 40, 0, 0);
+  in[3] = 0x10;
+  ipn_model_rx_tlp(HOST, now - 1, now - 1, in, n, 1, 0);
+  reset_port(SECURE, 1);
+  n = build_mwr(in, HOST_BAR0 + 0x100, 1, 0xF, 0, HOST_RID, 41, 0, 0);
+  ipn_model_rx_tlp(HOST, now - 1, now - 1, in, n, 1, 0);
+  reset_port(SECURE, 3);
+  set_port(SECURE, 0, 1, now);
+  now += 60;
+  release_posted(HOST, 1);
+  release_posted(HOST, 1);
+  check(accepts(0x02B0, 1), "RESET_DISCARD counts the ring");
+  check(refuses(0x02B0, 2, &wrong), "RESET_DISCARD of the scratchpad write found");
+  check(accepts(0x020C, 0), "a discarded ring is no drop");
+
+  /* A write toward S ends 3 cycles before H resets: lost, or forwarded and discarded */
+  n = build_mwr(in, HOST_BAR2 + 0x40, 1, 0xF, 0, HOST_RID, 42, 0, 0);
+  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+  now += 3;
+  reset_port(HOST, 5);
+  set_port(HOST, 0, 1, now);
+  now += 60;
+  check(accepts(0x0230, 0) && accepts(0x0230, 1), "RESET_DISCARD with and without the lost write");
+  check(refuses(0x0230, 2, &wrong), "RESET_DISCARD of a lost write found");
+  now += 100;
+  check(ipn_model_final_check(now) == before + wrong, "ring reset ends with the planted faults");
 }
 
 static void test_bme_counting(void) {
@@ -780,8 +835,8 @@ static void test_split_write_reset(void) {
         "write that had not started is found");
   wrong++;
   now += 60;
-  check(accepts(0x0230, 1) && !accepts(0x0230, 0), "RESET_DISCARD counts the unstarted write");
-  wrong++;
+  check(accepts(0x0230, 1), "RESET_DISCARD counts the unstarted write");
+  check(refuses(0x0230, 0, &wrong), "RESET_DISCARD without the unstarted write found");
 
   /* Three pieces: the second may have been offered before the reset, the third never */
   n = build_mwr(in, HOST_BAR2 + 0x3040, 64, 0xF, 0xF, HOST_RID, 25, 0, 0);
@@ -865,8 +920,9 @@ static void test_reset_edge(void) {
   now += 60;
   check(accepts(0x0204, 1) && accepts(0x0204, 2) && !accepts(0x0204, 0), "FWD_POSTED either rule");
   check(accepts(0x020C, 0) && accepts(0x020C, 1) && !accepts(0x020C, 2), "DROP_POSTED either rule");
-  check(accepts(0x02B0, 1) && !accepts(0x02B0, 0), "RESET_DISCARD counts the later write");
-  wrong += 3;
+  wrong += 2;
+  check(accepts(0x02B0, 1) && accepts(0x02B0, 2), "RESET_DISCARD follows the later write");
+  check(refuses(0x02B0, 3, &wrong), "RESET_DISCARD above the forwarded writes found");
 
   /* An error request queued before H resets is discarded with the queue */
   n = build_mwr(in, 0x70000000ull, 1, 0xF, 0, HOST_RID, 29, 0, 0);
@@ -1931,6 +1987,7 @@ int main(void) {
   test_mps_change();
   test_bme_discard();
   test_port_reset();
+  test_reset_ring();
   test_bme_counting();
   test_split_write_reset();
   test_reset_edge();
