@@ -665,9 +665,9 @@ Offset    Name                 Access  Reset     Meaning
 The controller's MSI-X capability must point at BAR0 with table offset 0x2000, table
 size 32 and PBA offset 0x3000. Reserved bits of vector control read as zero.
 
-A doorbell ring travels to the other side as a marker in the posted queue and sets
-the bits when it reaches the head, so the MSI-X write it causes never passes data
-written before the ring. Scratchpad and MSI-X table writes take effect in order with
+A doorbell ring is a write that enables at least one byte of ``DB_RING``. It travels to
+the other side as a marker in the posted queue and sets the bits when it reaches the
+head, so the MSI-X write it causes never passes data written before the ring. Scratchpad and MSI-X table writes take effect in order with
 the writer's own posted stream. A port that is the sender of live one-way mode takes
 no ring.
 

@@ -475,12 +475,15 @@ module xlate_harness #(
         o.reason   = `IPN_REASON_BAR0_SIZE;
       end else if (r.posted) begin
         o.reg_valid = 1;
+        // a ring needs at least one enabled byte of DB_RING
         if (DOORBELL_EN != 0 && r.addr[13:0] <= 14'h008 && r.addr[13:0] + 4 * r.length > 14'h008)
         begin
           int index = (8 - int'(r.addr[13:0])) / 4;
           logic [3:0] be = (index == 0) ? r.first_be : r.last_be;
-          o.rec_kind = `IPN_PREC_DOORBELL;
-          o.rec_addr = {32'd0, r.immediate[32*index+:32] & byte_mask(be)};
+          if (be != 4'b0000) begin
+            o.rec_kind = `IPN_PREC_DOORBELL;
+            o.rec_addr = {32'd0, r.immediate[32*index+:32] & byte_mask(be)};
+          end
         end
       end else begin
         o.np_action = `IPN_NP_BAR0_READ;
