@@ -107,6 +107,13 @@ mutants-ci:
 	@$(call need_files,$(MUTANT_TABLE))
 	python3 dv/mutants/run.py --jobs $(JOBS) --active-only
 
+# Equivalence proofs of surviving mutants, outside CI
+.PHONY: mutants-eqy
+mutants-eqy:
+	@$(call need_files,$(MUTANT_TABLE))
+	@$(call need,eqy)
+	python3 dv/mutants/prove.py --jobs $(JOBS)
+
 clean:
 	rm -rf $(BUILD_DIR)
 

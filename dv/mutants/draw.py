@@ -15,8 +15,8 @@ HEADER = """\
 # Mutants: deliberate test bugs. Each row is a one-line fault that dv/mutants/run.py
 # plants in a copy of the RTL under build/mutants/, never in rtl/ itself, to show that
 # the named test catches it. Rows are only added (dv/mutants/draw.py). A row is taken out
-# only if it does not build or its line is gone. state: planned, active (runs in CI) or
-# waived (the note gives the reason).
+# only if it does not build or its line is gone. state: planned, active (runs in CI),
+# waived (the note gives the reason) or equivalent (proved by dv/mutants/prove.py).
 """
 
 SKIPPED = re.compile(

@@ -93,7 +93,7 @@ def main():
         sys.exit(f"{args.table} does not exist; draw the mutants first (dv/mutants/draw.py)")
     rows = read_table(args.table)
     for row in rows:
-        if row.get("state") not in ("planned", "active", "waived"):
+        if row.get("state") not in ("planned", "active", "waived", "equivalent"):
             sys.exit(f"{args.table}: row {row.get('id')} has no valid state")
     wanted = ("active",) if args.active_only else ("planned", "active")
     rows = [row for row in rows if row["state"] in wanted]

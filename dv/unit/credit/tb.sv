@@ -128,6 +128,7 @@ module tb;
   int     exits_with_queue;
   int     misses_sender;
   int     misses_two_way;
+  int     misses_exit_short;
   int     resets_sender;
   int     resets_exit;
   bit     arrival_valid;
@@ -219,6 +220,8 @@ module tb;
         end else begin
           for (int c = 0; c < 2; c++) lump[c] = exit_left[c];
         end
+        if (rx_posted_valid && !rx_posted_has_entry && lump[Headers] + queue_release[Headers] < 0)
+          misses_exit_short++;
         for (int c = 0; c < 2; c++) begin
           due[c] = clamped(queue_release[c] + lump[c], FieldMax[c]);
           exit_left[c] = queue_release[c] + lump[c] - due[c];
@@ -366,11 +369,26 @@ module tb;
     endcase
   endtask
 
-  // Leave the mode: stop the pacer, wait until the queue covers what is owed, then flip
+  // Leave the mode: stop the pacer, wait until the queue covers what is owed, then flip.
+  // An early leave has the pacer return every owed credit while the queue keeps its
+  // records, so the exit starts short of them, and the partner then sends TLPs that find
+  // no queue entry before the queue's releases make up the difference.
   task automatic leave(bit early, bit reset_after);
     int guard = 0;
+    if (early) begin
+      drain_percent = 0;
+      refuse_percent = 0;
+      send_percent = 100;
+      pacer_stop <= 1'b0;
+      wait_cycles(30);
+      send_percent = 0;
+      pacer_interval <= 16'd1;
+      pacer_header_credits <= '1;
+      pacer_data_credits <= '1;
+      wait_cycles(20);
+    end
     pacer_stop <= 1'b1;
-    drain_percent = 30;
+    drain_percent = early ? 0 : 30;
     wait_cycles(1 + $urandom % 3);
     while (!early && !exit_ready && guard < 20000) begin
       wait_cycles(1);
@@ -379,6 +397,14 @@ module tb;
     if (guard >= 20000) fail("exit_ready never came");
     wait_cycles($urandom % 8);
     oneway_sender <= 1'b0;
+    if (early) begin
+      send_percent = 100;
+      refuse_percent = 100;
+      wait_cycles(10 + $urandom % 20);
+      send_percent = 50;
+      refuse_percent = 0;
+      drain_percent = 30;
+    end
     if (reset_after) begin
       // the partner's reset while the exit is still being released
       wait_cycles(2);
@@ -460,16 +486,16 @@ module tb;
       $display("grants at interval %0d: %0d", Intervals[i], grants_at_interval[i]);
     $display("exits: %0d, %0d spilled over cycles, %0d before the queue was covered, %0d with a queue release",
              exits, exits_spilled, exits_short, exits_with_queue);
-    $display("resumes %0d, misses %0d as the sender and %0d out of the mode, resets %0d as the sender and %0d in an exit",
-             resumes, misses_sender, misses_two_way, resets_sender, resets_exit);
+    $display("resumes %0d, misses %0d as the sender, %0d out of the mode and %0d in a short exit, resets %0d as the sender and %0d in an exit",
+             resumes, misses_sender, misses_two_way, misses_exit_short, resets_sender, resets_exit);
     if (grants_by_field == 0 || grants_by_owed == 0 || grants_of_zero_field == 0)
       fail("a kind of grant was never seen");
     foreach (grants_at_interval[i])
       if (grants_at_interval[i] == 0) fail($sformatf("no grant at interval %0d", Intervals[i]));
     if (exits == 0 || exits_spilled == 0 || exits_short == 0 || exits_with_queue == 0)
       fail("a kind of exit was never seen");
-    if (resumes == 0 || misses_sender == 0 || misses_two_way == 0 || resets_sender == 0 ||
-        resets_exit == 0)
+    if (resumes == 0 || misses_sender == 0 || misses_two_way == 0 || misses_exit_short == 0 ||
+        resets_sender == 0 || resets_exit == 0)
       fail("a case of the mode was never seen");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

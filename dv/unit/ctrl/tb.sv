@@ -951,6 +951,9 @@ module tb;
 
   task automatic test_lock();
     logic [51:0] base, limit;
+    int off_sizes[4] = '{19, 37, 0, 63};
+    int edge_sizes[2] = '{20, 36};
+    logic [15:0] commits_before;
     model_irq_status = 0;
     write_expect(`IPN_REG_IRQ_STATUS, 32'hFF);
     model_write(`IPN_REG_IRQ_STATUS, 32'hFF, 0);
@@ -967,6 +970,21 @@ module tb;
     // Window on top of range 0: refused, nothing changes
     write_host_window(1, 1, 0, 20, {12'd0, 52'h0_0000_0010_0000} << 12);
     run_commit();
+    check_sets();
+
+    // Size exponents outside 20 to 36 disable the window, so the same target goes live
+    commits_before = model_commits;
+    foreach (off_sizes[i]) begin
+      write_host_window(1, 1, 1, off_sizes[i], {12'd0, 52'h0_0000_0010_0040} << 12);
+      run_commit();
+      expect_equal($sformatf("commits after size %0d on range 0", off_sizes[i]), model_commits,
+                   commits_before + 16'(i + 1));
+    end
+    foreach (edge_sizes[i]) begin
+      write_host_window(1, 1, 1, edge_sizes[i], {12'd0, 52'h0_0000_0010_0040} << 12);
+      run_commit();
+      expect_equal($sformatf("refused at size %0d on range 0", edge_sizes[i]), model_refused, 1);
+    end
     check_sets();
 
     // Window that only allows nothing is not a path

@@ -34,15 +34,17 @@ typedef struct {
   int fill_granules;   /* or until this many granules are held */
   int relaxed;         /* percent of reads with Relaxed Ordering */
   int retire_stalls;   /* posted retirement stalls */
+  int record_lag;      /* most cycles from an end beat to its record, 1 when left out */
 } profile_t;
 
 static const profile_t profiles[] = {
-    /* name       reads rate len a64 mrrs mps shr s64 dly poi ur ca par sil late tie bad prdy rrdy tmo tick xr yr gr con bme fill fg ro st */
+    /* name       reads rate len a64 mrrs mps shr s64 dly poi ur ca par sil late tie bad prdy rrdy tmo tick xr yr gr con bme fill fg ro st lag */
     {"random",      900, 20, 0, 30, -1, -1, 0, 40, 400, 4, 3, 3, 3, 2, 2, 0, 6, 70, 60, 60, 24, 1, 1, 1, 1, 2, 0, 0, 20, 4},
     {"sizes",       700, 25, 0, 50, -1, -1, 0, 30, 200, 0, 0, 0, 0, 0, 0, 0, 0, 80, 80, 200, 16, 0, 0, 0, 0, 0, 0, 0, 10, 2},
     {"fill",        400, 60, 3, 20, 0, 0, 0, 0, 40, 0, 0, 0, 0, 0, 0, 0, 0, 100, 70, 400, 16, 0, 0, 0, 0, 0, 128, 0, 0, 0},
     {"buffer",       60, 30, 2, 20, 5, 1, 0, 50, 60, 0, 0, 0, 0, 0, 0, 0, 0, 100, 50, 400, 16, 0, 0, 0, 0, 0, 0, 128, 0, 0},
     {"split",       600, 20, 0, 30, 1, 1, 0, 60, 800, 0, 0, 0, 0, 0, 0, 0, 0, 80, 40, 200, 16, 0, 0, 0, 0, 0, 0, 0, 30, 4},
+    {"lag",         600, 20, 0, 30, 2, 1, 0, 100, 10, 0, 0, 0, 0, 0, 0, 0, 0, 80, 40, 200, 16, 0, 0, 0, 0, 0, 0, 0, 30, 4, 5},
     {"poison",      400, 20, 0, 30, -1, -1, 0, 40, 300, 25, 0, 0, 0, 0, 0, 0, 0, 80, 60, 200, 16, 0, 0, 0, 0, 0, 0, 0, 0, 0},
     {"status",      500, 20, 0, 30, 0, 1, 0, 40, 300, 0, 12, 12, 10, 0, 0, 0, 0, 80, 60, 200, 16, 0, 0, 0, 0, 0, 0, 0, 0, 0},
     {"timeout",     300, 10, 0, 30, 1, 1, 0, 30, 300, 0, 0, 0, 0, 12, 12, 0, 0, 80, 60, 50, 20, 0, 0, 0, 0, 0, 0, 0, 0, 0},
@@ -80,9 +82,17 @@ static tlp_t link_q[LINK_TLPS];
 static int link_count;
 static tlp_t current;
 static int current_beat, current_active;
-static int record_due, record_poisoned, record_malformed, record_stamp;
-static uint32_t record_header[4];
-static long long record_cycle;
+typedef struct {
+  long long due;
+  long long piece;
+  int poisoned, malformed, stamp;
+  uint32_t header[3];
+} record_t;
+#define RECORDS 8
+static record_t records[RECORDS];
+static int record_head, record_count;
+static int current_stamp;
+static long long stacked_starts;  /* start beats behind two or more records of their piece */
 
 /* Counts and state */
 static long long abs_fwd_arrival, abs_fwd_retire, abs_ret_arrival, abs_ret_retire;
@@ -280,17 +290,21 @@ static void plan_piece(long long cycle, uint64_t addr, int dws, int first_be, in
   }
 }
 
-/* One beat of the completion link, and the record one cycle after the end beat */
+/* One beat of the completion link, and the records in completion order, one cycle after
+   the end beat or up to the profile's lag later */
 static void drive_link(long long cycle, int *in, int *beat, int *header) {
   in[IN_BEAT_VALID] = 0;
   in[IN_CPL_VALID] = 0;
-  if (record_due && cycle >= record_cycle) {
+  if (record_count > 0 && cycle >= records[record_head].due) {
+    const record_t *r = &records[record_head];
     in[IN_CPL_VALID] = 1;
-    in[IN_CPL_POISONED] = record_poisoned;
-    in[IN_CPL_MALFORMED] = record_malformed;
-    in[IN_CPL_STAMP] = record_stamp;
-    for (int i = 0; i < 4; i++) header[i] = (int)record_header[i];
-    record_due = 0;
+    in[IN_CPL_POISONED] = r->poisoned;
+    in[IN_CPL_MALFORMED] = r->malformed;
+    in[IN_CPL_STAMP] = r->stamp;
+    for (int i = 0; i < 3; i++) header[i] = (int)r->header[i];
+    header[3] = 0;
+    record_head = (record_head + 1) % RECORDS;
+    record_count--;
   }
   /* A stray completion on a tag just issued again would arrive before any completer could
      answer the new piece, so it waits */
@@ -324,16 +338,32 @@ static void drive_link(long long cycle, int *in, int *beat, int *header) {
       int index = current_beat * 16 + lane;
       beat[lane] = index < current.ndw ? (int)current.dw[index] : (int)rnd();
     }
-    if (current_beat == 0) record_stamp = (int)(abs_ret_arrival & 0xFF);
+    if (current_beat == 0) {
+      int same = 0;
+      for (int i = 0; i < record_count; i++)
+        if (current.piece >= 0 && records[(record_head + i) % RECORDS].piece == current.piece)
+          same++;
+      if (same >= 2) stacked_starts++;
+      current_stamp = (int)(abs_ret_arrival & 0xFF);
+    }
     if (in[IN_BEAT_EOP]) {
       int lanes = current.ndw - current_beat * 16;
+      record_t *r = &records[(record_head + record_count) % RECORDS];
       valid = lanes >= 16 ? ~0ull : ((1ull << (4 * lanes)) - 1);
-      record_due = 1;
-      record_cycle = cycle + 1;
-      record_poisoned = current.poisoned && ((current.dw[0] >> 30) & 1);
-      record_malformed = current.malformed;
-      for (int i = 0; i < 3; i++) record_header[i] = current.dw[i];
-      record_header[3] = 0;
+      r->due = cycle + (prof->record_lag > 1 ? range(1, prof->record_lag) : 1);
+      if (record_count > 0 && r->due <= records[(record_head + record_count - 1) % RECORDS].due)
+        r->due = records[(record_head + record_count - 1) % RECORDS].due + 1;
+      r->piece = current.piece;
+      r->poisoned = current.poisoned && ((current.dw[0] >> 30) & 1);
+      r->malformed = current.malformed;
+      r->stamp = current_stamp;
+      for (int i = 0; i < 3; i++) r->header[i] = current.dw[i];
+      if (record_count < RECORDS) {
+        record_count++;
+      } else {
+        printf("ERROR cycle %lld: more than %d completion records pending\n", cycle, RECORDS);
+        stim_errors++;
+      }
       current_active = 0;
     }
     in[IN_BEAT_BV_LO] = (int)(uint32_t)valid;
@@ -424,7 +454,7 @@ static void drop_link(int keep_stale) {
   }
   link_count = kept;
   current_active = 0;
-  record_due = 0;
+  record_count = 0;
 }
 
 int stim_drive(long long cycle, int *in, int *beat, int *header) {
@@ -635,7 +665,7 @@ void stim_observe(long long cycle, const int *in, const int *out, const int *eve
 
   /* Finish once everything has drained and the quarantines have run out */
   if (reads_pushed >= prof->reads && !held_answers && link_count == 0 && !current_active &&
-      !record_due && !x_reset_left && !y_reset_left && !global_reset_left && !contain_left &&
+      !record_count && !x_reset_left && !y_reset_left && !global_reset_left && !contain_left &&
       !bme_low_left && accepted_count == 0 && !sending && model_quiet()) {
     /* The unit may take a while to retire orphans and dead entries before it is empty */
     if (drain_start < 0) drain_start = cycle;
@@ -694,6 +724,12 @@ int stim_finish(void) {
       printf("ERROR the test saw no %s\n", needs[i].what);
       stim_errors++;
     }
+  }
+  if (prof->record_lag > 1)
+    printf("%lld completions started behind two pending records of their piece\n", stacked_starts);
+  if (prof->record_lag > 1 && stacked_starts == 0) {
+    printf("ERROR no completion started behind two pending records of its piece\n");
+    stim_errors++;
   }
   if (reads_pushed < prof->reads) {
     printf("ERROR only %d of %d reads pushed\n", reads_pushed, prof->reads);
