@@ -122,3 +122,32 @@ clean:
 perf-throughput perf-latency perf-reconfig perf-read: perf-%:
 	python3 dv/run_tests.py --jobs 1 --logs $(BUILD_DIR)/perf --only top_perf_$*
 	python3 dv/perf_check.py $(BUILD_DIR)/perf/top_perf_$*/sim.log $*
+
+# Isolation proof of one-way mode, outside CI
+# The sizes are reduced so that two copies of the bridge fit a bounded proof. The
+# posted queue keeps 128 rows, because the egress split needs its row address to hold
+# a whole TLP length in DWs.
+FORMAL_SENDERS ?= host,secure
+FORMAL_DEPTH ?= 51
+FORMAL_REACH_DEPTH ?= 50
+FORMAL_SIZES ?= PQ_ROWS=128 PQ_ROW_W=7 PQ_ENTRIES=8 PQ_ENTRY_W=3 INIT_PH=8 INIT_PD=512 \
+  NP_QUEUE_DEPTH=4 NPQ_IDX_W=2 INIT_NPH=4 INIT_NPD=4 PIECES=8 PIECE_W=3 GRANULES=32 \
+  GRANULE_W=5 CBUF_ROWS=128 CBUF_ROW_W=7 SEGMENTS=4 SEGMENT_W=2 SEG_ADDR_W=3 \
+  RAM_FLOP_MAX_BITS=1000000000
+FORMAL_PARAMS ?=
+FORMAL_ENGINE ?= smtbmc bitwuzla
+FORMAL_REACH_ENGINE ?= btor btormc
+FORMAL_NAME ?= iso
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 1800
+
+.PHONY: formal
+formal:
+	@$(call need_files,dv/formal/run_iso.py dv/formal/iso_trace.py dv/formal/ipn_iso.sby \
+	  dv/formal/ipn_iso_harness.sv)
+	@$(call need,python3)
+	@$(call need,sby)
+	nice python3 dv/formal/run_iso.py --senders $(FORMAL_SENDERS) --depth $(FORMAL_DEPTH) \
+	  --reach-depth $(FORMAL_REACH_DEPTH) --sizes "$(FORMAL_SIZES)" --params "$(FORMAL_PARAMS)" \
+	  --engine "$(FORMAL_ENGINE)" --reach-engine "$(FORMAL_REACH_ENGINE)" --name $(FORMAL_NAME) \
+	  --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) --out $(BUILD_DIR)/formal

@@ -3,6 +3,8 @@
 `ifndef IPN_DEFS_VH
 `define IPN_DEFS_VH
 
+// Sizes are guarded by ifndef so that the formal build can override them
+
 // Stream widths
 `define IPN_DATA_W 512
 `define IPN_BV_W 64
@@ -89,10 +91,18 @@
 `define IPN_REL_HDR_W 8
 `define IPN_REL_DATA_W 12
 `define IPN_TLP_DATA_CRED_W 9
+`ifndef IPN_INIT_PH
 `define IPN_INIT_PH 12'd64
+`endif
+`ifndef IPN_INIT_PD
 `define IPN_INIT_PD 16'd1024
+`endif
+`ifndef IPN_INIT_NPH
 `define IPN_INIT_NPH 12'd32
+`endif
+`ifndef IPN_INIT_NPD
 `define IPN_INIT_NPD 16'd32
+`endif
 `define IPN_INIT_CPLH 12'd0
 `define IPN_INIT_CPLD 16'd0
 `define IPN_CRED_PH 0
@@ -104,10 +114,18 @@
 `define IPN_CRED_CLASSES 6
 
 // Posted queue
+`ifndef IPN_PQ_ROWS
 `define IPN_PQ_ROWS 256
+`endif
+`ifndef IPN_PQ_ROW_W
 `define IPN_PQ_ROW_W 8
+`endif
+`ifndef IPN_PQ_ENTRIES
 `define IPN_PQ_ENTRIES 64
+`endif
+`ifndef IPN_PQ_ENTRY_W
 `define IPN_PQ_ENTRY_W 6
+`endif
 `define IPN_SEQ_W 8
 `define IPN_MAX_ROWS_W 3
 `define IPN_MAX_PAYLOAD_DW 64
@@ -125,21 +143,39 @@
 `define IPN_NP_BAR0_READ 3'd2
 `define IPN_NP_FORWARD 3'd3
 `define IPN_NP_DROP 3'd4
+`ifndef IPN_NP_QUEUE_DEPTH
 `define IPN_NP_QUEUE_DEPTH 32
+`endif
 
 // Read path
+`ifndef IPN_NPQ_IDX_W
 `define IPN_NPQ_IDX_W 5
+`endif
 `define IPN_MRRS_W 3
+`ifndef IPN_PIECES
 `define IPN_PIECES 128
+`endif
+`ifndef IPN_PIECE_W
 `define IPN_PIECE_W 7
+`endif
+`ifndef IPN_TAGS
 `define IPN_TAGS 256
+`endif
+`ifndef IPN_GRANULES
 `define IPN_GRANULES 128
+`endif
+`ifndef IPN_GRANULE_W
 `define IPN_GRANULE_W 7
+`endif
 `define IPN_GRANULE_BYTES 256
 `define IPN_GRANULE_DW_W ($clog2(`IPN_GRANULE_BYTES / 4))
 `define IPN_MAX_PIECE_GRANULES_W 5
+`ifndef IPN_CBUF_ROWS
 `define IPN_CBUF_ROWS 512
+`endif
+`ifndef IPN_CBUF_ROW_W
 `define IPN_CBUF_ROW_W 9
+`endif
 `define IPN_REQ_BYTES_W 13
 `define IPN_REQ_SERIAL_W 8
 `define IPN_PIECE_ROW_W (`IPN_MAX_PIECE_GRANULES_W + `IPN_GRANULE_DW_W - `IPN_DW_LANE_W)
@@ -197,12 +233,18 @@
 `define IPN_WIN_SIZE_W 6
 `define IPN_WIN_SIZE_MIN 6'd20
 `define IPN_WIN_SIZE_MAX 6'd36
+`ifndef IPN_SEGMENTS
 `define IPN_SEGMENTS 128
+`endif
+`ifndef IPN_SEGMENT_W
 `define IPN_SEGMENT_W 7
+`endif
 `define IPN_SECURE_RANGES 4
 `define IPN_SEG_TARGET_W 51
 `define IPN_SEG_TARGET_LSB 13
+`ifndef IPN_SEG_ADDR_W
 `define IPN_SEG_ADDR_W 8
+`endif
 `define IPN_PAGE_W 52
 
 // Sides
@@ -311,6 +353,8 @@
 `define IPN_CONTAIN_MASK_RESET 32'h0046_0000
 
 // RAM wrapper
+`ifndef IPN_RAM_FLOP_MAX_BITS
 `define IPN_RAM_FLOP_MAX_BITS 4096
+`endif
 
 `endif

@@ -209,7 +209,8 @@ module ipn_xlate #(
       (entry_last_dw >= ScratchFirstDw[12:0]);
   assign entry_reaches_peer = req_posted && (entry_touches_ring || entry_touches_scratch);
   // A write that enables no byte of DB_RING rings nothing, so it makes no marker
-  assign entry_ring = req_posted && (entry_first_dw == RingDw[11:0]) && (req_first_be != {`IPN_BE_W{1'b0}});
+  assign entry_ring = req_posted && (entry_first_dw == RingDw[11:0]) &&
+      (req_first_be != {`IPN_BE_W{1'b0}});
 
   // live bank of the window and mode
   wire                       entry_window_enable;
