@@ -276,6 +276,15 @@ module ipn_posted_queue (
   assign held_with_alloc = held_credits + {{CreditPad{1'b0}}, alloc_data_credits};
   assign dropped_credits = alloc_fire ? held_with_alloc : held_credits;
 
+  // The rows of a retired record come back a cycle late as well, from registers, because the
+  // retirement hangs on TX ready. A row freed late only refuses room a cycle longer, and the
+  // credits of the record are released later than that.
+  reg [`IPN_MAX_ROWS_W-1:0] retire_late_rows_reg;
+
+  always @(posedge clk) begin
+    retire_late_rows_reg <= retire_rows;
+  end
+
   always @* begin
     arrival_count_next = arrival_count_reg + {{(`IPN_SEQ_W - 1) {1'b0}}, alloc_fire};
     row_alloc_next = row_alloc_reg +
@@ -294,7 +303,7 @@ module ipn_posted_queue (
       retire_count_next = retire_count_reg + {{(`IPN_SEQ_W - 1) {1'b0}}, retire_fire};
       entries_used_next = entries_used_reg + {6'd0, alloc_fire} - {6'd0, retire_fire};
       rows_free_next = rows_free_reg - (alloc_fire ? {{RowsPad{1'b0}}, alloc_rows} : 0) +
-          (retire_fire ? {{RowsPad{1'b0}}, retire_rows} : 0);
+          (retire_late_reg ? {{RowsPad{1'b0}}, retire_late_rows_reg} : 0);
       queued_credits_next = held_credits;
     end
   end
