@@ -128,8 +128,8 @@ perf-throughput perf-latency perf-reconfig perf-read: perf-%:
 # posted queue keeps 128 rows, because the egress split needs its row address to hold
 # a whole TLP length in DWs.
 FORMAL_SENDERS ?= host,secure
-FORMAL_DEPTH ?= 51
-FORMAL_REACH_DEPTH ?= 50
+FORMAL_DEPTH ?= 68
+FORMAL_REACH_DEPTH ?= 70
 FORMAL_SIZES ?= PQ_ROWS=128 PQ_ROW_W=7 PQ_ENTRIES=8 PQ_ENTRY_W=3 INIT_PH=8 INIT_PD=512 \
   NP_QUEUE_DEPTH=4 NPQ_IDX_W=2 INIT_NPH=4 INIT_NPD=4 PIECES=8 PIECE_W=3 GRANULES=32 \
   GRANULE_W=5 CBUF_ROWS=128 CBUF_ROW_W=7 SEGMENTS=4 SEGMENT_W=2 SEG_ADDR_W=3 \
