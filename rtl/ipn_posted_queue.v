@@ -446,15 +446,36 @@ module ipn_posted_queue (
   wire [`IPN_REL_DATA_W-1:0] retire_release;
   wire [`IPN_REL_DATA_W-1:0] dropped_credits_clipped;
 
+  // Sendable records
+  // Forward records and doorbell markers that have been written and not yet retired. Skip
+  // records do not count, and entries still waiting for their record count only once it
+  // arrives, so a stream of refused writes cannot hold the one-way entry.
+  reg  [       EntryWidth:0] sendable_count_reg;
+  wire                       sendable_written;
+  wire                       sendable_retired;
+
+  assign sendable_written = rec_fire && (rec_wr_kind != `IPN_PREC_SKIP);
+  assign sendable_retired = retire_fire && (head_kind != `IPN_PREC_SKIP);
+
+  always @(posedge clk) begin
+    if (!rst_n || dropping) begin
+      sendable_count_reg <= 0;
+    end else begin
+      sendable_count_reg <= sendable_count_reg + {{EntryWidth{1'b0}}, sendable_written} -
+          {{EntryWidth{1'b0}}, sendable_retired};
+    end
+  end
+
+  assign send_empty = sendable_count_reg == 0;
+
   // Discarded writes and rings
   // Those already written are the sendable count. A record that arrives while the queue
   // drops, or behind the retire pointer, belongs to an entry flushed before its decision and
   // counts if it is a write or a ring, so skip records of dropped TLPs never count. A late
   // record is charged to the last flush, because a port in reset writes no records.
-  reg                        flush_cause_egress_reg;
-  wire                       late_record;
-  wire [       EntryWidth:0] discarded_count;
-  reg  [       EntryWidth:0] sendable_count_reg;
+  reg                 flush_cause_egress_reg;
+  wire                late_record;
+  wire [EntryWidth:0] discarded_count;
 
   assign late_record = rec_wr_valid && (dropping || rec_offset[`IPN_SEQ_W-1]) &&
       (rec_wr_kind != `IPN_PREC_SKIP);
@@ -520,26 +541,5 @@ module ipn_posted_queue (
   assign discard_cause_egress = discard_cause_egress_reg;
   assign doorbell_valid       = doorbell_valid_reg;
   assign doorbell_bits        = doorbell_bits_reg;
-
-  // Sendable records
-  // Forward records and doorbell markers that have been written and not yet retired. Skip
-  // records do not count, and entries still waiting for their record count only once it
-  // arrives, so a stream of refused writes cannot hold the one-way entry.
-  wire sendable_written;
-  wire sendable_retired;
-
-  assign sendable_written = rec_fire && (rec_wr_kind != `IPN_PREC_SKIP);
-  assign sendable_retired = retire_fire && (head_kind != `IPN_PREC_SKIP);
-
-  always @(posedge clk) begin
-    if (!rst_n || dropping) begin
-      sendable_count_reg <= 0;
-    end else begin
-      sendable_count_reg <= sendable_count_reg + {{EntryWidth{1'b0}}, sendable_written} -
-          {{EntryWidth{1'b0}}, sendable_retired};
-    end
-  end
-
-  assign send_empty = sendable_count_reg == 0;
 
 endmodule
