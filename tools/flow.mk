@@ -72,7 +72,7 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	SYN_TOP='$(TOP)' SYN_FILELIST='$(RTL_LIST)' SYN_PARAMS='$(SYNTH_PARAMS)' \
 	SYN_LIBS='$(SYNTH_LIBS)' SYN_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' SYN_DONT_USE='$(SYNTH_DONT_USE)' \
-	SYN_SDC='$(SYNTH_SDC)' SYN_RESETS='$(SYNTH_RESETS)' SYN_OUT='$(SYNTH_DIR)' SYN_THREADS='$(SYNTH_THREADS)' \
+	SYN_SDC='$(SYNTH_SDC)' SYN_RESETS='$(SYNTH_RESETS)' SYN_OUT='$(SYNTH_DIR)' SYN_THREADS='$(SYNTH_THREADS)' SYN_STAGES='$(SYN_STAGES)' \
 	  gatesyn tools/synth.tcl 2>&1 | tee $(SYNTH_DIR)/synth.log
 	python3 tools/synth_report.py $(SYNTH_DIR)/synth.log | tee $(SYNTH_DIR)/summary.rpt
 
@@ -81,3 +81,102 @@ synth:
 check-tools:
 	@$(call need,poppy)
 	@$(call need,gatesyn)
+
+# Layout: synthesis with its inner stages, then the stock OpenROAD flow with the layout
+# tool as its OpenROAD, from pnr/config.mk
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_CONFIG ?= pnr/config.mk
+PNR_SYNTH_DIR := $(PNR_DIR)/synth
+PNR_NETLIST := $(PNR_SYNTH_DIR)/$(TOP).v
+PNR_THREADS ?= $(JOBS)
+PNR_RESULTS = $(abspath $(PNR_DIR))/results/asap7/$(TOP)/base
+PNR_REPORTS = $(abspath $(PNR_DIR))/reports/asap7/$(TOP)/base
+
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)) \
+  OPENROAD_EXE=$$(command -v laypnr) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
+  NUM_CORES=$(PNR_THREADS) SYNTH_PARAMS='$(SYNTH_PARAMS)'
+
+.PHONY: pnr pnr-synth pnr-layout pnr-report
+pnr: pnr-synth pnr-layout pnr-report
+
+pnr-synth:
+	@$(call need,gatesyn)
+	@rm -rf $(PNR_SYNTH_DIR)
+	@mkdir -p $(PNR_SYNTH_DIR)
+	$(MAKE) --no-print-directory synth SYNTH_DIR=$(PNR_SYNTH_DIR) SYN_STAGES=$(PNR_SYNTH_DIR)/stages
+
+pnr-layout:
+	@$(call need,laypnr)
+	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+	@$(call need_files,$(PNR_NETLIST) $(PNR_CONFIG))
+	@rm -rf $(PNR_DIR)/results $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/objects
+	$(pnr_flow) 2>&1 | tee $(PNR_DIR)/flow.log
+
+pnr-report:
+	@$(call need,laypnr)
+	@$(call need_files,$(PNR_RESULTS)/6_final.odb $(PNR_RESULTS)/6_final.sdc)
+	cd $(PNR_DIR) && PNR_RESULTS=$(PNR_RESULTS) PNR_REPORTS=$(PNR_REPORTS) \
+	  $(pnr_flow) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) run RUN_SCRIPT=$(abspath pnr/signoff.tcl) \
+	  2>&1 | tee $(abspath $(PNR_DIR))/signoff.log
+	python3 pnr/report.py $(PNR_DIR)/signoff.log $(PNR_REPORTS) | tee $(PNR_DIR)/summary.rpt
+
+# Gate level: one top-level test on the synthesized netlist, and the reset from X on the
+# synthesized and routed netlists, with the kit's cell models and no timing
+GATE_DIR := $(BUILD_DIR)/gate
+GATE_CELLS ?= $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TEST ?= +test=read_basic
+GATE_SEED ?= 1
+GATE_ROUTED := $(PNR_RESULTS)/6_final.v
+
+gate_sim = poppy sim -nospecify -f $(2) $(1) $(GATE_CELLS)
+
+.PHONY: gate gate-test gate-xreset gate-xreset-routed
+gate: gate-test gate-xreset gate-xreset-routed
+
+gate-test:
+	@$(call need,poppy)
+	@$(call need_files,$(PNR_NETLIST))
+	@mkdir -p $(GATE_DIR)
+	$(call gate_sim,$(PNR_NETLIST),dv/gate/tb_gate.f) dv/model/ipn_model.c --top tb \
+	  --seed $(GATE_SEED) -DIPN_TB_GATE $(GATE_TEST) 2>&1 | tee $(GATE_DIR)/test.log
+	@grep -q "^TEST PASSED" $(GATE_DIR)/test.log && ! grep -q "TEST FAILED" $(GATE_DIR)/test.log || { echo "error: the gate-level test did not pass" >&2; exit 1; }
+
+gate-xreset:
+	@$(call need,poppy)
+	@$(call need_files,$(PNR_NETLIST))
+	@mkdir -p $(GATE_DIR)
+	$(call gate_sim,$(PNR_NETLIST),dv/gate/tb_xreset.f) --top tb_xreset 2>&1 | tee $(GATE_DIR)/xreset.log
+	@grep -q "^xreset: every control output known" $(GATE_DIR)/xreset.log
+
+gate-xreset-routed:
+	@$(call need,poppy)
+	@$(call need_files,$(GATE_ROUTED))
+	@mkdir -p $(GATE_DIR)
+	$(call gate_sim,$(GATE_ROUTED),dv/gate/tb_xreset.f) --top tb_xreset 2>&1 | tee $(GATE_DIR)/xreset_routed.log
+	@grep -q "^xreset: every control output known" $(GATE_DIR)/xreset_routed.log
+
+# Equivalence of the routed netlist with the RTL, guided by the inner stages of synthesis.
+# The checker refuses inputs in its working folder and paths through links, so the
+# reference, the stages and the netlist are copied one folder below it.
+EQ_DIR := $(BUILD_DIR)/eqcheck
+EQ_LIBS ?= $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
+EQ_MACRO_MODELS = $(foreach macro,$(MACROS),dv/macros/$(macro).v)
+EQ_WALL ?= 3600
+
+.PHONY: eqcheck
+eqcheck:
+	@$(call need,gatesyn)
+	@$(call need,eqcheck)
+	@$(call need_files,$(GATE_ROUTED) $(PNR_SYNTH_DIR)/stages/ladder.txt)
+	@rm -rf $(EQ_DIR)
+	@mkdir -p $(EQ_DIR)/in
+	gatesyn ref --top $(TOP) $(addprefix --lib ,$(word 1,$(SYNTH_LIBS))) \
+	  $(addprefix --blackbox ,$(MACROS)) -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/findings.txt \
+	  -f $(RTL_LIST) $(EQ_MACRO_MODELS)
+	cp $(GATE_ROUTED) $(EQ_DIR)/in/routed.v
+	cp -r $(PNR_SYNTH_DIR)/stages $(EQ_DIR)/in/stages
+	python3 tools/eqcheck_job.py --findings $(EQ_DIR)/in/findings.txt --top $(TOP) \
+	  --libs "$(abspath $(EQ_LIBS))" --wall $(EQ_WALL) > $(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && eqcheck --config job.yaml 2>&1 | tee eqcheck.log

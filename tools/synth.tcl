@@ -83,7 +83,12 @@ if {[optional SYN_RESETS] ne ""} {
 link_design $top
 read_sdc [setting SYN_SDC]
 
-synthesize
+# The inner stages guide the equivalence check of the layout's netlist
+if {[optional SYN_STAGES] ne ""} {
+  synthesize -stages [optional SYN_STAGES]
+} else {
+  synthesize
+}
 write_verilog $out/$top.v
 
 # Reports
