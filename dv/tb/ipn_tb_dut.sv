@@ -10,11 +10,16 @@ module ipn_tb_dut #(
     ipn_port_if secure_if,
     ipn_mgmt_if mgmt
 );
+  // A synthesized netlist has no parameters left; it is built with the defaults
+`ifdef IPN_TB_GATE
+  ipn_top dut (
+`else
   ipn_top #(
       .LUT_WINDOW_EN(LUT_WINDOW_EN),
       .DOORBELL_EN  (DOORBELL_EN),
       .READ_PATH_EN (READ_PATH_EN)
   ) dut (
+`endif
       .clk(clk),
       .rst_n(mgmt.rst_n),
       .host_rst_n(host_if.rst_n),

@@ -1,0 +1,3 @@
++incdir+rtl
+-f dv/macros/macros.f
+dv/gate/tb_xreset.sv

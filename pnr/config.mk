@@ -1,0 +1,36 @@
+# Layout of ipn_top on ASAP7 in OpenROAD-flow-scripts, from the synthesized netlist
+
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME = ipn_top
+export DESIGN_NICKNAME = ipn_top
+export PLATFORM = asap7
+
+export SDC_FILE = $(PNR_ROOT)/syn/ipn_top.sdc
+
+# Register-file macros of the RAM wrapper
+PNR_MACROS ?= fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+# The macros have one Liberty view, which both corners read.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+PNR_UTILIZATION ?= 45
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+export MACRO_PLACE_HALO = 2 2
+
+# The resets are timed from clock tree synthesis on, once placement has buffered them
+export PRE_CTS_TCL = $(PNR_ROOT)/pnr/reset_timing.tcl
+
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 0

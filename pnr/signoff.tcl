@@ -1,0 +1,56 @@
+# Sign-off figures of the finished layout, one "@@ name value" line each
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set block [ord::get_db_block]
+estimate_parasitics -placement
+if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+}
+
+# Timing per corner
+foreach corner $::env(CORNERS) {
+  puts "@@ setup_wns_$corner [sta::worst_slack_corner $corner max]"
+  puts "@@ setup_tns_$corner [sta::total_negative_slack_corner_cmd $corner max]"
+  puts "@@ hold_wns_$corner [sta::worst_slack_corner $corner min]"
+  puts "@@ hold_tns_$corner [sta::total_negative_slack_corner_cmd $corner min]"
+}
+
+# Worst paths at each corner
+foreach corner $::env(CORNERS) {
+  puts "@@ section setup path $corner"
+  report_checks -path_delay max -corner $corner -format full_clock_expanded
+  puts "@@ section hold path $corner"
+  report_checks -path_delay min -corner $corner -format full_clock_expanded
+}
+puts "@@ section end"
+
+# Cells, area and utilization
+set cells 0
+set physical 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP" || [string match "TAPCELL*" [$master getName]]} {
+    incr physical
+  } else {
+    incr cells
+  }
+}
+puts "@@ cells $cells"
+puts "@@ physical_cells $physical"
+report_design_area
+
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts "@@ unrouted_nets $unrouted"
+puts "@@ done"
