@@ -3,6 +3,9 @@ rtl/ipn_ram_1r1w.v
 rtl/ipn_rx_parser.v
 rtl/ipn_rx_credit.v
 rtl/ipn_np_hold.v
+rtl/ipn_xlate_lut.v
+rtl/ipn_xlate_ranges.v
+rtl/ipn_xlate_decide.v
 rtl/ipn_xlate.v
 rtl/ipn_posted_queue.v
 rtl/ipn_local_cpl.v

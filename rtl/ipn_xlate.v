@@ -1,10 +1,9 @@
 // Window decode, translation and policy for the requests of one port.
-// Every request record from the parser is decided by the decision table in three
-// stages: decode and direct-window translation, secure-range compares split into
-// halves, then the rule priority and the registered outputs. A record leaves as one
-// event plus, as its class needs, one posted record, one register write or one
-// non-posted decision, all in the same cycle, so arrival order is kept everywhere.
-
+// Every request record from the parser is decided by the decision table in four stages:
+// decode and direct-window translation with the segment table read, segment translation,
+// secure-range compares split into halves, then the rule priority and the registered
+// outputs. The lookup-table window, the range compares and the decision are child
+// modules, and this module keeps the record moving through the stages.
 `include "ipn_defs.vh"
 
 /* verilator lint_off UNUSEDPARAM */
@@ -128,7 +127,6 @@ module ipn_xlate #(
   localparam integer ScratchLastDw = ScratchFirstDw + `IPN_SCRATCHPADS - 1;
 
   localparam integer Ranges = `IPN_SECURE_RANGES;
-  localparam integer PageHalfWidth = `IPN_PAGE_W / 2;
 
   // Record fields carried unchanged through the pipeline
   localparam integer RecordWidth = 1 + `IPN_KIND_W + `IPN_HDR_W + `IPN_ADDR_W + `IPN_LEN_W +
@@ -138,8 +136,6 @@ module ipn_xlate #(
   // Decisions taken in the first stage
   localparam integer FlagsWidth = 15;
   localparam integer FlagWindowHit = 4;
-  localparam integer SizeMin = {{(32 - `IPN_WIN_SIZE_W) {1'b0}}, `IPN_WIN_SIZE_MIN};
-  localparam integer SizeMax = {{(32 - `IPN_WIN_SIZE_W) {1'b0}}, `IPN_WIN_SIZE_MAX};
 
   integer bit_index;
 
@@ -250,45 +246,36 @@ module ipn_xlate #(
   assign entry_translated = (entry_window_target & entry_window_mask) |
       (req_addr & ~entry_window_mask);
 
-  // lookup-table window hit and segment index
-  wire                       entry_lut_enable;
-  wire [`IPN_WIN_SIZE_W-1:0] entry_lut_size;
-  wire                       entry_lut_allow_posted;
-  wire                       entry_lut_allow_np;
-  reg  [    `IPN_ADDR_W-1:0] entry_lut_mask;
-  reg  [ `IPN_SEGMENT_W-1:0] entry_segment;
-  wire                       entry_lut_size_ok;
-  wire                       entry_lut_hit;
+  // lookup-table window, whose result arrives with the record in the next stage
+  wire                   look_lut_hit;
+  wire                   look_lut_window_hit;
+  wire                   look_lut_allow_posted;
+  wire                   look_lut_allow_np;
+  wire [`IPN_ADDR_W-1:0] look_lut_translated;
 
-  assign entry_lut_enable = live_epoch ? lwin_enable[1] : lwin_enable[0];
-  assign entry_lut_size = live_epoch ? lwin_size[2*`IPN_WIN_SIZE_W-1:`IPN_WIN_SIZE_W] :
-      lwin_size[`IPN_WIN_SIZE_W-1:0];
-  assign entry_lut_allow_posted = live_epoch ? lwin_allow_posted[1] : lwin_allow_posted[0];
-  assign entry_lut_allow_np = live_epoch ? lwin_allow_np[1] : lwin_allow_np[0];
-
-  always @* begin
-    for (bit_index = 0; bit_index < `IPN_ADDR_W; bit_index = bit_index + 1) begin
-      entry_lut_mask[bit_index] = (bit_index >= entry_lut_size);
-    end
-  end
-
-  // The segment index is the seven address bits below the window size
-  always @* begin
-    entry_segment = {`IPN_SEGMENT_W{1'b0}};
-    for (bit_index = SizeMin; bit_index <= SizeMax; bit_index = bit_index + 1) begin
-      if (entry_lut_size == bit_index[`IPN_WIN_SIZE_W-1:0]) begin
-        entry_segment = req_addr[bit_index-1-:`IPN_SEGMENT_W];
-      end
-    end
-  end
-
-  assign entry_lut_size_ok = (entry_lut_size >= `IPN_WIN_SIZE_MIN) &&
-      (entry_lut_size <= `IPN_WIN_SIZE_MAX);
-  assign entry_lut_hit = (LUT_WINDOW_EN != 0) && req_bar_hit[`IPN_BAR_HIT_BAR4] &&
-      entry_lut_enable && entry_lut_size_ok && ~|((req_addr ^ cfg_bar4_base) & entry_lut_mask);
-
-  assign seg_lookup_en = req_valid;
-  assign seg_lookup_addr = {live_epoch, entry_segment};
+  ipn_xlate_lut #(
+      .LUT_WINDOW_EN(LUT_WINDOW_EN)
+  ) u_lut (
+      .clk              (clk),
+      .req_valid        (req_valid),
+      .req_addr         (req_addr),
+      .req_bar4_hit     (req_bar_hit[`IPN_BAR_HIT_BAR4]),
+      .live_epoch       (live_epoch),
+      .lwin_enable      (lwin_enable),
+      .lwin_allow_posted(lwin_allow_posted),
+      .lwin_allow_np    (lwin_allow_np),
+      .lwin_size        (lwin_size),
+      .cfg_bar4_base    (cfg_bar4_base),
+      .seg_lookup_en    (seg_lookup_en),
+      .seg_lookup_addr  (seg_lookup_addr),
+      .seg_lookup_valid (seg_lookup_valid),
+      .seg_lookup_target(seg_lookup_target),
+      .look_hit         (look_lut_hit),
+      .look_window_hit  (look_lut_window_hit),
+      .look_allow_posted(look_lut_allow_posted),
+      .look_allow_np    (look_lut_allow_np),
+      .look_translated  (look_lut_translated)
+  );
 
   // One-way roles
   // While a commit enters the mode, the coming receiver's posted requests are already
@@ -320,15 +307,10 @@ module ipn_xlate #(
     entry_oneway_receiver
   };
 
-  reg                       look_valid_reg;
-  reg [    RecordWidth-1:0] look_record_reg;
-  reg [     FlagsWidth-1:0] look_flags_reg;
-  reg [    `IPN_ADDR_W-1:0] look_translated_reg;
-  reg                       look_lut_hit_reg;
-  reg                       look_lut_allow_posted_reg;
-  reg                       look_lut_allow_np_reg;
-  reg [`IPN_WIN_SIZE_W-1:0] look_lut_size_reg;
-  reg [    `IPN_ADDR_W-1:0] look_addr_reg;
+  reg                   look_valid_reg;
+  reg [RecordWidth-1:0] look_record_reg;
+  reg [ FlagsWidth-1:0] look_flags_reg;
+  reg [`IPN_ADDR_W-1:0] look_translated_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -339,45 +321,23 @@ module ipn_xlate #(
   end
 
   always @(posedge clk) begin
-    look_record_reg           <= entry_record;
-    look_flags_reg            <= entry_flags;
-    look_translated_reg       <= entry_translated;
-    look_lut_hit_reg          <= entry_lut_hit;
-    look_lut_allow_posted_reg <= entry_lut_allow_posted;
-    look_lut_allow_np_reg     <= entry_lut_allow_np;
-    look_lut_size_reg         <= entry_lut_size;
-    look_addr_reg             <= req_addr;
+    look_record_reg     <= entry_record;
+    look_flags_reg      <= entry_flags;
+    look_translated_reg <= entry_translated;
   end
 
   // ------------------------------------------------------------------
   // Stage 2: segment translation
 
-  // An invalid segment counts as outside the window. No request can cross a segment,
-  // because segments are at least 8 KB and aligned and no request crosses 4 KB.
-  reg  [`IPN_ADDR_W-1:0] look_segment_mask;
-  wire [`IPN_ADDR_W-1:0] look_segment_target;
-  wire [`IPN_ADDR_W-1:0] look_lut_translated;
-  wire                   look_lut_window_hit;
   wire [ FlagsWidth-1:0] look_flags;
   wire [`IPN_ADDR_W-1:0] look_translated;
 
-  always @* begin
-    for (bit_index = 0; bit_index < `IPN_ADDR_W; bit_index = bit_index + 1) begin
-      look_segment_mask[bit_index] = (bit_index + `IPN_SEGMENT_W < look_lut_size_reg);
-    end
-  end
-
-  assign look_segment_target = {seg_lookup_target, {`IPN_SEG_TARGET_LSB{1'b0}}};
-  assign look_lut_translated = (look_segment_target & ~look_segment_mask) |
-      (look_addr_reg & look_segment_mask);
-  assign look_lut_window_hit = look_lut_hit_reg && seg_lookup_valid;
-
   // window hit and the policy bits of the window that decoded the request
-  assign look_flags = look_lut_hit_reg ?
+  assign look_flags = look_lut_hit ?
       {look_flags_reg[FlagsWidth-1:FlagWindowHit+1], look_lut_window_hit,
-       look_lut_allow_posted_reg, look_lut_allow_np_reg, look_flags_reg[FlagWindowHit-3:0]} :
+       look_lut_allow_posted, look_lut_allow_np, look_flags_reg[FlagWindowHit-3:0]} :
       look_flags_reg;
-  assign look_translated = look_lut_hit_reg ? look_lut_translated : look_translated_reg;
+  assign look_translated = look_lut_hit ? look_lut_translated : look_translated_reg;
 
   reg                   decode_valid_reg;
   reg [RecordWidth-1:0] decode_record_reg;
@@ -397,68 +357,29 @@ module ipn_xlate #(
     decode_record_reg     <= look_record_reg;
     decode_flags_reg      <= look_flags;
     decode_translated_reg <= look_translated;
-    decode_window_reg     <= look_lut_hit_reg;
+    decode_window_reg     <= look_lut_hit;
   end
 
   // ------------------------------------------------------------------
   // Stage 3: secure-range compares on the translated page
 
-  wire                     decode_epoch;
-  wire [  `IPN_PAGE_W-1:0] decode_page;
-  wire [PageHalfWidth-1:0] decode_page_high;
-  wire [PageHalfWidth-1:0] decode_page_low;
+  wire [Ranges-1:0] check_in_range;
 
-  assign decode_epoch = decode_record_reg[0];
-  assign decode_page = decode_translated_reg[`IPN_ADDR_W-1:`IPN_ADDR_W-`IPN_PAGE_W];
-  assign decode_page_high = decode_page[`IPN_PAGE_W-1:PageHalfWidth];
-  assign decode_page_low = decode_page[PageHalfWidth-1:0];
-
-  // The ranges are read a cycle after entry from the bank the record sampled. That is
-  // safe because a commit rewrites a bank only long after it stopped being live.
-  // Each 52-bit bound is compared as two 26-bit halves here and combined in the next
-  // stage, to keep the carry chain short.
-  wire [Ranges-1:0] range_enable;
-  wire [Ranges-1:0] range_above_base_high;
-  wire [Ranges-1:0] range_equal_base_high;
-  wire [Ranges-1:0] range_above_base_low;
-  wire [Ranges-1:0] range_below_limit_high;
-  wire [Ranges-1:0] range_equal_limit_high;
-  wire [Ranges-1:0] range_below_limit_low;
-
-  genvar range;
-  generate
-    for (range = 0; range < Ranges; range = range + 1) begin : g_range
-      wire [`IPN_PAGE_W-1:0] base;
-      wire [`IPN_PAGE_W-1:0] limit;
-
-      assign base = decode_epoch ? secure_range_base[(Ranges+range)*`IPN_PAGE_W+:`IPN_PAGE_W] :
-          secure_range_base[range*`IPN_PAGE_W+:`IPN_PAGE_W];
-      assign limit = decode_epoch ? secure_range_limit[(Ranges+range)*`IPN_PAGE_W+:`IPN_PAGE_W] :
-          secure_range_limit[range*`IPN_PAGE_W+:`IPN_PAGE_W];
-      assign range_enable[range] = decode_epoch ? secure_range_enable[Ranges+range] :
-          secure_range_enable[range];
-
-      assign range_above_base_high[range] = decode_page_high > base[`IPN_PAGE_W-1:PageHalfWidth];
-      assign range_equal_base_high[range] = decode_page_high == base[`IPN_PAGE_W-1:PageHalfWidth];
-      assign range_above_base_low[range] = decode_page_low >= base[PageHalfWidth-1:0];
-      assign range_below_limit_high[range] = decode_page_high < limit[`IPN_PAGE_W-1:PageHalfWidth];
-      assign range_equal_limit_high[range] = decode_page_high == limit[`IPN_PAGE_W-1:PageHalfWidth];
-      assign range_below_limit_low[range] = decode_page_low <= limit[PageHalfWidth-1:0];
-    end
-  endgenerate
+  ipn_xlate_ranges u_ranges (
+      .clk                (clk),
+      .decode_epoch       (decode_record_reg[0]),
+      .decode_page        (decode_translated_reg[`IPN_ADDR_W-1:`IPN_ADDR_W-`IPN_PAGE_W]),
+      .secure_range_enable(secure_range_enable),
+      .secure_range_base  (secure_range_base),
+      .secure_range_limit (secure_range_limit),
+      .check_in_range     (check_in_range)
+  );
 
   reg                   check_valid_reg;
   reg [RecordWidth-1:0] check_record_reg;
   reg [ FlagsWidth-1:0] check_flags_reg;
   reg [`IPN_ADDR_W-1:0] check_translated_reg;
   reg                   check_window_reg;
-  reg [     Ranges-1:0] check_range_enable_reg;
-  reg [     Ranges-1:0] check_above_base_high_reg;
-  reg [     Ranges-1:0] check_equal_base_high_reg;
-  reg [     Ranges-1:0] check_above_base_low_reg;
-  reg [     Ranges-1:0] check_below_limit_high_reg;
-  reg [     Ranges-1:0] check_equal_limit_high_reg;
-  reg [     Ranges-1:0] check_below_limit_low_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -469,21 +390,14 @@ module ipn_xlate #(
   end
 
   always @(posedge clk) begin
-    check_record_reg           <= decode_record_reg;
-    check_flags_reg            <= decode_flags_reg;
-    check_translated_reg       <= decode_translated_reg;
-    check_window_reg           <= decode_window_reg;
-    check_range_enable_reg     <= range_enable;
-    check_above_base_high_reg  <= range_above_base_high;
-    check_equal_base_high_reg  <= range_equal_base_high;
-    check_above_base_low_reg   <= range_above_base_low;
-    check_below_limit_high_reg <= range_below_limit_high;
-    check_equal_limit_high_reg <= range_equal_limit_high;
-    check_below_limit_low_reg  <= range_below_limit_low;
+    check_record_reg     <= decode_record_reg;
+    check_flags_reg      <= decode_flags_reg;
+    check_translated_reg <= decode_translated_reg;
+    check_window_reg     <= decode_window_reg;
   end
 
   // ------------------------------------------------------------------
-  // Stage 4: rule priority
+  // Stage 4: rule priority and outputs
 
   wire                            check_posted;
   wire [         `IPN_KIND_W-1:0] check_kind;
@@ -527,253 +441,90 @@ module ipn_xlate #(
           check_window_hit, check_allow_posted, check_allow_np, check_oneway_sender,
           check_oneway_receiver} = check_flags_reg;
 
-  wire [Ranges-1:0] check_in_range;
-  wire              check_secure_hit;
+  wire check_secure_hit;
 
-  assign check_in_range = check_range_enable_reg &
-      (check_above_base_high_reg | (check_equal_base_high_reg & check_above_base_low_reg)) &
-      (check_below_limit_high_reg | (check_equal_limit_high_reg & check_below_limit_low_reg));
   assign check_secure_hit = (SIDE == {31'd0, `IPN_SIDE_HOST}) && (|check_in_range);
 
-  // doorbell ring bits are the first DW under its byte enables
-  wire [31:0] check_ring_bits;
-
-  assign check_ring_bits = check_immediate[31:0] & {{8{check_first_be[3]}}, {8{check_first_be[2]}},
-                                                    {8{check_first_be[1]}}, {8{check_first_be[0]}}};
-
-  reg [`IPN_PREC_KIND_W-1:0] decision_rec_kind;
-  reg                        decision_reg_wr;
-  reg [`IPN_NP_ACTION_W-1:0] decision_np_action;
-  reg [ `IPN_ERR_TYPE_W-1:0] decision_err_type;
-  reg [   `IPN_REASON_W-1:0] decision_reason;
-  reg                        decision_forwarded;
-  reg                        decision_read_forward;
-
-  always @* begin
-    decision_rec_kind  = `IPN_PREC_SKIP;
-    decision_reg_wr    = 1'b0;
-    decision_np_action = `IPN_NP_UR;
-    decision_err_type  = `IPN_ERR_NONE;
-    decision_reason    = `IPN_REASON_NONE;
-    decision_forwarded = 1'b0;
-    decision_read_forward = 1'b0;
-
-    // The role at the start beat decides, where the room was checked, because a sender's
-    // write can still be in the parser when a commit leaves the mode.
-    if (check_overflow && !check_sender_full) begin
-      decision_err_type = `IPN_ERR_RECEIVER_OVERFLOW;
-      decision_reason   = `IPN_REASON_OVERFLOW;
-    end else if (check_malformed) begin
-      decision_np_action = `IPN_NP_DROP;
-      decision_err_type  = `IPN_ERR_MALFORMED;
-      decision_reason    = `IPN_REASON_MALFORMED;
-    end else if (check_poisoned) begin
-      decision_err_type = `IPN_ERR_POISONED;
-      decision_reason   = `IPN_REASON_POISONED;
-    end else if (check_unsupported) begin  // rule 1
-      // vendor defined type 1 messages are dropped without a report
-      if (!check_vendor1) begin
-        decision_err_type = `IPN_ERR_UNSUPPORTED;
-        decision_reason   = `IPN_REASON_UNSUPPORTED_TYPE;
-      end
-    end else if (check_bar0 && check_oneway_receiver && check_reaches_peer) begin  // rule 2
-      decision_reason = `IPN_REASON_ONEWAY_RECEIVER_BAR0;
-    end else if (check_bar0) begin  // rule 3
-      if (!check_bar0_size_ok) begin
-        decision_err_type = `IPN_ERR_UNSUPPORTED;
-        decision_reason   = `IPN_REASON_BAR0_SIZE;
-      end else if (check_posted) begin
-        decision_reg_wr = 1'b1;
-        if ((DOORBELL_EN != 0) && check_ring) begin
-          decision_rec_kind = `IPN_PREC_DOORBELL;
-        end
-      end else begin
-        decision_np_action = `IPN_NP_BAR0_READ;
-      end
-    end else if (!check_window_hit) begin  // rule 4
-      decision_err_type = `IPN_ERR_UNSUPPORTED;
-      decision_reason   = `IPN_REASON_OUTSIDE_WINDOW;
-    end else if (!check_posted && check_oneway_sender) begin  // rule 5
-      decision_np_action = `IPN_NP_CA;
-      decision_err_type  = `IPN_ERR_COMPLETER_ABORT;
-      decision_reason    = `IPN_REASON_ONEWAY_SENDER_NP;
-    end else if (dest_in_reset || !dest_bus_master_en) begin  // rule 6
-      decision_err_type = check_posted ? `IPN_ERR_NONE : `IPN_ERR_UNSUPPORTED;
-      decision_reason   = `IPN_REASON_DEST_UNAVAILABLE;
-    end else if (check_oneway_receiver || containment) begin  // rule 7
-      decision_np_action = `IPN_NP_CA;
-      decision_err_type  = check_posted ? `IPN_ERR_NONE : `IPN_ERR_COMPLETER_ABORT;
-      decision_reason    = `IPN_REASON_ONEWAY_OR_CONTAINED;
-    end else if (check_posted ? !check_allow_posted : !check_allow_np) begin  // rule 8
-      decision_np_action = `IPN_NP_CA;
-      decision_err_type  = check_posted ? `IPN_ERR_NONE : `IPN_ERR_COMPLETER_ABORT;
-      decision_reason    = `IPN_REASON_POLICY;
-    end else if (check_secure_hit && (!check_posted || lock)) begin  // rule 9
-      decision_np_action = `IPN_NP_CA;
-      decision_err_type  = check_posted ? `IPN_ERR_NONE : `IPN_ERR_COMPLETER_ABORT;
-      decision_reason    = `IPN_REASON_SECURE_RANGE;
-    end else if (check_posted) begin  // rule 10
-      decision_rec_kind  = `IPN_PREC_FORWARD;
-      decision_forwarded = 1'b1;
-    end else if (READ_PATH_EN != 0) begin
-      decision_np_action    = `IPN_NP_FORWARD;
-      decision_forwarded    = 1'b1;
-      decision_read_forward = 1'b1;
-    end else begin
-      decision_err_type = `IPN_ERR_UNSUPPORTED;
-      decision_reason   = `IPN_REASON_NO_READ_PATH;
-    end
-
-    // The sender's TLP without an entry is decided as with room, and only what would have
-    // been queued is dropped. The error unit counts the drop on the receiving port.
-    if (check_overflow && (decision_rec_kind != `IPN_PREC_SKIP)) begin
-      decision_err_type  = `IPN_ERR_NONE;
-      decision_reason    = `IPN_REASON_OVERFLOW;
-      decision_forwarded = 1'b0;
-    end
-  end
-
-  // ------------------------------------------------------------------
-  // Output registers
-
-  reg                            rec_wr_valid_reg;
-  reg [          `IPN_SEQ_W-1:0] rec_wr_seq_reg;
-  reg [    `IPN_PREC_KIND_W-1:0] rec_wr_kind_reg;
-  reg [         `IPN_ADDR_W-1:0] rec_wr_addr_reg;
-  reg [          `IPN_LEN_W-1:0] rec_wr_length_reg;
-  reg [           `IPN_BE_W-1:0] rec_wr_first_be_reg;
-  reg [           `IPN_BE_W-1:0] rec_wr_last_be_reg;
-  reg [           `IPN_TC_W-1:0] rec_wr_tc_reg;
-  reg [         `IPN_ATTR_W-1:0] rec_wr_attr_reg;
-  reg                            reg_wr_valid_reg;
-  reg [  `IPN_BAR0_OFFSET_W-3:0] reg_wr_offset_reg;
-  reg [                    63:0] reg_wr_data_reg;
-  reg [                     7:0] reg_wr_be_reg;
-  reg                            np_valid_reg;
-  reg [    `IPN_NP_ACTION_W-1:0] np_action_reg;
-  reg [         `IPN_KIND_W-1:0] np_kind_reg;
-  reg [          `IPN_RID_W-1:0] np_requester_id_reg;
-  reg [          `IPN_TAG_W-1:0] np_tag_reg;
-  reg [           `IPN_TC_W-1:0] np_tc_reg;
-  reg [         `IPN_ATTR_W-1:0] np_attr_reg;
-  reg [          `IPN_LEN_W-1:0] np_length_reg;
-  reg [           `IPN_BE_W-1:0] np_first_be_reg;
-  reg [           `IPN_BE_W-1:0] np_last_be_reg;
-  reg [         `IPN_ADDR_W-1:0] np_addr_reg;
-  reg [`IPN_TLP_DATA_CRED_W-1:0] np_data_credits_reg;
-  reg [          `IPN_SEQ_W-1:0] np_stamp_reg;
-  reg                            np_epoch_reg;
-  reg                            np_window_reg;
-  reg                            ev_valid_reg;
-  reg [     `IPN_ERR_TYPE_W-1:0] ev_err_type_reg;
-  reg [       `IPN_REASON_W-1:0] ev_reason_reg;
-  reg                            ev_posted_reg;
-  reg                            ev_forwarded_reg;
-  reg [          `IPN_HDR_W-1:0] ev_header_reg;
-  reg                            ev_epoch_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rec_wr_valid_reg <= 1'b0;
-      reg_wr_valid_reg <= 1'b0;
-      np_valid_reg     <= 1'b0;
-      ev_valid_reg     <= 1'b0;
-    end else begin
-      rec_wr_valid_reg <= check_valid_reg && check_posted && !check_overflow;
-      reg_wr_valid_reg <= check_valid_reg && decision_reg_wr;
-      np_valid_reg     <= check_valid_reg && !check_posted && (check_kind != `IPN_KIND_RESERVED);
-      ev_valid_reg     <= check_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    rec_wr_seq_reg      <= check_seq;
-    rec_wr_kind_reg     <= decision_rec_kind;
-    rec_wr_length_reg   <= check_length;
-    rec_wr_first_be_reg <= check_first_be;
-    rec_wr_last_be_reg  <= check_last_be;
-    rec_wr_tc_reg       <= check_tc;
-    rec_wr_attr_reg     <= check_attr;
-    if (decision_rec_kind == `IPN_PREC_DOORBELL) begin
-      rec_wr_addr_reg <= {32'd0, check_ring_bits};
-    end else begin
-      rec_wr_addr_reg <= check_translated_reg;
-    end
-
-    reg_wr_offset_reg <= check_addr[`IPN_BAR0_OFFSET_W-1:2];
-    reg_wr_data_reg   <= check_immediate;
-    if (check_length == 10'd2) begin
-      reg_wr_be_reg <= {check_last_be, check_first_be};
-    end else begin
-      reg_wr_be_reg <= {4'd0, check_first_be};
-    end
-
-    np_action_reg       <= decision_np_action;
-    np_kind_reg         <= check_kind;
-    np_requester_id_reg <= check_requester_id;
-    np_tag_reg          <= check_tag;
-    np_tc_reg           <= check_tc;
-    np_attr_reg         <= check_attr;
-    np_length_reg       <= check_length;
-    np_first_be_reg     <= check_first_be;
-    np_last_be_reg      <= check_last_be;
-    np_data_credits_reg <= check_data_credits;
-    np_stamp_reg        <= check_stamp;
-    np_epoch_reg        <= check_epoch;
-    np_window_reg       <= check_window_reg;
-    // A forwarded read goes out with the translated address. The local completer needs
-    // the address as received, for BAR0 offsets and lower addresses.
-    if (decision_read_forward) begin
-      np_addr_reg <= check_translated_reg;
-    end else begin
-      np_addr_reg <= check_addr;
-    end
-
-    ev_err_type_reg  <= decision_err_type;
-    ev_reason_reg    <= decision_reason;
-    ev_posted_reg    <= check_posted;
-    ev_forwarded_reg <= decision_forwarded;
-    ev_header_reg    <= check_header;
-    ev_epoch_reg     <= check_epoch;
-  end
-
-  assign rec_wr_valid    = rec_wr_valid_reg;
-  assign rec_wr_seq      = rec_wr_seq_reg;
-  assign rec_wr_kind     = rec_wr_kind_reg;
-  assign rec_wr_addr     = rec_wr_addr_reg;
-  assign rec_wr_length   = rec_wr_length_reg;
-  assign rec_wr_first_be = rec_wr_first_be_reg;
-  assign rec_wr_last_be  = rec_wr_last_be_reg;
-  assign rec_wr_tc       = rec_wr_tc_reg;
-  assign rec_wr_attr     = rec_wr_attr_reg;
-
-  assign reg_wr_valid    = reg_wr_valid_reg;
-  assign reg_wr_offset   = reg_wr_offset_reg;
-  assign reg_wr_data     = reg_wr_data_reg;
-  assign reg_wr_be       = reg_wr_be_reg;
-
-  assign np_valid        = np_valid_reg;
-  assign np_action       = np_action_reg;
-  assign np_kind         = np_kind_reg;
-  assign np_requester_id = np_requester_id_reg;
-  assign np_tag          = np_tag_reg;
-  assign np_tc           = np_tc_reg;
-  assign np_attr         = np_attr_reg;
-  assign np_length       = np_length_reg;
-  assign np_first_be     = np_first_be_reg;
-  assign np_last_be      = np_last_be_reg;
-  assign np_addr         = np_addr_reg;
-  assign np_data_credits = np_data_credits_reg;
-  assign np_stamp        = np_stamp_reg;
-  assign np_window       = np_window_reg;
-  assign np_epoch        = np_epoch_reg;
-
-  assign ev_valid        = ev_valid_reg;
-  assign ev_err_type     = ev_err_type_reg;
-  assign ev_reason       = ev_reason_reg;
-  assign ev_posted       = ev_posted_reg;
-  assign ev_forwarded    = ev_forwarded_reg;
-  assign ev_header       = ev_header_reg;
-  assign ev_epoch        = ev_epoch_reg;
+  ipn_xlate_decide #(
+      .DOORBELL_EN (DOORBELL_EN),
+      .READ_PATH_EN(READ_PATH_EN)
+  ) u_decide (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .check_valid          (check_valid_reg),
+      .check_posted         (check_posted),
+      .check_kind           (check_kind),
+      .check_header         (check_header),
+      .check_addr           (check_addr),
+      .check_length         (check_length),
+      .check_first_be       (check_first_be),
+      .check_last_be        (check_last_be),
+      .check_requester_id   (check_requester_id),
+      .check_tag            (check_tag),
+      .check_tc             (check_tc),
+      .check_attr           (check_attr),
+      .check_immediate      (check_immediate),
+      .check_seq            (check_seq),
+      .check_stamp          (check_stamp),
+      .check_data_credits   (check_data_credits),
+      .check_epoch          (check_epoch),
+      .check_translated     (check_translated_reg),
+      .check_window         (check_window_reg),
+      .check_sender_full    (check_sender_full),
+      .check_overflow       (check_overflow),
+      .check_malformed      (check_malformed),
+      .check_poisoned       (check_poisoned),
+      .check_unsupported    (check_unsupported),
+      .check_vendor1        (check_vendor1),
+      .check_bar0           (check_bar0),
+      .check_bar0_size_ok   (check_bar0_size_ok),
+      .check_reaches_peer   (check_reaches_peer),
+      .check_ring           (check_ring),
+      .check_window_hit     (check_window_hit),
+      .check_allow_posted   (check_allow_posted),
+      .check_allow_np       (check_allow_np),
+      .check_oneway_sender  (check_oneway_sender),
+      .check_oneway_receiver(check_oneway_receiver),
+      .check_secure_hit     (check_secure_hit),
+      .lock                 (lock),
+      .containment          (containment),
+      .dest_in_reset        (dest_in_reset),
+      .dest_bus_master_en   (dest_bus_master_en),
+      .rec_wr_valid         (rec_wr_valid),
+      .rec_wr_seq           (rec_wr_seq),
+      .rec_wr_kind          (rec_wr_kind),
+      .rec_wr_addr          (rec_wr_addr),
+      .rec_wr_length        (rec_wr_length),
+      .rec_wr_first_be      (rec_wr_first_be),
+      .rec_wr_last_be       (rec_wr_last_be),
+      .rec_wr_tc            (rec_wr_tc),
+      .rec_wr_attr          (rec_wr_attr),
+      .reg_wr_valid         (reg_wr_valid),
+      .reg_wr_offset        (reg_wr_offset),
+      .reg_wr_data          (reg_wr_data),
+      .reg_wr_be            (reg_wr_be),
+      .np_valid             (np_valid),
+      .np_action            (np_action),
+      .np_kind              (np_kind),
+      .np_requester_id      (np_requester_id),
+      .np_tag               (np_tag),
+      .np_tc                (np_tc),
+      .np_attr              (np_attr),
+      .np_length            (np_length),
+      .np_first_be          (np_first_be),
+      .np_last_be           (np_last_be),
+      .np_addr              (np_addr),
+      .np_data_credits      (np_data_credits),
+      .np_stamp             (np_stamp),
+      .np_window            (np_window),
+      .np_epoch             (np_epoch),
+      .ev_valid             (ev_valid),
+      .ev_err_type          (ev_err_type),
+      .ev_reason            (ev_reason),
+      .ev_posted            (ev_posted),
+      .ev_forwarded         (ev_forwarded),
+      .ev_header            (ev_header),
+      .ev_epoch             (ev_epoch)
+  );
 
 endmodule
