@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/ipn_ram_1r1w.v
+rtl/ipn_rx_records.v
 rtl/ipn_rx_parser.v
 rtl/ipn_rx_credit.v
 rtl/ipn_np_hold.v

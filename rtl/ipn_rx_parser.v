@@ -3,7 +3,8 @@
 // in the same cycle and check the TLP as its beats pass. Posted payload is realigned to
 // DW lane 0 of 64-byte rows and written one row per cycle, with one spare row register
 // for the end beats that complete two rows. Request and completion records wait in
-// small FIFOs so that a truncated TLP and a new single-beat TLP can end in one cycle.
+// small FIFOs (ipn_rx_records) so that a truncated TLP and a new single-beat TLP can end
+// in one cycle.
 
 `include "ipn_defs.vh"
 
@@ -90,8 +91,6 @@ module ipn_rx_parser (
   localparam reg [`IPN_LEN_W-1:0] OneDw = 1;
   localparam integer IndexWidth = 3;
   localparam integer IdWidth = 3;
-  localparam integer FifoDepth = 4;
-  localparam integer FifoPtrWidth = 2;
   localparam integer IndexLimit = 5;
   localparam integer IndexPad = `IPN_PQ_ROW_W - IndexWidth;
 
@@ -546,53 +545,37 @@ module ipn_rx_parser (
   wire cur_req_push = beat_end & ~cur_cpl;
   wire cur_cpl_push = beat_end & cur_cpl;
 
-  // Request record FIFO
-  reg [FifoDepth*RecWidth-1:0] req_fifo_reg;
-  reg [FifoPtrWidth-1:0] req_wr_ptr_reg;
-  reg [FifoPtrWidth-1:0] req_rd_ptr_reg;
-  reg [FifoPtrWidth:0] req_count_reg;
-  reg [RecWidth-1:0] req_head_reg;
-  wire [RecWidth-1:0] req_head = req_head_reg;
-  wire [FifoPtrWidth-1:0] req_second_ptr = req_wr_ptr_reg + {1'b0, old_req_push};
-  wire [FifoPtrWidth:0] req_pushes = {{FifoPtrWidth{1'b0}}, old_req_push} +
-      {{FifoPtrWidth{1'b0}}, cur_req_push};
+  // Record FIFOs
+  wire req_pop;
+  wire [RecWidth-1:0] req_head;
+  wire cpl_pop;
+  wire [CplRecWidth-1:0] cpl_head;
 
   // A posted record leaves only once its last row has been handed to the RAM
   wire req_rows_done = ~(spare_valid_reg & (spare_id_reg == req_head[RecId+:IdWidth]));
-  wire req_pop = (req_count_reg != 0) & req_rows_done & rst_n;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      req_wr_ptr_reg <= {FifoPtrWidth{1'b0}};
-      req_rd_ptr_reg <= {FifoPtrWidth{1'b0}};
-      req_count_reg  <= 0;
-    end else begin
-      req_wr_ptr_reg <= req_wr_ptr_reg + req_pushes[FifoPtrWidth-1:0];
-      req_rd_ptr_reg <= req_rd_ptr_reg + {{(FifoPtrWidth - 1) {1'b0}}, req_pop};
-      req_count_reg  <= req_count_reg + req_pushes - {{FifoPtrWidth{1'b0}}, req_pop};
-    end
-  end
+  ipn_rx_records #(
+      .REC_WIDTH    (RecWidth),
+      .CPL_REC_WIDTH(CplRecWidth)
+  ) u_records (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .old_req_push  (old_req_push),
+      .old_record    (old_record),
+      .cur_req_push  (cur_req_push),
+      .cur_record    (cur_record),
+      .req_rows_done (req_rows_done),
+      .req_pop       (req_pop),
+      .req_head      (req_head),
+      .old_cpl_push  (old_cpl_push),
+      .old_cpl_record(old_cpl_record),
+      .cur_cpl_push  (cur_cpl_push),
+      .cur_cpl_record(cur_cpl_record),
+      .cpl_pop       (cpl_pop),
+      .cpl_head      (cpl_head)
+  );
 
-  // Head register
-  // The head is kept in a register of its own, so the translator's decode starts from a
-  // flop rather than from the FIFO's read mux. A pop loads the entry behind the head, and a
-  // FIFO that empties takes the first record pushed in the same cycle.
-  wire [FifoPtrWidth-1:0] req_behind_ptr = req_rd_ptr_reg + 1'b1;
-  wire req_emptying = (req_count_reg == 0) || ((req_count_reg == 1) && req_pop);
-
-  always @(posedge clk) begin
-    if (req_emptying) begin
-      req_head_reg <= old_req_push ? old_record : cur_record;
-    end else if (req_pop) begin
-      req_head_reg <= req_fifo_reg[req_behind_ptr*RecWidth+:RecWidth];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (old_req_push) req_fifo_reg[req_wr_ptr_reg*RecWidth+:RecWidth] <= old_record;
-    if (cur_req_push) req_fifo_reg[req_second_ptr*RecWidth+:RecWidth] <= cur_record;
-  end
-
+  // Request record fields
   assign req_valid = req_pop;
   assign req_posted = req_head[RecPosted];
   assign req_kind = req_head[RecKind+:`IPN_KIND_W];
@@ -620,58 +603,18 @@ module ipn_rx_parser (
   assign req_attr = {req_header[18], req_header[13:12]};
   assign req_at = req_header[11:10];
 
-  // Completion record FIFO
-  reg [FifoDepth*CplRecWidth-1:0] cpl_fifo_reg;
-  reg [FifoPtrWidth-1:0] cpl_wr_ptr_reg;
-  reg [FifoPtrWidth-1:0] cpl_rd_ptr_reg;
-  reg [FifoPtrWidth:0] cpl_count_reg;
-  reg [CplRecWidth-1:0] cpl_head_reg;
-  wire [CplRecWidth-1:0] cpl_head = cpl_head_reg;
-  wire [FifoPtrWidth-1:0] cpl_second_ptr = cpl_wr_ptr_reg + {1'b0, old_cpl_push};
-  wire [FifoPtrWidth:0] cpl_pushes = {{FifoPtrWidth{1'b0}}, old_cpl_push} +
-      {{FifoPtrWidth{1'b0}}, cur_cpl_push};
-  wire cpl_pop = (cpl_count_reg != 0) & rst_n;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cpl_wr_ptr_reg <= {FifoPtrWidth{1'b0}};
-      cpl_rd_ptr_reg <= {FifoPtrWidth{1'b0}};
-      cpl_count_reg  <= 0;
-    end else begin
-      cpl_wr_ptr_reg <= cpl_wr_ptr_reg + cpl_pushes[FifoPtrWidth-1:0];
-      cpl_rd_ptr_reg <= cpl_rd_ptr_reg + {{(FifoPtrWidth - 1) {1'b0}}, cpl_pop};
-      cpl_count_reg  <= cpl_count_reg + cpl_pushes - {{FifoPtrWidth{1'b0}}, cpl_pop};
-    end
-  end
-
-  // Head register, as for the requests
-  wire [FifoPtrWidth-1:0] cpl_behind_ptr = cpl_rd_ptr_reg + 1'b1;
-  wire cpl_emptying = (cpl_count_reg == 0) || ((cpl_count_reg == 1) && cpl_pop);
-
-  always @(posedge clk) begin
-    if (cpl_emptying) begin
-      cpl_head_reg <= old_cpl_push ? old_cpl_record : cur_cpl_record;
-    end else if (cpl_pop) begin
-      cpl_head_reg <= cpl_fifo_reg[cpl_behind_ptr*CplRecWidth+:CplRecWidth];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (old_cpl_push) cpl_fifo_reg[cpl_wr_ptr_reg*CplRecWidth+:CplRecWidth] <= old_cpl_record;
-    if (cur_cpl_push) cpl_fifo_reg[cpl_second_ptr*CplRecWidth+:CplRecWidth] <= cur_cpl_record;
-  end
-
-  assign cpl_valid           = cpl_pop;
-  assign cpl_header          = {{(`IPN_HDR_W - 96) {1'b0}}, cpl_head[CplRecHeader+:96]};
-  assign cpl_poisoned        = cpl_head[CplRecPoisoned];
-  assign cpl_malformed       = cpl_head[CplRecMalformed];
-  assign cpl_stamp           = cpl_head[CplRecStamp+:`IPN_SEQ_W];
+  // Completion records
+  assign cpl_valid = cpl_pop;
+  assign cpl_header = {{(`IPN_HDR_W - 96) {1'b0}}, cpl_head[CplRecHeader+:96]};
+  assign cpl_poisoned = cpl_head[CplRecPoisoned];
+  assign cpl_malformed = cpl_head[CplRecMalformed];
+  assign cpl_stamp = cpl_head[CplRecStamp+:`IPN_SEQ_W];
 
   // Completion beats leave straight from the input register
-  assign cpl_beat_valid      = (beat_start & new_cpl) | (beat_cont & ctx_cpl_reg);
-  assign cpl_beat_sop        = in_sop_reg;
-  assign cpl_beat_eop        = in_eop_reg;
-  assign cpl_beat_data       = in_data_reg;
+  assign cpl_beat_valid = (beat_start & new_cpl) | (beat_cont & ctx_cpl_reg);
+  assign cpl_beat_sop = in_sop_reg;
+  assign cpl_beat_eop = in_eop_reg;
+  assign cpl_beat_data = in_data_reg;
   assign cpl_beat_byte_valid = in_bv_reg;
 
 endmodule

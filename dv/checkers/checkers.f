@@ -1,3 +1,4 @@
+dv/checkers/ipn_rx_records_checker.sv
 dv/checkers/ipn_rx_parser_checker.sv
 dv/checkers/ipn_rx_credit_checker.sv
 dv/checkers/ipn_xlate_checker.sv

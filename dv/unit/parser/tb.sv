@@ -789,7 +789,8 @@ module tb;
   endtask
 
   task automatic finish_test();
-    errors += pm_errors() + dut.u_checker.failures + credit.u_checker.failures;
+    errors += pm_errors() + dut.u_checker.failures + dut.u_records.u_checker.failures +
+        credit.u_checker.failures;
     $display("tb: %0d request records, %0d completion records, %0d completion beats checked",
              requests_checked, completions_checked, beats_checked);
     $display("tb: %0d payload rows compared, %0d malformed, %0d poisoned, %0d refusals (%0d to the one-way sender), %0d resets",
