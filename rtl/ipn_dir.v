@@ -164,6 +164,13 @@ module ipn_dir #(
 
   assign unused_head_seq = ^{head_seq};
 
+  // The queue reads its own head address, so it drives a wire here and the output is a
+  // plain copy. The top connects this output to an element of a port array, which
+  // elaboration flags for an output that is also read inside.
+  wire [`IPN_ADDR_W-1:0] head_addr;
+
+  assign egress_head_addr = head_addr;
+
   // ------------------------------------------------------------------
   // Posted queue
   ipn_posted_queue u_posted_queue (
@@ -192,7 +199,7 @@ module ipn_dir #(
       .rec_wr_attr         (ingress_rec_wr_attr),
       .head_valid          (egress_head_valid),
       .head_seq            (head_seq),
-      .head_addr           (egress_head_addr),
+      .head_addr           (head_addr),
       .head_length         (egress_head_length),
       .head_first_be       (egress_head_first_be),
       .head_last_be        (egress_head_last_be),

@@ -2,7 +2,9 @@
 // Two PCIe endpoint ports (host and secure) are joined at their transaction layer. Each
 // port (ipn_port) holds its ingress and egress units, each direction (ipn_dir) the queues
 // and the read path between the two ports. The control registers, the error unit, the
-// scratchpads and the audit log serve both.
+// scratchpads and the audit log serve both. Signals that come in pairs are arrays indexed
+// by port, and a direction takes the index of the port it leaves, so one generate loop
+// wires both sides.
 
 `include "ipn_defs.vh"
 
@@ -155,25 +157,168 @@ module ipn_top #(
     output wire                       irq
 );
 
-  // Resets
-  wire host_logic_rst_n;
-  wire secure_logic_rst_n;
+  localparam integer Ports = 2;
+  localparam integer Host = `IPN_SIDE_ID_HOST;
+  localparam integer Secure = `IPN_SIDE_ID_SECURE;
 
-  assign host_logic_rst_n   = rst_n & host_rst_n;
-  assign secure_logic_rst_n = rst_n & secure_rst_n;
+  // Directions are numbered by their ingress port
+  localparam integer H2s = Host;
+  localparam integer S2h = Secure;
+
+  // Resets
+  wire port_rst_n [0:Ports-1];
+  wire logic_rst_n[0:Ports-1];
+
+  assign port_rst_n[Host]   = host_rst_n;
+  assign port_rst_n[Secure] = secure_rst_n;
+
+  // Top-level ports as arrays by port
+
+  // RX stream
+  wire [   `IPN_DATA_W-1:0] s_rx_data      [0:Ports-1];
+  wire                      s_rx_valid     [0:Ports-1];
+  wire                      s_rx_ready     [0:Ports-1];
+  wire                      s_rx_sop       [0:Ports-1];
+  wire                      s_rx_eop       [0:Ports-1];
+  wire [     `IPN_BV_W-1:0] s_rx_byte_valid[0:Ports-1];
+  wire [`IPN_BAR_HIT_W-1:0] s_rx_bar_hit   [0:Ports-1];
+  wire                      s_rx_poison    [0:Ports-1];
+
+  assign s_rx_data[Host] = s_host_rx_data;
+  assign s_rx_data[Secure] = s_secure_rx_data;
+  assign s_rx_valid[Host] = s_host_rx_valid;
+  assign s_rx_valid[Secure] = s_secure_rx_valid;
+  assign s_host_rx_ready = s_rx_ready[Host];
+  assign s_secure_rx_ready = s_rx_ready[Secure];
+  assign s_rx_sop[Host] = s_host_rx_sop;
+  assign s_rx_sop[Secure] = s_secure_rx_sop;
+  assign s_rx_eop[Host] = s_host_rx_eop;
+  assign s_rx_eop[Secure] = s_secure_rx_eop;
+  assign s_rx_byte_valid[Host] = s_host_rx_byte_valid;
+  assign s_rx_byte_valid[Secure] = s_secure_rx_byte_valid;
+  assign s_rx_bar_hit[Host] = s_host_rx_bar_hit;
+  assign s_rx_bar_hit[Secure] = s_secure_rx_bar_hit;
+  assign s_rx_poison[Host] = s_host_rx_poison;
+  assign s_rx_poison[Secure] = s_secure_rx_poison;
+
+  // TX stream
+  wire [`IPN_DATA_W-1:0] m_tx_data[0:Ports-1];
+  wire m_tx_valid[0:Ports-1];
+  wire m_tx_ready[0:Ports-1];
+  wire m_tx_sop[0:Ports-1];
+  wire m_tx_eop[0:Ports-1];
+  wire [`IPN_BV_W-1:0] m_tx_byte_valid[0:Ports-1];
+  wire m_tx_poison[0:Ports-1];
+
+  assign m_host_tx_data = m_tx_data[Host];
+  assign m_secure_tx_data = m_tx_data[Secure];
+  assign m_host_tx_valid = m_tx_valid[Host];
+  assign m_secure_tx_valid = m_tx_valid[Secure];
+  assign m_tx_ready[Host] = m_host_tx_ready;
+  assign m_tx_ready[Secure] = m_secure_tx_ready;
+  assign m_host_tx_sop = m_tx_sop[Host];
+  assign m_secure_tx_sop = m_tx_sop[Secure];
+  assign m_host_tx_eop = m_tx_eop[Host];
+  assign m_secure_tx_eop = m_tx_eop[Secure];
+  assign m_host_tx_byte_valid = m_tx_byte_valid[Host];
+  assign m_secure_tx_byte_valid = m_tx_byte_valid[Secure];
+  assign m_host_tx_poison = m_tx_poison[Host];
+  assign m_secure_tx_poison = m_tx_poison[Secure];
+
+  // Partner credits
+  wire [  `IPN_HDR_CRED_W-1:0] partner_ph_limit  [0:Ports-1];
+  wire [ `IPN_DATA_CRED_W-1:0] partner_pd_limit  [0:Ports-1];
+  wire [  `IPN_HDR_CRED_W-1:0] partner_nph_limit [0:Ports-1];
+  wire [ `IPN_DATA_CRED_W-1:0] partner_npd_limit [0:Ports-1];
+  wire [  `IPN_HDR_CRED_W-1:0] partner_cplh_limit[0:Ports-1];
+  wire [ `IPN_DATA_CRED_W-1:0] partner_cpld_limit[0:Ports-1];
+  wire [`IPN_CRED_CLASSES-1:0] partner_infinite  [0:Ports-1];
+
+  assign partner_ph_limit[Host] = host_partner_ph_limit;
+  assign partner_ph_limit[Secure] = secure_partner_ph_limit;
+  assign partner_pd_limit[Host] = host_partner_pd_limit;
+  assign partner_pd_limit[Secure] = secure_partner_pd_limit;
+  assign partner_nph_limit[Host] = host_partner_nph_limit;
+  assign partner_nph_limit[Secure] = secure_partner_nph_limit;
+  assign partner_npd_limit[Host] = host_partner_npd_limit;
+  assign partner_npd_limit[Secure] = secure_partner_npd_limit;
+  assign partner_cplh_limit[Host] = host_partner_cplh_limit;
+  assign partner_cplh_limit[Secure] = secure_partner_cplh_limit;
+  assign partner_cpld_limit[Host] = host_partner_cpld_limit;
+  assign partner_cpld_limit[Secure] = secure_partner_cpld_limit;
+  assign partner_infinite[Host] = host_partner_infinite;
+  assign partner_infinite[Secure] = secure_partner_infinite;
+
+  // Receive releases and initial credits
+  wire [`IPN_REL_HDR_W-1:0] rx_release_ph[0:Ports-1];
+  wire [`IPN_REL_DATA_W-1:0] rx_release_pd[0:Ports-1];
+  wire [`IPN_REL_HDR_W-1:0] rx_release_nph[0:Ports-1];
+  wire [`IPN_REL_DATA_W-1:0] rx_release_npd[0:Ports-1];
+  wire [`IPN_HDR_CRED_W-1:0] rx_init_ph[0:Ports-1];
+  wire [`IPN_DATA_CRED_W-1:0] rx_init_pd[0:Ports-1];
+  wire [`IPN_HDR_CRED_W-1:0] rx_init_nph[0:Ports-1];
+  wire [`IPN_DATA_CRED_W-1:0] rx_init_npd[0:Ports-1];
+  wire [`IPN_HDR_CRED_W-1:0] rx_init_cplh[0:Ports-1];
+  wire [`IPN_DATA_CRED_W-1:0] rx_init_cpld[0:Ports-1];
+
+  assign host_rx_release_ph = rx_release_ph[Host];
+  assign secure_rx_release_ph = rx_release_ph[Secure];
+  assign host_rx_release_pd = rx_release_pd[Host];
+  assign secure_rx_release_pd = rx_release_pd[Secure];
+  assign host_rx_release_nph = rx_release_nph[Host];
+  assign secure_rx_release_nph = rx_release_nph[Secure];
+  assign host_rx_release_npd = rx_release_npd[Host];
+  assign secure_rx_release_npd = rx_release_npd[Secure];
+  assign host_rx_init_ph = rx_init_ph[Host];
+  assign secure_rx_init_ph = rx_init_ph[Secure];
+  assign host_rx_init_pd = rx_init_pd[Host];
+  assign secure_rx_init_pd = rx_init_pd[Secure];
+  assign host_rx_init_nph = rx_init_nph[Host];
+  assign secure_rx_init_nph = rx_init_nph[Secure];
+  assign host_rx_init_npd = rx_init_npd[Host];
+  assign secure_rx_init_npd = rx_init_npd[Secure];
+  assign host_rx_init_cplh = rx_init_cplh[Host];
+  assign secure_rx_init_cplh = rx_init_cplh[Secure];
+  assign host_rx_init_cpld = rx_init_cpld[Host];
+  assign secure_rx_init_cpld = rx_init_cpld[Secure];
+
+  // Config shadow
+  wire [   `IPN_BUS_W-1:0] cfg_bus [0:Ports-1];
+  wire [`IPN_DEVICE_W-1:0] cfg_device [0:Ports-1];
+  wire [  `IPN_ADDR_W-1:0] cfg_bar2_base [0:Ports-1];
+  wire [  `IPN_ADDR_W-1:0] cfg_bar4_base [0:Ports-1];
+  wire [   `IPN_MPS_W-1:0] cfg_mps [0:Ports-1];
+  wire [   `IPN_MPS_W-1:0] cfg_mrrs [0:Ports-1];
+  wire cfg_bus_master_en [0:Ports-1];
+  wire cfg_msix_en [0:Ports-1];
+  wire cfg_msix_mask [0:Ports-1];
+
+  assign cfg_bus[Host] = host_cfg_bus;
+  assign cfg_bus[Secure] = secure_cfg_bus;
+  assign cfg_device[Host] = host_cfg_device;
+  assign cfg_device[Secure] = secure_cfg_device;
+  assign cfg_bar2_base[Host] = host_cfg_bar2_base;
+  assign cfg_bar2_base[Secure] = secure_cfg_bar2_base;
+  assign cfg_bar4_base[Host] = host_cfg_bar4_base;
+  assign cfg_bar4_base[Secure] = secure_cfg_bar4_base;
+  assign cfg_mps[Host] = host_cfg_mps;
+  assign cfg_mps[Secure] = secure_cfg_mps;
+  assign cfg_mrrs[Host] = host_cfg_mrrs;
+  assign cfg_mrrs[Secure] = secure_cfg_mrrs;
+  assign cfg_bus_master_en[Host] = host_cfg_bus_master_en;
+  assign cfg_bus_master_en[Secure] = secure_cfg_bus_master_en;
+  assign cfg_msix_en[Host] = host_cfg_msix_en;
+  assign cfg_msix_en[Secure] = secure_cfg_msix_en;
+  assign cfg_msix_mask[Host] = host_cfg_msix_mask;
+  assign cfg_msix_mask[Secure] = secure_cfg_msix_mask;
 
   // Live configuration
   wire                                        live_epoch;
-  wire [                                 1:0] host_dwin_enable;
-  wire [                                 1:0] host_dwin_allow_posted;
-  wire [                                 1:0] host_dwin_allow_np;
-  wire [               2*`IPN_WIN_SIZE_W-1:0] host_dwin_size;
-  wire [                   2*`IPN_ADDR_W-1:0] host_dwin_target;
-  wire [                                 1:0] secure_dwin_enable;
-  wire [                                 1:0] secure_dwin_allow_posted;
-  wire [                                 1:0] secure_dwin_allow_np;
-  wire [               2*`IPN_WIN_SIZE_W-1:0] secure_dwin_size;
-  wire [                   2*`IPN_ADDR_W-1:0] secure_dwin_target;
+  wire [                                 1:0] dwin_enable          [0:Ports-1];
+  wire [                                 1:0] dwin_allow_posted    [0:Ports-1];
+  wire [                                 1:0] dwin_allow_np        [0:Ports-1];
+  wire [               2*`IPN_WIN_SIZE_W-1:0] dwin_size            [0:Ports-1];
+  wire [                   2*`IPN_ADDR_W-1:0] dwin_target          [0:Ports-1];
   wire [                                 1:0] oneway_enable;
   wire [                                 1:0] oneway_dir;
   wire [            2*`IPN_SECURE_RANGES-1:0] secure_range_enable;
@@ -199,8 +344,7 @@ module ipn_top #(
   wire [                  `IPN_CNT_COUNT-1:0] host_counter_clear;
   wire [                  `IPN_CNT_COUNT-1:0] secure_counter_clear;
   wire [                                 7:0] irq_events;
-  wire [                                31:0] host_drop_count;
-  wire [                                31:0] secure_drop_count;
+  wire [                                31:0] drop_count           [0:Ports-1];
 
   // Audit log and scratchpads
   wire                                        log_pop;
@@ -232,247 +376,126 @@ module ipn_top #(
   wire [                                 3:0] rec_lost_count;
   wire [             `IPN_SCRATCHPADS*32-1:0] scratch_rd_data;
 
-  // Port H toward the error unit and scratchpads
-  wire                                        host_ev_valid;
-  wire [                 `IPN_ERR_TYPE_W-1:0] host_ev_err_type;
-  wire [                   `IPN_REASON_W-1:0] host_ev_reason;
-  wire                                        host_ev_posted;
-  wire                                        host_ev_forwarded;
-  wire [                      `IPN_HDR_W-1:0] host_ev_header;
-  wire                                        host_ev_epoch;
-  wire                                        host_bme_discard;
-  wire                                        host_cpl_valid;
-  wire [                      `IPN_HDR_W-1:0] host_cpl_header;
-  wire                                        host_cpl_poisoned;
-  wire                                        host_cpl_malformed;
-  wire [                      `IPN_SEQ_W-1:0] host_cpl_stamp;
-  wire                                        host_cpl_beat_valid;
-  wire                                        host_cpl_beat_sop;
-  wire                                        host_cpl_beat_eop;
-  wire [                     `IPN_DATA_W-1:0] host_cpl_beat_data;
-  wire [                       `IPN_BV_W-1:0] host_cpl_beat_byte_valid;
-  wire                                        host_scratch_wr_valid;
-  wire [        $clog2(`IPN_SCRATCHPADS)-1:0] host_scratch_wr_index;
-  wire [                                63:0] host_scratch_wr_data;
-  wire [                                 7:0] host_scratch_wr_be;
+  // Ports toward the error unit and scratchpads
+  wire                                        ev_valid             [0:Ports-1];
+  wire [                 `IPN_ERR_TYPE_W-1:0] ev_err_type          [0:Ports-1];
+  wire [                   `IPN_REASON_W-1:0] ev_reason            [0:Ports-1];
+  wire                                        ev_posted            [0:Ports-1];
+  wire                                        ev_forwarded         [0:Ports-1];
+  wire [                      `IPN_HDR_W-1:0] ev_header            [0:Ports-1];
+  wire                                        ev_epoch             [0:Ports-1];
+  wire                                        bme_discard          [0:Ports-1];
+  wire                                        cpl_valid            [0:Ports-1];
+  wire [                      `IPN_HDR_W-1:0] cpl_header           [0:Ports-1];
+  wire                                        cpl_poisoned         [0:Ports-1];
+  wire                                        cpl_malformed        [0:Ports-1];
+  wire [                      `IPN_SEQ_W-1:0] cpl_stamp            [0:Ports-1];
+  wire                                        cpl_beat_valid       [0:Ports-1];
+  wire                                        cpl_beat_sop         [0:Ports-1];
+  wire                                        cpl_beat_eop         [0:Ports-1];
+  wire [                     `IPN_DATA_W-1:0] cpl_beat_data        [0:Ports-1];
+  wire [                       `IPN_BV_W-1:0] cpl_beat_byte_valid  [0:Ports-1];
+  wire                                        scratch_wr_valid     [0:Ports-1];
+  wire [        $clog2(`IPN_SCRATCHPADS)-1:0] scratch_wr_index     [0:Ports-1];
+  wire [                                63:0] scratch_wr_data      [0:Ports-1];
+  wire [                                 7:0] scratch_wr_be        [0:Ports-1];
 
-  // Port S toward the error unit and scratchpads
-  wire                                        secure_ev_valid;
-  wire [                 `IPN_ERR_TYPE_W-1:0] secure_ev_err_type;
-  wire [                   `IPN_REASON_W-1:0] secure_ev_reason;
-  wire                                        secure_ev_posted;
-  wire                                        secure_ev_forwarded;
-  wire [                      `IPN_HDR_W-1:0] secure_ev_header;
-  wire                                        secure_ev_epoch;
-  wire                                        secure_bme_discard;
-  wire                                        secure_cpl_valid;
-  wire [                      `IPN_HDR_W-1:0] secure_cpl_header;
-  wire                                        secure_cpl_poisoned;
-  wire                                        secure_cpl_malformed;
-  wire [                      `IPN_SEQ_W-1:0] secure_cpl_stamp;
-  wire                                        secure_cpl_beat_valid;
-  wire                                        secure_cpl_beat_sop;
-  wire                                        secure_cpl_beat_eop;
-  wire [                     `IPN_DATA_W-1:0] secure_cpl_beat_data;
-  wire [                       `IPN_BV_W-1:0] secure_cpl_beat_byte_valid;
-  wire                                        secure_scratch_wr_valid;
-  wire [        $clog2(`IPN_SCRATCHPADS)-1:0] secure_scratch_wr_index;
-  wire [                                63:0] secure_scratch_wr_data;
-  wire [                                 7:0] secure_scratch_wr_be;
-
-  // Direction H2S
-  wire [                      `IPN_SEQ_W-1:0] h2s_arrival_count;
-  wire [                      `IPN_SEQ_W-1:0] h2s_retire_count;
-  wire                                        h2s_discard_valid;
-  wire [                                 6:0] h2s_discard_count;
-  wire                                        h2s_discard_cause_egress;
-  wire                                        h2s_ev_cpl_valid;
-  wire [                 `IPN_ERR_TYPE_W-1:0] h2s_ev_cpl_err_type;
-  wire [                   `IPN_REASON_W-1:0] h2s_ev_cpl_reason;
-  wire [                      `IPN_HDR_W-1:0] h2s_ev_cpl_header;
-  wire                                        h2s_ev_cpl_epoch;
-  wire                                        h2s_ev_timeout_valid;
-  wire [                      `IPN_HDR_W-1:0] h2s_ev_timeout_header;
-  wire                                        h2s_ev_timeout_epoch;
-  wire                                        h2s_ev_abort_valid;
-  wire [                      `IPN_HDR_W-1:0] h2s_ev_abort_header;
-  wire                                        h2s_ev_abort_epoch;
-  wire [                    `IPN_WINDOWS-1:0] h2s_win_busy;
-  wire                                        h2s_empty;
-  wire                                        h2s_alloc_valid;
-  wire [                 `IPN_MAX_ROWS_W-1:0] h2s_alloc_rows;
-  wire [            `IPN_TLP_DATA_CRED_W-1:0] h2s_alloc_data_credits;
-  wire                                        h2s_alloc_ok;
-  wire [                      `IPN_SEQ_W-1:0] h2s_alloc_seq;
-  wire [                   `IPN_PQ_ROW_W-1:0] h2s_alloc_row;
-  wire                                        h2s_pay_wr_valid;
-  wire [                   `IPN_PQ_ROW_W-1:0] h2s_pay_wr_row;
-  wire [                     `IPN_DATA_W-1:0] h2s_pay_wr_data;
-  wire                                        h2s_rec_wr_valid;
-  wire [                      `IPN_SEQ_W-1:0] h2s_rec_wr_seq;
-  wire [                `IPN_PREC_KIND_W-1:0] h2s_rec_wr_kind;
-  wire [                     `IPN_ADDR_W-1:0] h2s_rec_wr_addr;
-  wire [                      `IPN_LEN_W-1:0] h2s_rec_wr_length;
-  wire [                       `IPN_BE_W-1:0] h2s_rec_wr_first_be;
-  wire [                       `IPN_BE_W-1:0] h2s_rec_wr_last_be;
-  wire [                       `IPN_TC_W-1:0] h2s_rec_wr_tc;
-  wire [                     `IPN_ATTR_W-1:0] h2s_rec_wr_attr;
-  wire                                        h2s_release_valid;
-  wire [                  `IPN_REL_HDR_W-1:0] h2s_release_ph;
-  wire [                 `IPN_REL_DATA_W-1:0] h2s_release_pd;
-  wire                                        h2s_np_push_valid;
-  wire [                     `IPN_ADDR_W-1:0] h2s_np_push_addr;
-  wire [                      `IPN_LEN_W-1:0] h2s_np_push_length;
-  wire [                       `IPN_BE_W-1:0] h2s_np_push_first_be;
-  wire [                       `IPN_BE_W-1:0] h2s_np_push_last_be;
-  wire [                      `IPN_RID_W-1:0] h2s_np_push_requester_id;
-  wire [                      `IPN_TAG_W-1:0] h2s_np_push_tag;
-  wire [                       `IPN_TC_W-1:0] h2s_np_push_tc;
-  wire [                     `IPN_ATTR_W-1:0] h2s_np_push_attr;
-  wire [                      `IPN_SEQ_W-1:0] h2s_np_push_stamp;
-  wire                                        h2s_np_push_window;
-  wire                                        h2s_np_push_epoch;
-  wire                                        h2s_np_release_valid;
-  wire                                        h2s_rcpl_valid;
-  wire                                        h2s_rcpl_ready;
-  wire [               `IPN_CPL_STATUS_W-1:0] h2s_rcpl_status;
-  wire [                     `IPN_BCNT_W-1:0] h2s_rcpl_byte_count;
-  wire [                    `IPN_LADDR_W-1:0] h2s_rcpl_lower_addr;
-  wire [                      `IPN_RID_W-1:0] h2s_rcpl_requester_id;
-  wire [                      `IPN_TAG_W-1:0] h2s_rcpl_tag;
-  wire [                       `IPN_TC_W-1:0] h2s_rcpl_tc;
-  wire [                     `IPN_ATTR_W-1:0] h2s_rcpl_attr;
-  wire [                 `IPN_RCPL_LEN_W-1:0] h2s_rcpl_length;
-  wire [                 `IPN_CBUF_ROW_W-1:0] h2s_rcpl_row;
-  wire [                  `IPN_DW_LANE_W-1:0] h2s_rcpl_dw;
-  wire                                        h2s_rcpl_poison;
-  wire [           `IPN_RCPL_DATA_CRED_W-1:0] h2s_rcpl_data_credits;
-  wire                                        h2s_rcpl_sent;
-  wire                                        h2s_cbuf_rd_en;
-  wire [                 `IPN_CBUF_ROW_W-1:0] h2s_cbuf_rd_row;
-  wire [                     `IPN_DATA_W-1:0] h2s_cbuf_rd_data;
-  wire                                        h2s_head_valid;
-  wire [                     `IPN_ADDR_W-1:0] h2s_head_addr;
-  wire [                      `IPN_LEN_W-1:0] h2s_head_length;
-  wire [                       `IPN_BE_W-1:0] h2s_head_first_be;
-  wire [                       `IPN_BE_W-1:0] h2s_head_last_be;
-  wire [                       `IPN_TC_W-1:0] h2s_head_tc;
-  wire [                     `IPN_ATTR_W-1:0] h2s_head_attr;
-  wire [                   `IPN_PQ_ROW_W-1:0] h2s_head_row;
-  wire                                        h2s_head_retire;
-  wire                                        h2s_head_discard;
-  wire                                        h2s_flush;
-  wire                                        h2s_pay_rd_en;
-  wire [                   `IPN_PQ_ROW_W-1:0] h2s_pay_rd_row;
-  wire [                     `IPN_DATA_W-1:0] h2s_pay_rd_data;
-  wire                                        h2s_doorbell_valid;
-  wire [                  `IPN_DOORBELLS-1:0] h2s_doorbell_bits;
-  wire                                        h2s_piece_valid;
-  wire                                        h2s_piece_ready;
-  wire [                     `IPN_ADDR_W-1:0] h2s_piece_addr;
-  wire [                      `IPN_LEN_W-1:0] h2s_piece_length;
-  wire [                       `IPN_BE_W-1:0] h2s_piece_first_be;
-  wire [                       `IPN_BE_W-1:0] h2s_piece_last_be;
-  wire [                      `IPN_TAG_W-1:0] h2s_piece_tag;
-  wire [                       `IPN_TC_W-1:0] h2s_piece_tc;
-  wire [                     `IPN_ATTR_W-1:0] h2s_piece_attr;
-
-  // Direction S2H
-  wire [                      `IPN_SEQ_W-1:0] s2h_arrival_count;
-  wire [                      `IPN_SEQ_W-1:0] s2h_retire_count;
-  wire                                        s2h_discard_valid;
-  wire [                                 6:0] s2h_discard_count;
-  wire                                        s2h_discard_cause_egress;
-  wire                                        s2h_ev_cpl_valid;
-  wire [                 `IPN_ERR_TYPE_W-1:0] s2h_ev_cpl_err_type;
-  wire [                   `IPN_REASON_W-1:0] s2h_ev_cpl_reason;
-  wire [                      `IPN_HDR_W-1:0] s2h_ev_cpl_header;
-  wire                                        s2h_ev_cpl_epoch;
-  wire                                        s2h_ev_timeout_valid;
-  wire [                      `IPN_HDR_W-1:0] s2h_ev_timeout_header;
-  wire                                        s2h_ev_timeout_epoch;
-  wire                                        s2h_ev_abort_valid;
-  wire [                      `IPN_HDR_W-1:0] s2h_ev_abort_header;
-  wire                                        s2h_ev_abort_epoch;
-  wire [                    `IPN_WINDOWS-1:0] s2h_win_busy;
-  wire                                        s2h_empty;
-  wire                                        s2h_alloc_valid;
-  wire [                 `IPN_MAX_ROWS_W-1:0] s2h_alloc_rows;
-  wire [            `IPN_TLP_DATA_CRED_W-1:0] s2h_alloc_data_credits;
-  wire                                        s2h_alloc_ok;
-  wire [                      `IPN_SEQ_W-1:0] s2h_alloc_seq;
-  wire [                   `IPN_PQ_ROW_W-1:0] s2h_alloc_row;
-  wire                                        s2h_pay_wr_valid;
-  wire [                   `IPN_PQ_ROW_W-1:0] s2h_pay_wr_row;
-  wire [                     `IPN_DATA_W-1:0] s2h_pay_wr_data;
-  wire                                        s2h_rec_wr_valid;
-  wire [                      `IPN_SEQ_W-1:0] s2h_rec_wr_seq;
-  wire [                `IPN_PREC_KIND_W-1:0] s2h_rec_wr_kind;
-  wire [                     `IPN_ADDR_W-1:0] s2h_rec_wr_addr;
-  wire [                      `IPN_LEN_W-1:0] s2h_rec_wr_length;
-  wire [                       `IPN_BE_W-1:0] s2h_rec_wr_first_be;
-  wire [                       `IPN_BE_W-1:0] s2h_rec_wr_last_be;
-  wire [                       `IPN_TC_W-1:0] s2h_rec_wr_tc;
-  wire [                     `IPN_ATTR_W-1:0] s2h_rec_wr_attr;
-  wire                                        s2h_release_valid;
-  wire [                  `IPN_REL_HDR_W-1:0] s2h_release_ph;
-  wire [                 `IPN_REL_DATA_W-1:0] s2h_release_pd;
-  wire                                        s2h_np_push_valid;
-  wire [                     `IPN_ADDR_W-1:0] s2h_np_push_addr;
-  wire [                      `IPN_LEN_W-1:0] s2h_np_push_length;
-  wire [                       `IPN_BE_W-1:0] s2h_np_push_first_be;
-  wire [                       `IPN_BE_W-1:0] s2h_np_push_last_be;
-  wire [                      `IPN_RID_W-1:0] s2h_np_push_requester_id;
-  wire [                      `IPN_TAG_W-1:0] s2h_np_push_tag;
-  wire [                       `IPN_TC_W-1:0] s2h_np_push_tc;
-  wire [                     `IPN_ATTR_W-1:0] s2h_np_push_attr;
-  wire [                      `IPN_SEQ_W-1:0] s2h_np_push_stamp;
-  wire                                        s2h_np_push_window;
-  wire                                        s2h_np_push_epoch;
-  wire                                        s2h_np_release_valid;
-  wire                                        s2h_rcpl_valid;
-  wire                                        s2h_rcpl_ready;
-  wire [               `IPN_CPL_STATUS_W-1:0] s2h_rcpl_status;
-  wire [                     `IPN_BCNT_W-1:0] s2h_rcpl_byte_count;
-  wire [                    `IPN_LADDR_W-1:0] s2h_rcpl_lower_addr;
-  wire [                      `IPN_RID_W-1:0] s2h_rcpl_requester_id;
-  wire [                      `IPN_TAG_W-1:0] s2h_rcpl_tag;
-  wire [                       `IPN_TC_W-1:0] s2h_rcpl_tc;
-  wire [                     `IPN_ATTR_W-1:0] s2h_rcpl_attr;
-  wire [                 `IPN_RCPL_LEN_W-1:0] s2h_rcpl_length;
-  wire [                 `IPN_CBUF_ROW_W-1:0] s2h_rcpl_row;
-  wire [                  `IPN_DW_LANE_W-1:0] s2h_rcpl_dw;
-  wire                                        s2h_rcpl_poison;
-  wire [           `IPN_RCPL_DATA_CRED_W-1:0] s2h_rcpl_data_credits;
-  wire                                        s2h_rcpl_sent;
-  wire                                        s2h_cbuf_rd_en;
-  wire [                 `IPN_CBUF_ROW_W-1:0] s2h_cbuf_rd_row;
-  wire [                     `IPN_DATA_W-1:0] s2h_cbuf_rd_data;
-  wire                                        s2h_head_valid;
-  wire [                     `IPN_ADDR_W-1:0] s2h_head_addr;
-  wire [                      `IPN_LEN_W-1:0] s2h_head_length;
-  wire [                       `IPN_BE_W-1:0] s2h_head_first_be;
-  wire [                       `IPN_BE_W-1:0] s2h_head_last_be;
-  wire [                       `IPN_TC_W-1:0] s2h_head_tc;
-  wire [                     `IPN_ATTR_W-1:0] s2h_head_attr;
-  wire [                   `IPN_PQ_ROW_W-1:0] s2h_head_row;
-  wire                                        s2h_head_retire;
-  wire                                        s2h_head_discard;
-  wire                                        s2h_flush;
-  wire                                        s2h_pay_rd_en;
-  wire [                   `IPN_PQ_ROW_W-1:0] s2h_pay_rd_row;
-  wire [                     `IPN_DATA_W-1:0] s2h_pay_rd_data;
-  wire                                        s2h_doorbell_valid;
-  wire [                  `IPN_DOORBELLS-1:0] s2h_doorbell_bits;
-  wire                                        s2h_piece_valid;
-  wire                                        s2h_piece_ready;
-  wire [                     `IPN_ADDR_W-1:0] s2h_piece_addr;
-  wire [                      `IPN_LEN_W-1:0] s2h_piece_length;
-  wire [                       `IPN_BE_W-1:0] s2h_piece_first_be;
-  wire [                       `IPN_BE_W-1:0] s2h_piece_last_be;
-  wire [                      `IPN_TAG_W-1:0] s2h_piece_tag;
-  wire [                       `IPN_TC_W-1:0] s2h_piece_tc;
-  wire [                     `IPN_ATTR_W-1:0] s2h_piece_attr;
+  // Directions, indexed by their ingress port
+  wire [                      `IPN_SEQ_W-1:0] arrival_count        [0:Ports-1];
+  wire [                      `IPN_SEQ_W-1:0] retire_count         [0:Ports-1];
+  wire                                        discard_valid        [0:Ports-1];
+  wire [                                 6:0] discard_count        [0:Ports-1];
+  wire                                        discard_cause_egress [0:Ports-1];
+  wire                                        ev_cpl_valid         [0:Ports-1];
+  wire [                 `IPN_ERR_TYPE_W-1:0] ev_cpl_err_type      [0:Ports-1];
+  wire [                   `IPN_REASON_W-1:0] ev_cpl_reason        [0:Ports-1];
+  wire [                      `IPN_HDR_W-1:0] ev_cpl_header        [0:Ports-1];
+  wire                                        ev_cpl_epoch         [0:Ports-1];
+  wire                                        ev_timeout_valid     [0:Ports-1];
+  wire [                      `IPN_HDR_W-1:0] ev_timeout_header    [0:Ports-1];
+  wire                                        ev_timeout_epoch     [0:Ports-1];
+  wire                                        ev_abort_valid       [0:Ports-1];
+  wire [                      `IPN_HDR_W-1:0] ev_abort_header      [0:Ports-1];
+  wire                                        ev_abort_epoch       [0:Ports-1];
+  wire [                    `IPN_WINDOWS-1:0] win_busy             [0:Ports-1];
+  wire                                        reads_empty          [0:Ports-1];
+  wire                                        alloc_valid          [0:Ports-1];
+  wire [                 `IPN_MAX_ROWS_W-1:0] alloc_rows           [0:Ports-1];
+  wire [            `IPN_TLP_DATA_CRED_W-1:0] alloc_data_credits   [0:Ports-1];
+  wire                                        alloc_ok             [0:Ports-1];
+  wire [                      `IPN_SEQ_W-1:0] alloc_seq            [0:Ports-1];
+  wire [                   `IPN_PQ_ROW_W-1:0] alloc_row            [0:Ports-1];
+  wire                                        pay_wr_valid         [0:Ports-1];
+  wire [                   `IPN_PQ_ROW_W-1:0] pay_wr_row           [0:Ports-1];
+  wire [                     `IPN_DATA_W-1:0] pay_wr_data          [0:Ports-1];
+  wire                                        rec_wr_valid         [0:Ports-1];
+  wire [                      `IPN_SEQ_W-1:0] rec_wr_seq           [0:Ports-1];
+  wire [                `IPN_PREC_KIND_W-1:0] rec_wr_kind          [0:Ports-1];
+  wire [                     `IPN_ADDR_W-1:0] rec_wr_addr          [0:Ports-1];
+  wire [                      `IPN_LEN_W-1:0] rec_wr_length        [0:Ports-1];
+  wire [                       `IPN_BE_W-1:0] rec_wr_first_be      [0:Ports-1];
+  wire [                       `IPN_BE_W-1:0] rec_wr_last_be       [0:Ports-1];
+  wire [                       `IPN_TC_W-1:0] rec_wr_tc            [0:Ports-1];
+  wire [                     `IPN_ATTR_W-1:0] rec_wr_attr          [0:Ports-1];
+  wire                                        release_valid        [0:Ports-1];
+  wire [                  `IPN_REL_HDR_W-1:0] release_ph           [0:Ports-1];
+  wire [                 `IPN_REL_DATA_W-1:0] release_pd           [0:Ports-1];
+  wire                                        np_push_valid        [0:Ports-1];
+  wire [                     `IPN_ADDR_W-1:0] np_push_addr         [0:Ports-1];
+  wire [                      `IPN_LEN_W-1:0] np_push_length       [0:Ports-1];
+  wire [                       `IPN_BE_W-1:0] np_push_first_be     [0:Ports-1];
+  wire [                       `IPN_BE_W-1:0] np_push_last_be      [0:Ports-1];
+  wire [                      `IPN_RID_W-1:0] np_push_requester_id [0:Ports-1];
+  wire [                      `IPN_TAG_W-1:0] np_push_tag          [0:Ports-1];
+  wire [                       `IPN_TC_W-1:0] np_push_tc           [0:Ports-1];
+  wire [                     `IPN_ATTR_W-1:0] np_push_attr         [0:Ports-1];
+  wire [                      `IPN_SEQ_W-1:0] np_push_stamp        [0:Ports-1];
+  wire                                        np_push_window       [0:Ports-1];
+  wire                                        np_push_epoch        [0:Ports-1];
+  wire                                        np_release_valid     [0:Ports-1];
+  wire                                        rcpl_valid           [0:Ports-1];
+  wire                                        rcpl_ready           [0:Ports-1];
+  wire [               `IPN_CPL_STATUS_W-1:0] rcpl_status          [0:Ports-1];
+  wire [                     `IPN_BCNT_W-1:0] rcpl_byte_count      [0:Ports-1];
+  wire [                    `IPN_LADDR_W-1:0] rcpl_lower_addr      [0:Ports-1];
+  wire [                      `IPN_RID_W-1:0] rcpl_requester_id    [0:Ports-1];
+  wire [                      `IPN_TAG_W-1:0] rcpl_tag             [0:Ports-1];
+  wire [                       `IPN_TC_W-1:0] rcpl_tc              [0:Ports-1];
+  wire [                     `IPN_ATTR_W-1:0] rcpl_attr            [0:Ports-1];
+  wire [                 `IPN_RCPL_LEN_W-1:0] rcpl_length          [0:Ports-1];
+  wire [                 `IPN_CBUF_ROW_W-1:0] rcpl_row             [0:Ports-1];
+  wire [                  `IPN_DW_LANE_W-1:0] rcpl_dw              [0:Ports-1];
+  wire                                        rcpl_poison          [0:Ports-1];
+  wire [           `IPN_RCPL_DATA_CRED_W-1:0] rcpl_data_credits    [0:Ports-1];
+  wire                                        rcpl_sent            [0:Ports-1];
+  wire                                        cbuf_rd_en           [0:Ports-1];
+  wire [                 `IPN_CBUF_ROW_W-1:0] cbuf_rd_row          [0:Ports-1];
+  wire [                     `IPN_DATA_W-1:0] cbuf_rd_data         [0:Ports-1];
+  wire                                        head_valid           [0:Ports-1];
+  wire [                     `IPN_ADDR_W-1:0] head_addr            [0:Ports-1];
+  wire [                      `IPN_LEN_W-1:0] head_length          [0:Ports-1];
+  wire [                       `IPN_BE_W-1:0] head_first_be        [0:Ports-1];
+  wire [                       `IPN_BE_W-1:0] head_last_be         [0:Ports-1];
+  wire [                       `IPN_TC_W-1:0] head_tc              [0:Ports-1];
+  wire [                     `IPN_ATTR_W-1:0] head_attr            [0:Ports-1];
+  wire [                   `IPN_PQ_ROW_W-1:0] head_row             [0:Ports-1];
+  wire                                        head_retire          [0:Ports-1];
+  wire                                        head_discard         [0:Ports-1];
+  wire                                        flush                [0:Ports-1];
+  wire                                        pay_rd_en            [0:Ports-1];
+  wire [                   `IPN_PQ_ROW_W-1:0] pay_rd_row           [0:Ports-1];
+  wire [                     `IPN_DATA_W-1:0] pay_rd_data          [0:Ports-1];
+  wire                                        doorbell_valid       [0:Ports-1];
+  wire [                  `IPN_DOORBELLS-1:0] doorbell_bits        [0:Ports-1];
+  wire                                        piece_valid          [0:Ports-1];
+  wire                                        piece_ready          [0:Ports-1];
+  wire [                     `IPN_ADDR_W-1:0] piece_addr           [0:Ports-1];
+  wire [                      `IPN_LEN_W-1:0] piece_length         [0:Ports-1];
+  wire [                       `IPN_BE_W-1:0] piece_first_be       [0:Ports-1];
+  wire [                       `IPN_BE_W-1:0] piece_last_be        [0:Ports-1];
+  wire [                      `IPN_TAG_W-1:0] piece_tag            [0:Ports-1];
+  wire [                       `IPN_TC_W-1:0] piece_tc             [0:Ports-1];
+  wire [                     `IPN_ATTR_W-1:0] piece_attr           [0:Ports-1];
 
   // BAR0 hits come from the controllers, so the BAR0 bases are not needed
   wire                                        unused_later;
@@ -480,667 +503,347 @@ module ipn_top #(
   assign unused_later = ^{host_cfg_bar0_base, secure_cfg_bar0_base, tick_div};
 
   // One-way entry and exit
-  wire                         host_posted_filter;
-  wire                         secure_posted_filter;
+  wire                         posted_filter    [0:Ports-1];
   wire                         pacer_stop;
-  wire                         host_exit_ready;
-  wire                         secure_exit_ready;
-  wire                         h2s_send_empty;
-  wire                         s2h_send_empty;
-  wire                         host_posted_idle;
-  wire                         secure_posted_idle;
+  wire                         exit_ready       [0:Ports-1];
+  wire                         send_empty       [0:Ports-1];
+  wire                         posted_idle      [0:Ports-1];
 
   // Commit hold and the lookup-table windows
-  wire [     `IPN_WINDOWS-1:0] host_hold;
-  wire [     `IPN_WINDOWS-1:0] secure_hold;
-  wire [                  1:0] host_lwin_enable;
-  wire [                  1:0] host_lwin_allow_posted;
-  wire [                  1:0] host_lwin_allow_np;
-  wire [2*`IPN_WIN_SIZE_W-1:0] host_lwin_size;
-  wire [                  1:0] secure_lwin_enable;
-  wire [                  1:0] secure_lwin_allow_posted;
-  wire [                  1:0] secure_lwin_allow_np;
-  wire [2*`IPN_WIN_SIZE_W-1:0] secure_lwin_size;
-  wire                         host_seg_lookup_en;
-  wire [  `IPN_SEG_ADDR_W-1:0] host_seg_lookup_addr;
-  wire                         host_seg_lookup_valid;
-  wire [`IPN_SEG_TARGET_W-1:0] host_seg_lookup_target;
-  wire                         secure_seg_lookup_en;
-  wire [  `IPN_SEG_ADDR_W-1:0] secure_seg_lookup_addr;
-  wire                         secure_seg_lookup_valid;
-  wire [`IPN_SEG_TARGET_W-1:0] secure_seg_lookup_target;
+  wire [     `IPN_WINDOWS-1:0] hold             [0:Ports-1];
+  wire [                  1:0] lwin_enable      [0:Ports-1];
+  wire [                  1:0] lwin_allow_posted[0:Ports-1];
+  wire [                  1:0] lwin_allow_np    [0:Ports-1];
+  wire [2*`IPN_WIN_SIZE_W-1:0] lwin_size        [0:Ports-1];
+  wire                         seg_lookup_en    [0:Ports-1];
+  wire [  `IPN_SEG_ADDR_W-1:0] seg_lookup_addr  [0:Ports-1];
+  wire                         seg_lookup_valid [0:Ports-1];
+  wire [`IPN_SEG_TARGET_W-1:0] seg_lookup_target[0:Ports-1];
 
   // ------------------------------------------------------------------
-  // Ports
-  ipn_port #(
-      .SIDE         (`IPN_SIDE_ID_HOST),
-      .LUT_WINDOW_EN(LUT_WINDOW_EN),
-      .DOORBELL_EN  (DOORBELL_EN),
-      .READ_PATH_EN (READ_PATH_EN)
-  ) u_host_port (
-      .clk                          (clk),
-      .rst_n                        (host_logic_rst_n),
-      .partner_rst_n                (secure_logic_rst_n),
-      .s_rx_data                    (s_host_rx_data),
-      .s_rx_valid                   (s_host_rx_valid),
-      .s_rx_ready                   (s_host_rx_ready),
-      .s_rx_sop                     (s_host_rx_sop),
-      .s_rx_eop                     (s_host_rx_eop),
-      .s_rx_byte_valid              (s_host_rx_byte_valid),
-      .s_rx_bar_hit                 (s_host_rx_bar_hit),
-      .s_rx_poison                  (s_host_rx_poison),
-      .m_tx_data                    (m_host_tx_data),
-      .m_tx_valid                   (m_host_tx_valid),
-      .m_tx_ready                   (m_host_tx_ready),
-      .m_tx_sop                     (m_host_tx_sop),
-      .m_tx_eop                     (m_host_tx_eop),
-      .m_tx_byte_valid              (m_host_tx_byte_valid),
-      .m_tx_poison                  (m_host_tx_poison),
-      .partner_ph_limit             (host_partner_ph_limit),
-      .partner_pd_limit             (host_partner_pd_limit),
-      .partner_nph_limit            (host_partner_nph_limit),
-      .partner_npd_limit            (host_partner_npd_limit),
-      .partner_cplh_limit           (host_partner_cplh_limit),
-      .partner_cpld_limit           (host_partner_cpld_limit),
-      .partner_infinite             (host_partner_infinite),
-      .rx_release_ph                (host_rx_release_ph),
-      .rx_release_pd                (host_rx_release_pd),
-      .rx_release_nph               (host_rx_release_nph),
-      .rx_release_npd               (host_rx_release_npd),
-      .rx_init_ph                   (host_rx_init_ph),
-      .rx_init_pd                   (host_rx_init_pd),
-      .rx_init_nph                  (host_rx_init_nph),
-      .rx_init_npd                  (host_rx_init_npd),
-      .rx_init_cplh                 (host_rx_init_cplh),
-      .rx_init_cpld                 (host_rx_init_cpld),
-      .cfg_bus                      (host_cfg_bus),
-      .cfg_device                   (host_cfg_device),
-      .cfg_bar2_base                (host_cfg_bar2_base),
-      .cfg_bar4_base                (host_cfg_bar4_base),
-      .cfg_mps                      (host_cfg_mps),
-      .cfg_bus_master_en            (host_cfg_bus_master_en),
-      .cfg_msix_en                  (host_cfg_msix_en),
-      .cfg_msix_mask                (host_cfg_msix_mask),
-      .partner_bus_master_en        (secure_cfg_bus_master_en),
-      .live_epoch                   (live_epoch),
-      .dwin_enable                  (host_dwin_enable),
-      .dwin_allow_posted            (host_dwin_allow_posted),
-      .dwin_allow_np                (host_dwin_allow_np),
-      .dwin_size                    (host_dwin_size),
-      .dwin_target                  (host_dwin_target),
-      .lwin_enable                  (host_lwin_enable),
-      .lwin_allow_posted            (host_lwin_allow_posted),
-      .lwin_allow_np                (host_lwin_allow_np),
-      .lwin_size                    (host_lwin_size),
-      .np_hold                      (host_hold),
-      .seg_lookup_en                (host_seg_lookup_en),
-      .seg_lookup_addr              (host_seg_lookup_addr),
-      .seg_lookup_valid             (host_seg_lookup_valid),
-      .seg_lookup_target            (host_seg_lookup_target),
-      .oneway_enable                (oneway_enable),
-      .oneway_dir                   (oneway_dir),
-      .secure_range_enable          (secure_range_enable),
-      .secure_range_base            (secure_range_base),
-      .secure_range_limit           (secure_range_limit),
-      .lock                         (lock),
-      .containment                  (containment),
-      .posted_filter                (host_posted_filter),
-      .pacer_stop                   (pacer_stop),
-      .pacer_credits                (pacer_credits),
-      .pacer_interval               (pacer_interval),
-      .exit_ready                   (host_exit_ready),
-      .ev_valid                     (host_ev_valid),
-      .ev_err_type                  (host_ev_err_type),
-      .ev_reason                    (host_ev_reason),
-      .ev_posted                    (host_ev_posted),
-      .ev_forwarded                 (host_ev_forwarded),
-      .ev_header                    (host_ev_header),
-      .ev_epoch                     (host_ev_epoch),
-      .bme_discard                  (host_bme_discard),
-      .drop_count                   (host_drop_count),
-      .cpl_valid                    (host_cpl_valid),
-      .cpl_header                   (host_cpl_header),
-      .cpl_poisoned                 (host_cpl_poisoned),
-      .cpl_malformed                (host_cpl_malformed),
-      .cpl_stamp                    (host_cpl_stamp),
-      .cpl_beat_valid               (host_cpl_beat_valid),
-      .cpl_beat_sop                 (host_cpl_beat_sop),
-      .cpl_beat_eop                 (host_cpl_beat_eop),
-      .cpl_beat_data                (host_cpl_beat_data),
-      .cpl_beat_byte_valid          (host_cpl_beat_byte_valid),
-      .scratch_wr_valid             (host_scratch_wr_valid),
-      .scratch_wr_index             (host_scratch_wr_index),
-      .scratch_wr_data              (host_scratch_wr_data),
-      .scratch_wr_be                (host_scratch_wr_be),
-      .scratch_rd_data              (scratch_rd_data),
-      .outbound_alloc_valid         (h2s_alloc_valid),
-      .outbound_alloc_rows          (h2s_alloc_rows),
-      .outbound_alloc_data_credits  (h2s_alloc_data_credits),
-      .outbound_alloc_ok            (h2s_alloc_ok),
-      .outbound_alloc_seq           (h2s_alloc_seq),
-      .outbound_alloc_row           (h2s_alloc_row),
-      .outbound_arrival_count       (h2s_arrival_count),
-      .outbound_pay_wr_valid        (h2s_pay_wr_valid),
-      .outbound_pay_wr_row          (h2s_pay_wr_row),
-      .outbound_pay_wr_data         (h2s_pay_wr_data),
-      .outbound_rec_wr_valid        (h2s_rec_wr_valid),
-      .outbound_rec_wr_seq          (h2s_rec_wr_seq),
-      .outbound_rec_wr_kind         (h2s_rec_wr_kind),
-      .outbound_rec_wr_addr         (h2s_rec_wr_addr),
-      .outbound_rec_wr_length       (h2s_rec_wr_length),
-      .outbound_rec_wr_first_be     (h2s_rec_wr_first_be),
-      .outbound_rec_wr_last_be      (h2s_rec_wr_last_be),
-      .outbound_rec_wr_tc           (h2s_rec_wr_tc),
-      .outbound_rec_wr_attr         (h2s_rec_wr_attr),
-      .outbound_release_valid       (h2s_release_valid),
-      .outbound_release_ph          (h2s_release_ph),
-      .outbound_release_pd          (h2s_release_pd),
-      .outbound_np_push_valid       (h2s_np_push_valid),
-      .outbound_np_push_addr        (h2s_np_push_addr),
-      .outbound_np_push_length      (h2s_np_push_length),
-      .outbound_np_push_first_be    (h2s_np_push_first_be),
-      .outbound_np_push_last_be     (h2s_np_push_last_be),
-      .outbound_np_push_requester_id(h2s_np_push_requester_id),
-      .outbound_np_push_tag         (h2s_np_push_tag),
-      .outbound_np_push_tc          (h2s_np_push_tc),
-      .outbound_np_push_attr        (h2s_np_push_attr),
-      .outbound_np_push_stamp       (h2s_np_push_stamp),
-      .outbound_np_push_window      (h2s_np_push_window),
-      .outbound_np_push_epoch       (h2s_np_push_epoch),
-      .outbound_np_release_valid    (h2s_np_release_valid),
-      .outbound_rcpl_valid          (h2s_rcpl_valid),
-      .outbound_rcpl_ready          (h2s_rcpl_ready),
-      .outbound_rcpl_status         (h2s_rcpl_status),
-      .outbound_rcpl_byte_count     (h2s_rcpl_byte_count),
-      .outbound_rcpl_lower_addr     (h2s_rcpl_lower_addr),
-      .outbound_rcpl_requester_id   (h2s_rcpl_requester_id),
-      .outbound_rcpl_tag            (h2s_rcpl_tag),
-      .outbound_rcpl_tc             (h2s_rcpl_tc),
-      .outbound_rcpl_attr           (h2s_rcpl_attr),
-      .outbound_rcpl_length         (h2s_rcpl_length),
-      .outbound_rcpl_row            (h2s_rcpl_row),
-      .outbound_rcpl_dw             (h2s_rcpl_dw),
-      .outbound_rcpl_poison         (h2s_rcpl_poison),
-      .outbound_rcpl_data_credits   (h2s_rcpl_data_credits),
-      .outbound_rcpl_sent           (h2s_rcpl_sent),
-      .outbound_cbuf_rd_en          (h2s_cbuf_rd_en),
-      .outbound_cbuf_rd_row         (h2s_cbuf_rd_row),
-      .outbound_cbuf_rd_data        (h2s_cbuf_rd_data),
-      .inbound_head_valid           (s2h_head_valid),
-      .inbound_head_addr            (s2h_head_addr),
-      .inbound_head_length          (s2h_head_length),
-      .inbound_head_first_be        (s2h_head_first_be),
-      .inbound_head_last_be         (s2h_head_last_be),
-      .inbound_head_tc              (s2h_head_tc),
-      .inbound_head_attr            (s2h_head_attr),
-      .inbound_head_row             (s2h_head_row),
-      .inbound_head_retire          (s2h_head_retire),
-      .inbound_head_discard         (s2h_head_discard),
-      .inbound_posted_idle          (host_posted_idle),
-      .inbound_flush                (s2h_flush),
-      .inbound_retire_count         (s2h_retire_count),
-      .inbound_arrival_count        (s2h_arrival_count),
-      .inbound_pay_rd_en            (s2h_pay_rd_en),
-      .inbound_pay_rd_row           (s2h_pay_rd_row),
-      .inbound_pay_rd_data          (s2h_pay_rd_data),
-      .inbound_doorbell_valid       (s2h_doorbell_valid),
-      .inbound_doorbell_bits        (s2h_doorbell_bits),
-      .inbound_piece_valid          (s2h_piece_valid),
-      .inbound_piece_ready          (s2h_piece_ready),
-      .inbound_piece_addr           (s2h_piece_addr),
-      .inbound_piece_length         (s2h_piece_length),
-      .inbound_piece_first_be       (s2h_piece_first_be),
-      .inbound_piece_last_be        (s2h_piece_last_be),
-      .inbound_piece_tag            (s2h_piece_tag),
-      .inbound_piece_tc             (s2h_piece_tc),
-      .inbound_piece_attr           (s2h_piece_attr)
-  );
+  // Ports, and the direction each port sends into
+  genvar side;
+  generate
+    for (side = 0; side < Ports; side = side + 1) begin : g_side
+      localparam integer Far = Ports - 1 - side;
 
-  ipn_port #(
-      .SIDE         (`IPN_SIDE_ID_SECURE),
-      .LUT_WINDOW_EN(LUT_WINDOW_EN),
-      .DOORBELL_EN  (DOORBELL_EN),
-      .READ_PATH_EN (READ_PATH_EN)
-  ) u_secure_port (
-      .clk                          (clk),
-      .rst_n                        (secure_logic_rst_n),
-      .partner_rst_n                (host_logic_rst_n),
-      .s_rx_data                    (s_secure_rx_data),
-      .s_rx_valid                   (s_secure_rx_valid),
-      .s_rx_ready                   (s_secure_rx_ready),
-      .s_rx_sop                     (s_secure_rx_sop),
-      .s_rx_eop                     (s_secure_rx_eop),
-      .s_rx_byte_valid              (s_secure_rx_byte_valid),
-      .s_rx_bar_hit                 (s_secure_rx_bar_hit),
-      .s_rx_poison                  (s_secure_rx_poison),
-      .m_tx_data                    (m_secure_tx_data),
-      .m_tx_valid                   (m_secure_tx_valid),
-      .m_tx_ready                   (m_secure_tx_ready),
-      .m_tx_sop                     (m_secure_tx_sop),
-      .m_tx_eop                     (m_secure_tx_eop),
-      .m_tx_byte_valid              (m_secure_tx_byte_valid),
-      .m_tx_poison                  (m_secure_tx_poison),
-      .partner_ph_limit             (secure_partner_ph_limit),
-      .partner_pd_limit             (secure_partner_pd_limit),
-      .partner_nph_limit            (secure_partner_nph_limit),
-      .partner_npd_limit            (secure_partner_npd_limit),
-      .partner_cplh_limit           (secure_partner_cplh_limit),
-      .partner_cpld_limit           (secure_partner_cpld_limit),
-      .partner_infinite             (secure_partner_infinite),
-      .rx_release_ph                (secure_rx_release_ph),
-      .rx_release_pd                (secure_rx_release_pd),
-      .rx_release_nph               (secure_rx_release_nph),
-      .rx_release_npd               (secure_rx_release_npd),
-      .rx_init_ph                   (secure_rx_init_ph),
-      .rx_init_pd                   (secure_rx_init_pd),
-      .rx_init_nph                  (secure_rx_init_nph),
-      .rx_init_npd                  (secure_rx_init_npd),
-      .rx_init_cplh                 (secure_rx_init_cplh),
-      .rx_init_cpld                 (secure_rx_init_cpld),
-      .cfg_bus                      (secure_cfg_bus),
-      .cfg_device                   (secure_cfg_device),
-      .cfg_bar2_base                (secure_cfg_bar2_base),
-      .cfg_bar4_base                (secure_cfg_bar4_base),
-      .cfg_mps                      (secure_cfg_mps),
-      .cfg_bus_master_en            (secure_cfg_bus_master_en),
-      .cfg_msix_en                  (secure_cfg_msix_en),
-      .cfg_msix_mask                (secure_cfg_msix_mask),
-      .partner_bus_master_en        (host_cfg_bus_master_en),
-      .live_epoch                   (live_epoch),
-      .dwin_enable                  (secure_dwin_enable),
-      .dwin_allow_posted            (secure_dwin_allow_posted),
-      .dwin_allow_np                (secure_dwin_allow_np),
-      .dwin_size                    (secure_dwin_size),
-      .dwin_target                  (secure_dwin_target),
-      .lwin_enable                  (secure_lwin_enable),
-      .lwin_allow_posted            (secure_lwin_allow_posted),
-      .lwin_allow_np                (secure_lwin_allow_np),
-      .lwin_size                    (secure_lwin_size),
-      .np_hold                      (secure_hold),
-      .seg_lookup_en                (secure_seg_lookup_en),
-      .seg_lookup_addr              (secure_seg_lookup_addr),
-      .seg_lookup_valid             (secure_seg_lookup_valid),
-      .seg_lookup_target            (secure_seg_lookup_target),
-      .oneway_enable                (oneway_enable),
-      .oneway_dir                   (oneway_dir),
-      .secure_range_enable          (secure_range_enable),
-      .secure_range_base            (secure_range_base),
-      .secure_range_limit           (secure_range_limit),
-      .lock                         (lock),
-      .containment                  (containment),
-      .posted_filter                (secure_posted_filter),
-      .pacer_stop                   (pacer_stop),
-      .pacer_credits                (pacer_credits),
-      .pacer_interval               (pacer_interval),
-      .exit_ready                   (secure_exit_ready),
-      .ev_valid                     (secure_ev_valid),
-      .ev_err_type                  (secure_ev_err_type),
-      .ev_reason                    (secure_ev_reason),
-      .ev_posted                    (secure_ev_posted),
-      .ev_forwarded                 (secure_ev_forwarded),
-      .ev_header                    (secure_ev_header),
-      .ev_epoch                     (secure_ev_epoch),
-      .bme_discard                  (secure_bme_discard),
-      .drop_count                   (secure_drop_count),
-      .cpl_valid                    (secure_cpl_valid),
-      .cpl_header                   (secure_cpl_header),
-      .cpl_poisoned                 (secure_cpl_poisoned),
-      .cpl_malformed                (secure_cpl_malformed),
-      .cpl_stamp                    (secure_cpl_stamp),
-      .cpl_beat_valid               (secure_cpl_beat_valid),
-      .cpl_beat_sop                 (secure_cpl_beat_sop),
-      .cpl_beat_eop                 (secure_cpl_beat_eop),
-      .cpl_beat_data                (secure_cpl_beat_data),
-      .cpl_beat_byte_valid          (secure_cpl_beat_byte_valid),
-      .scratch_wr_valid             (secure_scratch_wr_valid),
-      .scratch_wr_index             (secure_scratch_wr_index),
-      .scratch_wr_data              (secure_scratch_wr_data),
-      .scratch_wr_be                (secure_scratch_wr_be),
-      .scratch_rd_data              (scratch_rd_data),
-      .outbound_alloc_valid         (s2h_alloc_valid),
-      .outbound_alloc_rows          (s2h_alloc_rows),
-      .outbound_alloc_data_credits  (s2h_alloc_data_credits),
-      .outbound_alloc_ok            (s2h_alloc_ok),
-      .outbound_alloc_seq           (s2h_alloc_seq),
-      .outbound_alloc_row           (s2h_alloc_row),
-      .outbound_arrival_count       (s2h_arrival_count),
-      .outbound_pay_wr_valid        (s2h_pay_wr_valid),
-      .outbound_pay_wr_row          (s2h_pay_wr_row),
-      .outbound_pay_wr_data         (s2h_pay_wr_data),
-      .outbound_rec_wr_valid        (s2h_rec_wr_valid),
-      .outbound_rec_wr_seq          (s2h_rec_wr_seq),
-      .outbound_rec_wr_kind         (s2h_rec_wr_kind),
-      .outbound_rec_wr_addr         (s2h_rec_wr_addr),
-      .outbound_rec_wr_length       (s2h_rec_wr_length),
-      .outbound_rec_wr_first_be     (s2h_rec_wr_first_be),
-      .outbound_rec_wr_last_be      (s2h_rec_wr_last_be),
-      .outbound_rec_wr_tc           (s2h_rec_wr_tc),
-      .outbound_rec_wr_attr         (s2h_rec_wr_attr),
-      .outbound_release_valid       (s2h_release_valid),
-      .outbound_release_ph          (s2h_release_ph),
-      .outbound_release_pd          (s2h_release_pd),
-      .outbound_np_push_valid       (s2h_np_push_valid),
-      .outbound_np_push_addr        (s2h_np_push_addr),
-      .outbound_np_push_length      (s2h_np_push_length),
-      .outbound_np_push_first_be    (s2h_np_push_first_be),
-      .outbound_np_push_last_be     (s2h_np_push_last_be),
-      .outbound_np_push_requester_id(s2h_np_push_requester_id),
-      .outbound_np_push_tag         (s2h_np_push_tag),
-      .outbound_np_push_tc          (s2h_np_push_tc),
-      .outbound_np_push_attr        (s2h_np_push_attr),
-      .outbound_np_push_stamp       (s2h_np_push_stamp),
-      .outbound_np_push_window      (s2h_np_push_window),
-      .outbound_np_push_epoch       (s2h_np_push_epoch),
-      .outbound_np_release_valid    (s2h_np_release_valid),
-      .outbound_rcpl_valid          (s2h_rcpl_valid),
-      .outbound_rcpl_ready          (s2h_rcpl_ready),
-      .outbound_rcpl_status         (s2h_rcpl_status),
-      .outbound_rcpl_byte_count     (s2h_rcpl_byte_count),
-      .outbound_rcpl_lower_addr     (s2h_rcpl_lower_addr),
-      .outbound_rcpl_requester_id   (s2h_rcpl_requester_id),
-      .outbound_rcpl_tag            (s2h_rcpl_tag),
-      .outbound_rcpl_tc             (s2h_rcpl_tc),
-      .outbound_rcpl_attr           (s2h_rcpl_attr),
-      .outbound_rcpl_length         (s2h_rcpl_length),
-      .outbound_rcpl_row            (s2h_rcpl_row),
-      .outbound_rcpl_dw             (s2h_rcpl_dw),
-      .outbound_rcpl_poison         (s2h_rcpl_poison),
-      .outbound_rcpl_data_credits   (s2h_rcpl_data_credits),
-      .outbound_rcpl_sent           (s2h_rcpl_sent),
-      .outbound_cbuf_rd_en          (s2h_cbuf_rd_en),
-      .outbound_cbuf_rd_row         (s2h_cbuf_rd_row),
-      .outbound_cbuf_rd_data        (s2h_cbuf_rd_data),
-      .inbound_head_valid           (h2s_head_valid),
-      .inbound_head_addr            (h2s_head_addr),
-      .inbound_head_length          (h2s_head_length),
-      .inbound_head_first_be        (h2s_head_first_be),
-      .inbound_head_last_be         (h2s_head_last_be),
-      .inbound_head_tc              (h2s_head_tc),
-      .inbound_head_attr            (h2s_head_attr),
-      .inbound_head_row             (h2s_head_row),
-      .inbound_head_retire          (h2s_head_retire),
-      .inbound_head_discard         (h2s_head_discard),
-      .inbound_posted_idle          (secure_posted_idle),
-      .inbound_flush                (h2s_flush),
-      .inbound_retire_count         (h2s_retire_count),
-      .inbound_arrival_count        (h2s_arrival_count),
-      .inbound_pay_rd_en            (h2s_pay_rd_en),
-      .inbound_pay_rd_row           (h2s_pay_rd_row),
-      .inbound_pay_rd_data          (h2s_pay_rd_data),
-      .inbound_doorbell_valid       (h2s_doorbell_valid),
-      .inbound_doorbell_bits        (h2s_doorbell_bits),
-      .inbound_piece_valid          (h2s_piece_valid),
-      .inbound_piece_ready          (h2s_piece_ready),
-      .inbound_piece_addr           (h2s_piece_addr),
-      .inbound_piece_length         (h2s_piece_length),
-      .inbound_piece_first_be       (h2s_piece_first_be),
-      .inbound_piece_last_be        (h2s_piece_last_be),
-      .inbound_piece_tag            (h2s_piece_tag),
-      .inbound_piece_tc             (h2s_piece_tc),
-      .inbound_piece_attr           (h2s_piece_attr)
-  );
+      assign logic_rst_n[side] = rst_n & port_rst_n[side];
 
-  // ------------------------------------------------------------------
-  // Directions
-  ipn_dir #(
-      .SIDE        (`IPN_SIDE_ID_HOST),
-      .READ_PATH_EN(READ_PATH_EN)
-  ) u_h2s (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .ingress_rst_n               (host_rst_n),
-      .egress_rst_n                (secure_rst_n),
-      .ingress_alloc_valid         (h2s_alloc_valid),
-      .ingress_alloc_rows          (h2s_alloc_rows),
-      .ingress_alloc_data_credits  (h2s_alloc_data_credits),
-      .ingress_alloc_ok            (h2s_alloc_ok),
-      .ingress_alloc_seq           (h2s_alloc_seq),
-      .ingress_alloc_row           (h2s_alloc_row),
-      .ingress_pay_wr_valid        (h2s_pay_wr_valid),
-      .ingress_pay_wr_row          (h2s_pay_wr_row),
-      .ingress_pay_wr_data         (h2s_pay_wr_data),
-      .ingress_rec_wr_valid        (h2s_rec_wr_valid),
-      .ingress_rec_wr_seq          (h2s_rec_wr_seq),
-      .ingress_rec_wr_kind         (h2s_rec_wr_kind),
-      .ingress_rec_wr_addr         (h2s_rec_wr_addr),
-      .ingress_rec_wr_length       (h2s_rec_wr_length),
-      .ingress_rec_wr_first_be     (h2s_rec_wr_first_be),
-      .ingress_rec_wr_last_be      (h2s_rec_wr_last_be),
-      .ingress_rec_wr_tc           (h2s_rec_wr_tc),
-      .ingress_rec_wr_attr         (h2s_rec_wr_attr),
-      .ingress_release_valid       (h2s_release_valid),
-      .ingress_release_ph          (h2s_release_ph),
-      .ingress_release_pd          (h2s_release_pd),
-      .arrival_count               (h2s_arrival_count),
-      .retire_count                (h2s_retire_count),
-      .return_arrival_count        (s2h_arrival_count),
-      .return_retire_count         (s2h_retire_count),
-      .egress_head_valid           (h2s_head_valid),
-      .egress_head_addr            (h2s_head_addr),
-      .egress_head_length          (h2s_head_length),
-      .egress_head_first_be        (h2s_head_first_be),
-      .egress_head_last_be         (h2s_head_last_be),
-      .egress_head_tc              (h2s_head_tc),
-      .egress_head_attr            (h2s_head_attr),
-      .egress_head_row             (h2s_head_row),
-      .egress_head_retire          (h2s_head_retire),
-      .egress_head_discard         (h2s_head_discard),
-      .egress_posted_idle          (secure_posted_idle),
-      .egress_flush                (h2s_flush),
-      .egress_pay_rd_en            (h2s_pay_rd_en),
-      .egress_pay_rd_row           (h2s_pay_rd_row),
-      .egress_pay_rd_data          (h2s_pay_rd_data),
-      .egress_doorbell_valid       (h2s_doorbell_valid),
-      .egress_doorbell_bits        (h2s_doorbell_bits),
-      .discard_valid               (h2s_discard_valid),
-      .discard_count               (h2s_discard_count),
-      .discard_cause_egress        (h2s_discard_cause_egress),
-      .ingress_cfg_mps             (host_cfg_mps),
-      .ingress_cfg_bus             (host_cfg_bus),
-      .ingress_cfg_device          (host_cfg_device),
-      .egress_cfg_mrrs             (secure_cfg_mrrs),
-      .egress_cfg_bus_master_en    (secure_cfg_bus_master_en),
-      .egress_cfg_bus              (secure_cfg_bus),
-      .egress_cfg_device           (secure_cfg_device),
-      .containment                 (containment),
-      .us_tick                     (us_tick),
-      .time_us                     (time_us[`IPN_US_W-1:0]),
-      .cpl_timeout_us              (cpl_timeout_us),
-      .ingress_np_push_valid       (h2s_np_push_valid),
-      .ingress_np_push_addr        (h2s_np_push_addr),
-      .ingress_np_push_length      (h2s_np_push_length),
-      .ingress_np_push_first_be    (h2s_np_push_first_be),
-      .ingress_np_push_last_be     (h2s_np_push_last_be),
-      .ingress_np_push_requester_id(h2s_np_push_requester_id),
-      .ingress_np_push_tag         (h2s_np_push_tag),
-      .ingress_np_push_tc          (h2s_np_push_tc),
-      .ingress_np_push_attr        (h2s_np_push_attr),
-      .ingress_np_push_stamp       (h2s_np_push_stamp),
-      .ingress_np_push_window      (h2s_np_push_window),
-      .ingress_np_push_epoch       (h2s_np_push_epoch),
-      .ingress_np_release_valid    (h2s_np_release_valid),
-      .egress_piece_valid          (h2s_piece_valid),
-      .egress_piece_ready          (h2s_piece_ready),
-      .egress_piece_addr           (h2s_piece_addr),
-      .egress_piece_length         (h2s_piece_length),
-      .egress_piece_first_be       (h2s_piece_first_be),
-      .egress_piece_last_be        (h2s_piece_last_be),
-      .egress_piece_tag            (h2s_piece_tag),
-      .egress_piece_tc             (h2s_piece_tc),
-      .egress_piece_attr           (h2s_piece_attr),
-      .egress_cpl_beat_valid       (secure_cpl_beat_valid),
-      .egress_cpl_beat_sop         (secure_cpl_beat_sop),
-      .egress_cpl_beat_eop         (secure_cpl_beat_eop),
-      .egress_cpl_beat_data        (secure_cpl_beat_data),
-      .egress_cpl_beat_byte_valid  (secure_cpl_beat_byte_valid),
-      .egress_cpl_valid            (secure_cpl_valid),
-      .egress_cpl_header           (secure_cpl_header),
-      .egress_cpl_poisoned         (secure_cpl_poisoned),
-      .egress_cpl_malformed        (secure_cpl_malformed),
-      .egress_cpl_stamp            (secure_cpl_stamp),
-      .ingress_rcpl_valid          (h2s_rcpl_valid),
-      .ingress_rcpl_ready          (h2s_rcpl_ready),
-      .ingress_rcpl_status         (h2s_rcpl_status),
-      .ingress_rcpl_byte_count     (h2s_rcpl_byte_count),
-      .ingress_rcpl_lower_addr     (h2s_rcpl_lower_addr),
-      .ingress_rcpl_requester_id   (h2s_rcpl_requester_id),
-      .ingress_rcpl_tag            (h2s_rcpl_tag),
-      .ingress_rcpl_tc             (h2s_rcpl_tc),
-      .ingress_rcpl_attr           (h2s_rcpl_attr),
-      .ingress_rcpl_length         (h2s_rcpl_length),
-      .ingress_rcpl_row            (h2s_rcpl_row),
-      .ingress_rcpl_dw             (h2s_rcpl_dw),
-      .ingress_rcpl_poison         (h2s_rcpl_poison),
-      .ingress_rcpl_data_credits   (h2s_rcpl_data_credits),
-      .ingress_rcpl_sent           (h2s_rcpl_sent),
-      .ingress_cbuf_rd_en          (h2s_cbuf_rd_en),
-      .ingress_cbuf_rd_row         (h2s_cbuf_rd_row),
-      .ingress_cbuf_rd_data        (h2s_cbuf_rd_data),
-      .ev_cpl_valid                (h2s_ev_cpl_valid),
-      .ev_cpl_err_type             (h2s_ev_cpl_err_type),
-      .ev_cpl_reason               (h2s_ev_cpl_reason),
-      .ev_cpl_header               (h2s_ev_cpl_header),
-      .ev_cpl_epoch                (h2s_ev_cpl_epoch),
-      .ev_timeout_valid            (h2s_ev_timeout_valid),
-      .ev_timeout_header           (h2s_ev_timeout_header),
-      .ev_timeout_epoch            (h2s_ev_timeout_epoch),
-      .ev_abort_valid              (h2s_ev_abort_valid),
-      .ev_abort_header             (h2s_ev_abort_header),
-      .ev_abort_epoch              (h2s_ev_abort_epoch),
-      .win_busy                    (h2s_win_busy),
-      .empty                       (h2s_empty),
-      .send_empty                  (h2s_send_empty)
-  );
+      ipn_port #(
+          .SIDE         (side),
+          .LUT_WINDOW_EN(LUT_WINDOW_EN),
+          .DOORBELL_EN  (DOORBELL_EN),
+          .READ_PATH_EN (READ_PATH_EN)
+      ) u_port (
+          .clk                          (clk),
+          .rst_n                        (logic_rst_n[side]),
+          .partner_rst_n                (logic_rst_n[Far]),
+          .s_rx_data                    (s_rx_data[side]),
+          .s_rx_valid                   (s_rx_valid[side]),
+          .s_rx_ready                   (s_rx_ready[side]),
+          .s_rx_sop                     (s_rx_sop[side]),
+          .s_rx_eop                     (s_rx_eop[side]),
+          .s_rx_byte_valid              (s_rx_byte_valid[side]),
+          .s_rx_bar_hit                 (s_rx_bar_hit[side]),
+          .s_rx_poison                  (s_rx_poison[side]),
+          .m_tx_data                    (m_tx_data[side]),
+          .m_tx_valid                   (m_tx_valid[side]),
+          .m_tx_ready                   (m_tx_ready[side]),
+          .m_tx_sop                     (m_tx_sop[side]),
+          .m_tx_eop                     (m_tx_eop[side]),
+          .m_tx_byte_valid              (m_tx_byte_valid[side]),
+          .m_tx_poison                  (m_tx_poison[side]),
+          .partner_ph_limit             (partner_ph_limit[side]),
+          .partner_pd_limit             (partner_pd_limit[side]),
+          .partner_nph_limit            (partner_nph_limit[side]),
+          .partner_npd_limit            (partner_npd_limit[side]),
+          .partner_cplh_limit           (partner_cplh_limit[side]),
+          .partner_cpld_limit           (partner_cpld_limit[side]),
+          .partner_infinite             (partner_infinite[side]),
+          .rx_release_ph                (rx_release_ph[side]),
+          .rx_release_pd                (rx_release_pd[side]),
+          .rx_release_nph               (rx_release_nph[side]),
+          .rx_release_npd               (rx_release_npd[side]),
+          .rx_init_ph                   (rx_init_ph[side]),
+          .rx_init_pd                   (rx_init_pd[side]),
+          .rx_init_nph                  (rx_init_nph[side]),
+          .rx_init_npd                  (rx_init_npd[side]),
+          .rx_init_cplh                 (rx_init_cplh[side]),
+          .rx_init_cpld                 (rx_init_cpld[side]),
+          .cfg_bus                      (cfg_bus[side]),
+          .cfg_device                   (cfg_device[side]),
+          .cfg_bar2_base                (cfg_bar2_base[side]),
+          .cfg_bar4_base                (cfg_bar4_base[side]),
+          .cfg_mps                      (cfg_mps[side]),
+          .cfg_bus_master_en            (cfg_bus_master_en[side]),
+          .cfg_msix_en                  (cfg_msix_en[side]),
+          .cfg_msix_mask                (cfg_msix_mask[side]),
+          .partner_bus_master_en        (cfg_bus_master_en[Far]),
+          .live_epoch                   (live_epoch),
+          .dwin_enable                  (dwin_enable[side]),
+          .dwin_allow_posted            (dwin_allow_posted[side]),
+          .dwin_allow_np                (dwin_allow_np[side]),
+          .dwin_size                    (dwin_size[side]),
+          .dwin_target                  (dwin_target[side]),
+          .lwin_enable                  (lwin_enable[side]),
+          .lwin_allow_posted            (lwin_allow_posted[side]),
+          .lwin_allow_np                (lwin_allow_np[side]),
+          .lwin_size                    (lwin_size[side]),
+          .np_hold                      (hold[side]),
+          .seg_lookup_en                (seg_lookup_en[side]),
+          .seg_lookup_addr              (seg_lookup_addr[side]),
+          .seg_lookup_valid             (seg_lookup_valid[side]),
+          .seg_lookup_target            (seg_lookup_target[side]),
+          .oneway_enable                (oneway_enable),
+          .oneway_dir                   (oneway_dir),
+          .secure_range_enable          (secure_range_enable),
+          .secure_range_base            (secure_range_base),
+          .secure_range_limit           (secure_range_limit),
+          .lock                         (lock),
+          .containment                  (containment),
+          .posted_filter                (posted_filter[side]),
+          .pacer_stop                   (pacer_stop),
+          .pacer_credits                (pacer_credits),
+          .pacer_interval               (pacer_interval),
+          .exit_ready                   (exit_ready[side]),
+          .ev_valid                     (ev_valid[side]),
+          .ev_err_type                  (ev_err_type[side]),
+          .ev_reason                    (ev_reason[side]),
+          .ev_posted                    (ev_posted[side]),
+          .ev_forwarded                 (ev_forwarded[side]),
+          .ev_header                    (ev_header[side]),
+          .ev_epoch                     (ev_epoch[side]),
+          .bme_discard                  (bme_discard[side]),
+          .drop_count                   (drop_count[side]),
+          .cpl_valid                    (cpl_valid[side]),
+          .cpl_header                   (cpl_header[side]),
+          .cpl_poisoned                 (cpl_poisoned[side]),
+          .cpl_malformed                (cpl_malformed[side]),
+          .cpl_stamp                    (cpl_stamp[side]),
+          .cpl_beat_valid               (cpl_beat_valid[side]),
+          .cpl_beat_sop                 (cpl_beat_sop[side]),
+          .cpl_beat_eop                 (cpl_beat_eop[side]),
+          .cpl_beat_data                (cpl_beat_data[side]),
+          .cpl_beat_byte_valid          (cpl_beat_byte_valid[side]),
+          .scratch_wr_valid             (scratch_wr_valid[side]),
+          .scratch_wr_index             (scratch_wr_index[side]),
+          .scratch_wr_data              (scratch_wr_data[side]),
+          .scratch_wr_be                (scratch_wr_be[side]),
+          .scratch_rd_data              (scratch_rd_data),
+          .outbound_alloc_valid         (alloc_valid[side]),
+          .outbound_alloc_rows          (alloc_rows[side]),
+          .outbound_alloc_data_credits  (alloc_data_credits[side]),
+          .outbound_alloc_ok            (alloc_ok[side]),
+          .outbound_alloc_seq           (alloc_seq[side]),
+          .outbound_alloc_row           (alloc_row[side]),
+          .outbound_arrival_count       (arrival_count[side]),
+          .outbound_pay_wr_valid        (pay_wr_valid[side]),
+          .outbound_pay_wr_row          (pay_wr_row[side]),
+          .outbound_pay_wr_data         (pay_wr_data[side]),
+          .outbound_rec_wr_valid        (rec_wr_valid[side]),
+          .outbound_rec_wr_seq          (rec_wr_seq[side]),
+          .outbound_rec_wr_kind         (rec_wr_kind[side]),
+          .outbound_rec_wr_addr         (rec_wr_addr[side]),
+          .outbound_rec_wr_length       (rec_wr_length[side]),
+          .outbound_rec_wr_first_be     (rec_wr_first_be[side]),
+          .outbound_rec_wr_last_be      (rec_wr_last_be[side]),
+          .outbound_rec_wr_tc           (rec_wr_tc[side]),
+          .outbound_rec_wr_attr         (rec_wr_attr[side]),
+          .outbound_release_valid       (release_valid[side]),
+          .outbound_release_ph          (release_ph[side]),
+          .outbound_release_pd          (release_pd[side]),
+          .outbound_np_push_valid       (np_push_valid[side]),
+          .outbound_np_push_addr        (np_push_addr[side]),
+          .outbound_np_push_length      (np_push_length[side]),
+          .outbound_np_push_first_be    (np_push_first_be[side]),
+          .outbound_np_push_last_be     (np_push_last_be[side]),
+          .outbound_np_push_requester_id(np_push_requester_id[side]),
+          .outbound_np_push_tag         (np_push_tag[side]),
+          .outbound_np_push_tc          (np_push_tc[side]),
+          .outbound_np_push_attr        (np_push_attr[side]),
+          .outbound_np_push_stamp       (np_push_stamp[side]),
+          .outbound_np_push_window      (np_push_window[side]),
+          .outbound_np_push_epoch       (np_push_epoch[side]),
+          .outbound_np_release_valid    (np_release_valid[side]),
+          .outbound_rcpl_valid          (rcpl_valid[side]),
+          .outbound_rcpl_ready          (rcpl_ready[side]),
+          .outbound_rcpl_status         (rcpl_status[side]),
+          .outbound_rcpl_byte_count     (rcpl_byte_count[side]),
+          .outbound_rcpl_lower_addr     (rcpl_lower_addr[side]),
+          .outbound_rcpl_requester_id   (rcpl_requester_id[side]),
+          .outbound_rcpl_tag            (rcpl_tag[side]),
+          .outbound_rcpl_tc             (rcpl_tc[side]),
+          .outbound_rcpl_attr           (rcpl_attr[side]),
+          .outbound_rcpl_length         (rcpl_length[side]),
+          .outbound_rcpl_row            (rcpl_row[side]),
+          .outbound_rcpl_dw             (rcpl_dw[side]),
+          .outbound_rcpl_poison         (rcpl_poison[side]),
+          .outbound_rcpl_data_credits   (rcpl_data_credits[side]),
+          .outbound_rcpl_sent           (rcpl_sent[side]),
+          .outbound_cbuf_rd_en          (cbuf_rd_en[side]),
+          .outbound_cbuf_rd_row         (cbuf_rd_row[side]),
+          .outbound_cbuf_rd_data        (cbuf_rd_data[side]),
+          .inbound_head_valid           (head_valid[Far]),
+          .inbound_head_addr            (head_addr[Far]),
+          .inbound_head_length          (head_length[Far]),
+          .inbound_head_first_be        (head_first_be[Far]),
+          .inbound_head_last_be         (head_last_be[Far]),
+          .inbound_head_tc              (head_tc[Far]),
+          .inbound_head_attr            (head_attr[Far]),
+          .inbound_head_row             (head_row[Far]),
+          .inbound_head_retire          (head_retire[Far]),
+          .inbound_head_discard         (head_discard[Far]),
+          .inbound_posted_idle          (posted_idle[side]),
+          .inbound_flush                (flush[Far]),
+          .inbound_retire_count         (retire_count[Far]),
+          .inbound_arrival_count        (arrival_count[Far]),
+          .inbound_pay_rd_en            (pay_rd_en[Far]),
+          .inbound_pay_rd_row           (pay_rd_row[Far]),
+          .inbound_pay_rd_data          (pay_rd_data[Far]),
+          .inbound_doorbell_valid       (doorbell_valid[Far]),
+          .inbound_doorbell_bits        (doorbell_bits[Far]),
+          .inbound_piece_valid          (piece_valid[Far]),
+          .inbound_piece_ready          (piece_ready[Far]),
+          .inbound_piece_addr           (piece_addr[Far]),
+          .inbound_piece_length         (piece_length[Far]),
+          .inbound_piece_first_be       (piece_first_be[Far]),
+          .inbound_piece_last_be        (piece_last_be[Far]),
+          .inbound_piece_tag            (piece_tag[Far]),
+          .inbound_piece_tc             (piece_tc[Far]),
+          .inbound_piece_attr           (piece_attr[Far])
+      );
 
-  ipn_dir #(
-      .SIDE        (`IPN_SIDE_ID_SECURE),
-      .READ_PATH_EN(READ_PATH_EN)
-  ) u_s2h (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .ingress_rst_n               (secure_rst_n),
-      .egress_rst_n                (host_rst_n),
-      .ingress_alloc_valid         (s2h_alloc_valid),
-      .ingress_alloc_rows          (s2h_alloc_rows),
-      .ingress_alloc_data_credits  (s2h_alloc_data_credits),
-      .ingress_alloc_ok            (s2h_alloc_ok),
-      .ingress_alloc_seq           (s2h_alloc_seq),
-      .ingress_alloc_row           (s2h_alloc_row),
-      .ingress_pay_wr_valid        (s2h_pay_wr_valid),
-      .ingress_pay_wr_row          (s2h_pay_wr_row),
-      .ingress_pay_wr_data         (s2h_pay_wr_data),
-      .ingress_rec_wr_valid        (s2h_rec_wr_valid),
-      .ingress_rec_wr_seq          (s2h_rec_wr_seq),
-      .ingress_rec_wr_kind         (s2h_rec_wr_kind),
-      .ingress_rec_wr_addr         (s2h_rec_wr_addr),
-      .ingress_rec_wr_length       (s2h_rec_wr_length),
-      .ingress_rec_wr_first_be     (s2h_rec_wr_first_be),
-      .ingress_rec_wr_last_be      (s2h_rec_wr_last_be),
-      .ingress_rec_wr_tc           (s2h_rec_wr_tc),
-      .ingress_rec_wr_attr         (s2h_rec_wr_attr),
-      .ingress_release_valid       (s2h_release_valid),
-      .ingress_release_ph          (s2h_release_ph),
-      .ingress_release_pd          (s2h_release_pd),
-      .arrival_count               (s2h_arrival_count),
-      .retire_count                (s2h_retire_count),
-      .return_arrival_count        (h2s_arrival_count),
-      .return_retire_count         (h2s_retire_count),
-      .egress_head_valid           (s2h_head_valid),
-      .egress_head_addr            (s2h_head_addr),
-      .egress_head_length          (s2h_head_length),
-      .egress_head_first_be        (s2h_head_first_be),
-      .egress_head_last_be         (s2h_head_last_be),
-      .egress_head_tc              (s2h_head_tc),
-      .egress_head_attr            (s2h_head_attr),
-      .egress_head_row             (s2h_head_row),
-      .egress_head_retire          (s2h_head_retire),
-      .egress_head_discard         (s2h_head_discard),
-      .egress_posted_idle          (host_posted_idle),
-      .egress_flush                (s2h_flush),
-      .egress_pay_rd_en            (s2h_pay_rd_en),
-      .egress_pay_rd_row           (s2h_pay_rd_row),
-      .egress_pay_rd_data          (s2h_pay_rd_data),
-      .egress_doorbell_valid       (s2h_doorbell_valid),
-      .egress_doorbell_bits        (s2h_doorbell_bits),
-      .discard_valid               (s2h_discard_valid),
-      .discard_count               (s2h_discard_count),
-      .discard_cause_egress        (s2h_discard_cause_egress),
-      .ingress_cfg_mps             (secure_cfg_mps),
-      .ingress_cfg_bus             (secure_cfg_bus),
-      .ingress_cfg_device          (secure_cfg_device),
-      .egress_cfg_mrrs             (host_cfg_mrrs),
-      .egress_cfg_bus_master_en    (host_cfg_bus_master_en),
-      .egress_cfg_bus              (host_cfg_bus),
-      .egress_cfg_device           (host_cfg_device),
-      .containment                 (containment),
-      .us_tick                     (us_tick),
-      .time_us                     (time_us[`IPN_US_W-1:0]),
-      .cpl_timeout_us              (cpl_timeout_us),
-      .ingress_np_push_valid       (s2h_np_push_valid),
-      .ingress_np_push_addr        (s2h_np_push_addr),
-      .ingress_np_push_length      (s2h_np_push_length),
-      .ingress_np_push_first_be    (s2h_np_push_first_be),
-      .ingress_np_push_last_be     (s2h_np_push_last_be),
-      .ingress_np_push_requester_id(s2h_np_push_requester_id),
-      .ingress_np_push_tag         (s2h_np_push_tag),
-      .ingress_np_push_tc          (s2h_np_push_tc),
-      .ingress_np_push_attr        (s2h_np_push_attr),
-      .ingress_np_push_stamp       (s2h_np_push_stamp),
-      .ingress_np_push_window      (s2h_np_push_window),
-      .ingress_np_push_epoch       (s2h_np_push_epoch),
-      .ingress_np_release_valid    (s2h_np_release_valid),
-      .egress_piece_valid          (s2h_piece_valid),
-      .egress_piece_ready          (s2h_piece_ready),
-      .egress_piece_addr           (s2h_piece_addr),
-      .egress_piece_length         (s2h_piece_length),
-      .egress_piece_first_be       (s2h_piece_first_be),
-      .egress_piece_last_be        (s2h_piece_last_be),
-      .egress_piece_tag            (s2h_piece_tag),
-      .egress_piece_tc             (s2h_piece_tc),
-      .egress_piece_attr           (s2h_piece_attr),
-      .egress_cpl_beat_valid       (host_cpl_beat_valid),
-      .egress_cpl_beat_sop         (host_cpl_beat_sop),
-      .egress_cpl_beat_eop         (host_cpl_beat_eop),
-      .egress_cpl_beat_data        (host_cpl_beat_data),
-      .egress_cpl_beat_byte_valid  (host_cpl_beat_byte_valid),
-      .egress_cpl_valid            (host_cpl_valid),
-      .egress_cpl_header           (host_cpl_header),
-      .egress_cpl_poisoned         (host_cpl_poisoned),
-      .egress_cpl_malformed        (host_cpl_malformed),
-      .egress_cpl_stamp            (host_cpl_stamp),
-      .ingress_rcpl_valid          (s2h_rcpl_valid),
-      .ingress_rcpl_ready          (s2h_rcpl_ready),
-      .ingress_rcpl_status         (s2h_rcpl_status),
-      .ingress_rcpl_byte_count     (s2h_rcpl_byte_count),
-      .ingress_rcpl_lower_addr     (s2h_rcpl_lower_addr),
-      .ingress_rcpl_requester_id   (s2h_rcpl_requester_id),
-      .ingress_rcpl_tag            (s2h_rcpl_tag),
-      .ingress_rcpl_tc             (s2h_rcpl_tc),
-      .ingress_rcpl_attr           (s2h_rcpl_attr),
-      .ingress_rcpl_length         (s2h_rcpl_length),
-      .ingress_rcpl_row            (s2h_rcpl_row),
-      .ingress_rcpl_dw             (s2h_rcpl_dw),
-      .ingress_rcpl_poison         (s2h_rcpl_poison),
-      .ingress_rcpl_data_credits   (s2h_rcpl_data_credits),
-      .ingress_rcpl_sent           (s2h_rcpl_sent),
-      .ingress_cbuf_rd_en          (s2h_cbuf_rd_en),
-      .ingress_cbuf_rd_row         (s2h_cbuf_rd_row),
-      .ingress_cbuf_rd_data        (s2h_cbuf_rd_data),
-      .ev_cpl_valid                (s2h_ev_cpl_valid),
-      .ev_cpl_err_type             (s2h_ev_cpl_err_type),
-      .ev_cpl_reason               (s2h_ev_cpl_reason),
-      .ev_cpl_header               (s2h_ev_cpl_header),
-      .ev_cpl_epoch                (s2h_ev_cpl_epoch),
-      .ev_timeout_valid            (s2h_ev_timeout_valid),
-      .ev_timeout_header           (s2h_ev_timeout_header),
-      .ev_timeout_epoch            (s2h_ev_timeout_epoch),
-      .ev_abort_valid              (s2h_ev_abort_valid),
-      .ev_abort_header             (s2h_ev_abort_header),
-      .ev_abort_epoch              (s2h_ev_abort_epoch),
-      .win_busy                    (s2h_win_busy),
-      .empty                       (s2h_empty),
-      .send_empty                  (s2h_send_empty)
-  );
+      ipn_dir #(
+          .SIDE        (side),
+          .READ_PATH_EN(READ_PATH_EN)
+      ) u_dir (
+          .clk                         (clk),
+          .rst_n                       (rst_n),
+          .ingress_rst_n               (port_rst_n[side]),
+          .egress_rst_n                (port_rst_n[Far]),
+          .ingress_alloc_valid         (alloc_valid[side]),
+          .ingress_alloc_rows          (alloc_rows[side]),
+          .ingress_alloc_data_credits  (alloc_data_credits[side]),
+          .ingress_alloc_ok            (alloc_ok[side]),
+          .ingress_alloc_seq           (alloc_seq[side]),
+          .ingress_alloc_row           (alloc_row[side]),
+          .ingress_pay_wr_valid        (pay_wr_valid[side]),
+          .ingress_pay_wr_row          (pay_wr_row[side]),
+          .ingress_pay_wr_data         (pay_wr_data[side]),
+          .ingress_rec_wr_valid        (rec_wr_valid[side]),
+          .ingress_rec_wr_seq          (rec_wr_seq[side]),
+          .ingress_rec_wr_kind         (rec_wr_kind[side]),
+          .ingress_rec_wr_addr         (rec_wr_addr[side]),
+          .ingress_rec_wr_length       (rec_wr_length[side]),
+          .ingress_rec_wr_first_be     (rec_wr_first_be[side]),
+          .ingress_rec_wr_last_be      (rec_wr_last_be[side]),
+          .ingress_rec_wr_tc           (rec_wr_tc[side]),
+          .ingress_rec_wr_attr         (rec_wr_attr[side]),
+          .ingress_release_valid       (release_valid[side]),
+          .ingress_release_ph          (release_ph[side]),
+          .ingress_release_pd          (release_pd[side]),
+          .arrival_count               (arrival_count[side]),
+          .retire_count                (retire_count[side]),
+          .return_arrival_count        (arrival_count[Far]),
+          .return_retire_count         (retire_count[Far]),
+          .egress_head_valid           (head_valid[side]),
+          .egress_head_addr            (head_addr[side]),
+          .egress_head_length          (head_length[side]),
+          .egress_head_first_be        (head_first_be[side]),
+          .egress_head_last_be         (head_last_be[side]),
+          .egress_head_tc              (head_tc[side]),
+          .egress_head_attr            (head_attr[side]),
+          .egress_head_row             (head_row[side]),
+          .egress_head_retire          (head_retire[side]),
+          .egress_head_discard         (head_discard[side]),
+          .egress_posted_idle          (posted_idle[Far]),
+          .egress_flush                (flush[side]),
+          .egress_pay_rd_en            (pay_rd_en[side]),
+          .egress_pay_rd_row           (pay_rd_row[side]),
+          .egress_pay_rd_data          (pay_rd_data[side]),
+          .egress_doorbell_valid       (doorbell_valid[side]),
+          .egress_doorbell_bits        (doorbell_bits[side]),
+          .discard_valid               (discard_valid[side]),
+          .discard_count               (discard_count[side]),
+          .discard_cause_egress        (discard_cause_egress[side]),
+          .ingress_cfg_mps             (cfg_mps[side]),
+          .ingress_cfg_bus             (cfg_bus[side]),
+          .ingress_cfg_device          (cfg_device[side]),
+          .egress_cfg_mrrs             (cfg_mrrs[Far]),
+          .egress_cfg_bus_master_en    (cfg_bus_master_en[Far]),
+          .egress_cfg_bus              (cfg_bus[Far]),
+          .egress_cfg_device           (cfg_device[Far]),
+          .containment                 (containment),
+          .us_tick                     (us_tick),
+          .time_us                     (time_us[`IPN_US_W-1:0]),
+          .cpl_timeout_us              (cpl_timeout_us),
+          .ingress_np_push_valid       (np_push_valid[side]),
+          .ingress_np_push_addr        (np_push_addr[side]),
+          .ingress_np_push_length      (np_push_length[side]),
+          .ingress_np_push_first_be    (np_push_first_be[side]),
+          .ingress_np_push_last_be     (np_push_last_be[side]),
+          .ingress_np_push_requester_id(np_push_requester_id[side]),
+          .ingress_np_push_tag         (np_push_tag[side]),
+          .ingress_np_push_tc          (np_push_tc[side]),
+          .ingress_np_push_attr        (np_push_attr[side]),
+          .ingress_np_push_stamp       (np_push_stamp[side]),
+          .ingress_np_push_window      (np_push_window[side]),
+          .ingress_np_push_epoch       (np_push_epoch[side]),
+          .ingress_np_release_valid    (np_release_valid[side]),
+          .egress_piece_valid          (piece_valid[side]),
+          .egress_piece_ready          (piece_ready[side]),
+          .egress_piece_addr           (piece_addr[side]),
+          .egress_piece_length         (piece_length[side]),
+          .egress_piece_first_be       (piece_first_be[side]),
+          .egress_piece_last_be        (piece_last_be[side]),
+          .egress_piece_tag            (piece_tag[side]),
+          .egress_piece_tc             (piece_tc[side]),
+          .egress_piece_attr           (piece_attr[side]),
+          .egress_cpl_beat_valid       (cpl_beat_valid[Far]),
+          .egress_cpl_beat_sop         (cpl_beat_sop[Far]),
+          .egress_cpl_beat_eop         (cpl_beat_eop[Far]),
+          .egress_cpl_beat_data        (cpl_beat_data[Far]),
+          .egress_cpl_beat_byte_valid  (cpl_beat_byte_valid[Far]),
+          .egress_cpl_valid            (cpl_valid[Far]),
+          .egress_cpl_header           (cpl_header[Far]),
+          .egress_cpl_poisoned         (cpl_poisoned[Far]),
+          .egress_cpl_malformed        (cpl_malformed[Far]),
+          .egress_cpl_stamp            (cpl_stamp[Far]),
+          .ingress_rcpl_valid          (rcpl_valid[side]),
+          .ingress_rcpl_ready          (rcpl_ready[side]),
+          .ingress_rcpl_status         (rcpl_status[side]),
+          .ingress_rcpl_byte_count     (rcpl_byte_count[side]),
+          .ingress_rcpl_lower_addr     (rcpl_lower_addr[side]),
+          .ingress_rcpl_requester_id   (rcpl_requester_id[side]),
+          .ingress_rcpl_tag            (rcpl_tag[side]),
+          .ingress_rcpl_tc             (rcpl_tc[side]),
+          .ingress_rcpl_attr           (rcpl_attr[side]),
+          .ingress_rcpl_length         (rcpl_length[side]),
+          .ingress_rcpl_row            (rcpl_row[side]),
+          .ingress_rcpl_dw             (rcpl_dw[side]),
+          .ingress_rcpl_poison         (rcpl_poison[side]),
+          .ingress_rcpl_data_credits   (rcpl_data_credits[side]),
+          .ingress_rcpl_sent           (rcpl_sent[side]),
+          .ingress_cbuf_rd_en          (cbuf_rd_en[side]),
+          .ingress_cbuf_rd_row         (cbuf_rd_row[side]),
+          .ingress_cbuf_rd_data        (cbuf_rd_data[side]),
+          .ev_cpl_valid                (ev_cpl_valid[side]),
+          .ev_cpl_err_type             (ev_cpl_err_type[side]),
+          .ev_cpl_reason               (ev_cpl_reason[side]),
+          .ev_cpl_header               (ev_cpl_header[side]),
+          .ev_cpl_epoch                (ev_cpl_epoch[side]),
+          .ev_timeout_valid            (ev_timeout_valid[side]),
+          .ev_timeout_header           (ev_timeout_header[side]),
+          .ev_timeout_epoch            (ev_timeout_epoch[side]),
+          .ev_abort_valid              (ev_abort_valid[side]),
+          .ev_abort_header             (ev_abort_header[side]),
+          .ev_abort_epoch              (ev_abort_epoch[side]),
+          .win_busy                    (win_busy[side]),
+          .empty                       (reads_empty[side]),
+          .send_empty                  (send_empty[side])
+      );
+    end
+  endgenerate
 
   // ------------------------------------------------------------------
   // Scratchpads
@@ -1148,28 +851,28 @@ module ipn_top #(
     ipn_scratchpad u_scratchpad (
         .clk                    (clk),
         .rst_n                  (rst_n),
-        .host_scratch_wr_valid  (host_scratch_wr_valid),
-        .host_scratch_wr_index  (host_scratch_wr_index),
-        .host_scratch_wr_data   (host_scratch_wr_data),
-        .host_scratch_wr_be     (host_scratch_wr_be),
-        .secure_scratch_wr_valid(secure_scratch_wr_valid),
-        .secure_scratch_wr_index(secure_scratch_wr_index),
-        .secure_scratch_wr_data (secure_scratch_wr_data),
-        .secure_scratch_wr_be   (secure_scratch_wr_be),
+        .host_scratch_wr_valid  (scratch_wr_valid[Host]),
+        .host_scratch_wr_index  (scratch_wr_index[Host]),
+        .host_scratch_wr_data   (scratch_wr_data[Host]),
+        .host_scratch_wr_be     (scratch_wr_be[Host]),
+        .secure_scratch_wr_valid(scratch_wr_valid[Secure]),
+        .secure_scratch_wr_index(scratch_wr_index[Secure]),
+        .secure_scratch_wr_data (scratch_wr_data[Secure]),
+        .secure_scratch_wr_be   (scratch_wr_be[Secure]),
         .scratch_rd_data        (scratch_rd_data)
     );
   end else begin : g_no_scratchpad
     wire unused_scratch;
 
     assign unused_scratch = ^{
-        host_scratch_wr_valid,
-        host_scratch_wr_index,
-        host_scratch_wr_data,
-        host_scratch_wr_be,
-        secure_scratch_wr_valid,
-        secure_scratch_wr_index,
-        secure_scratch_wr_data,
-        secure_scratch_wr_be
+        scratch_wr_valid[Host],
+        scratch_wr_index[Host],
+        scratch_wr_data[Host],
+        scratch_wr_be[Host],
+        scratch_wr_valid[Secure],
+        scratch_wr_index[Secure],
+        scratch_wr_data[Secure],
+        scratch_wr_be[Secure]
     };
 
     assign scratch_rd_data = {(`IPN_SCRATCHPADS * 32) {1'b0}};
@@ -1204,50 +907,50 @@ module ipn_top #(
       .s_axil_rvalid           (s_axil_rvalid),
       .s_axil_rready           (s_axil_rready),
       .live_epoch              (live_epoch),
-      .host_dwin_enable        (host_dwin_enable),
-      .host_dwin_allow_posted  (host_dwin_allow_posted),
-      .host_dwin_allow_np      (host_dwin_allow_np),
-      .host_dwin_size          (host_dwin_size),
-      .host_dwin_target        (host_dwin_target),
-      .secure_dwin_enable      (secure_dwin_enable),
-      .secure_dwin_allow_posted(secure_dwin_allow_posted),
-      .secure_dwin_allow_np    (secure_dwin_allow_np),
-      .secure_dwin_size        (secure_dwin_size),
-      .secure_dwin_target      (secure_dwin_target),
+      .host_dwin_enable        (dwin_enable[Host]),
+      .host_dwin_allow_posted  (dwin_allow_posted[Host]),
+      .host_dwin_allow_np      (dwin_allow_np[Host]),
+      .host_dwin_size          (dwin_size[Host]),
+      .host_dwin_target        (dwin_target[Host]),
+      .secure_dwin_enable      (dwin_enable[Secure]),
+      .secure_dwin_allow_posted(dwin_allow_posted[Secure]),
+      .secure_dwin_allow_np    (dwin_allow_np[Secure]),
+      .secure_dwin_size        (dwin_size[Secure]),
+      .secure_dwin_target      (dwin_target[Secure]),
       .oneway_enable           (oneway_enable),
       .oneway_dir              (oneway_dir),
       .secure_range_enable     (secure_range_enable),
       .secure_range_base       (secure_range_base),
       .secure_range_limit      (secure_range_limit),
       .lock                    (lock),
-      .host_lwin_enable        (host_lwin_enable),
-      .host_lwin_allow_posted  (host_lwin_allow_posted),
-      .host_lwin_allow_np      (host_lwin_allow_np),
-      .host_lwin_size          (host_lwin_size),
-      .secure_lwin_enable      (secure_lwin_enable),
-      .secure_lwin_allow_posted(secure_lwin_allow_posted),
-      .secure_lwin_allow_np    (secure_lwin_allow_np),
-      .secure_lwin_size        (secure_lwin_size),
-      .host_seg_lookup_en      (host_seg_lookup_en),
-      .host_seg_lookup_addr    (host_seg_lookup_addr),
-      .host_seg_lookup_valid   (host_seg_lookup_valid),
-      .host_seg_lookup_target  (host_seg_lookup_target),
-      .secure_seg_lookup_en    (secure_seg_lookup_en),
-      .secure_seg_lookup_addr  (secure_seg_lookup_addr),
-      .secure_seg_lookup_valid (secure_seg_lookup_valid),
-      .secure_seg_lookup_target(secure_seg_lookup_target),
-      .host_win_busy           (h2s_win_busy),
-      .secure_win_busy         (s2h_win_busy),
-      .host_hold               (host_hold),
-      .secure_hold             (secure_hold),
-      .h2s_reads_empty         (h2s_empty),
-      .s2h_reads_empty         (s2h_empty),
-      .to_host_send_empty      (s2h_send_empty),
-      .to_secure_send_empty    (h2s_send_empty),
-      .host_exit_ready         (host_exit_ready),
-      .secure_exit_ready       (secure_exit_ready),
-      .host_posted_filter      (host_posted_filter),
-      .secure_posted_filter    (secure_posted_filter),
+      .host_lwin_enable        (lwin_enable[Host]),
+      .host_lwin_allow_posted  (lwin_allow_posted[Host]),
+      .host_lwin_allow_np      (lwin_allow_np[Host]),
+      .host_lwin_size          (lwin_size[Host]),
+      .secure_lwin_enable      (lwin_enable[Secure]),
+      .secure_lwin_allow_posted(lwin_allow_posted[Secure]),
+      .secure_lwin_allow_np    (lwin_allow_np[Secure]),
+      .secure_lwin_size        (lwin_size[Secure]),
+      .host_seg_lookup_en      (seg_lookup_en[Host]),
+      .host_seg_lookup_addr    (seg_lookup_addr[Host]),
+      .host_seg_lookup_valid   (seg_lookup_valid[Host]),
+      .host_seg_lookup_target  (seg_lookup_target[Host]),
+      .secure_seg_lookup_en    (seg_lookup_en[Secure]),
+      .secure_seg_lookup_addr  (seg_lookup_addr[Secure]),
+      .secure_seg_lookup_valid (seg_lookup_valid[Secure]),
+      .secure_seg_lookup_target(seg_lookup_target[Secure]),
+      .host_win_busy           (win_busy[H2s]),
+      .secure_win_busy         (win_busy[S2h]),
+      .host_hold               (hold[Host]),
+      .secure_hold             (hold[Secure]),
+      .h2s_reads_empty         (reads_empty[H2s]),
+      .s2h_reads_empty         (reads_empty[S2h]),
+      .to_host_send_empty      (send_empty[S2h]),
+      .to_secure_send_empty    (send_empty[H2s]),
+      .host_exit_ready         (exit_ready[Host]),
+      .secure_exit_ready       (exit_ready[Secure]),
+      .host_posted_filter      (posted_filter[Host]),
+      .secure_posted_filter    (posted_filter[Secure]),
       .pacer_stop              (pacer_stop),
       .cpl_timeout_us          (cpl_timeout_us),
       .tick_div                (tick_div),
@@ -1278,58 +981,58 @@ module ipn_top #(
   ) u_err_contain (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .host_rst_n              (host_logic_rst_n),
-      .secure_rst_n            (secure_logic_rst_n),
-      .host_ev_valid           (host_ev_valid),
-      .host_ev_err_type        (host_ev_err_type),
-      .host_ev_reason          (host_ev_reason),
-      .host_ev_posted          (host_ev_posted),
-      .host_ev_forwarded       (host_ev_forwarded),
-      .host_ev_header          (host_ev_header),
-      .host_ev_epoch           (host_ev_epoch),
-      .secure_ev_valid         (secure_ev_valid),
-      .secure_ev_err_type      (secure_ev_err_type),
-      .secure_ev_reason        (secure_ev_reason),
-      .secure_ev_posted        (secure_ev_posted),
-      .secure_ev_forwarded     (secure_ev_forwarded),
-      .secure_ev_header        (secure_ev_header),
-      .secure_ev_epoch         (secure_ev_epoch),
-      .host_cpl_valid          (host_cpl_valid),
-      .host_cpl_header         (host_cpl_header),
-      .host_cpl_malformed      (host_cpl_malformed),
-      .secure_cpl_valid        (secure_cpl_valid),
-      .secure_cpl_header       (secure_cpl_header),
-      .secure_cpl_malformed    (secure_cpl_malformed),
-      .host_ev_cpl_valid       (s2h_ev_cpl_valid),
-      .host_ev_cpl_err_type    (s2h_ev_cpl_err_type),
-      .host_ev_cpl_reason      (s2h_ev_cpl_reason),
-      .host_ev_cpl_header      (s2h_ev_cpl_header),
-      .host_ev_cpl_epoch       (s2h_ev_cpl_epoch),
-      .host_ev_timeout_valid   (s2h_ev_timeout_valid),
-      .host_ev_timeout_header  (s2h_ev_timeout_header),
-      .host_ev_timeout_epoch   (s2h_ev_timeout_epoch),
-      .host_ev_abort_valid     (h2s_ev_abort_valid),
-      .host_ev_abort_header    (h2s_ev_abort_header),
-      .host_ev_abort_epoch     (h2s_ev_abort_epoch),
-      .secure_ev_cpl_valid     (h2s_ev_cpl_valid),
-      .secure_ev_cpl_err_type  (h2s_ev_cpl_err_type),
-      .secure_ev_cpl_reason    (h2s_ev_cpl_reason),
-      .secure_ev_cpl_header    (h2s_ev_cpl_header),
-      .secure_ev_cpl_epoch     (h2s_ev_cpl_epoch),
-      .secure_ev_timeout_valid (h2s_ev_timeout_valid),
-      .secure_ev_timeout_header(h2s_ev_timeout_header),
-      .secure_ev_timeout_epoch (h2s_ev_timeout_epoch),
-      .secure_ev_abort_valid   (s2h_ev_abort_valid),
-      .secure_ev_abort_header  (s2h_ev_abort_header),
-      .secure_ev_abort_epoch   (s2h_ev_abort_epoch),
-      .h2s_discard_valid       (h2s_discard_valid),
-      .h2s_discard_count       (h2s_discard_count),
-      .h2s_discard_cause_egress(h2s_discard_cause_egress),
-      .s2h_discard_valid       (s2h_discard_valid),
-      .s2h_discard_count       (s2h_discard_count),
-      .s2h_discard_cause_egress(s2h_discard_cause_egress),
-      .host_bme_discard        (host_bme_discard),
-      .secure_bme_discard      (secure_bme_discard),
+      .host_rst_n              (logic_rst_n[Host]),
+      .secure_rst_n            (logic_rst_n[Secure]),
+      .host_ev_valid           (ev_valid[Host]),
+      .host_ev_err_type        (ev_err_type[Host]),
+      .host_ev_reason          (ev_reason[Host]),
+      .host_ev_posted          (ev_posted[Host]),
+      .host_ev_forwarded       (ev_forwarded[Host]),
+      .host_ev_header          (ev_header[Host]),
+      .host_ev_epoch           (ev_epoch[Host]),
+      .secure_ev_valid         (ev_valid[Secure]),
+      .secure_ev_err_type      (ev_err_type[Secure]),
+      .secure_ev_reason        (ev_reason[Secure]),
+      .secure_ev_posted        (ev_posted[Secure]),
+      .secure_ev_forwarded     (ev_forwarded[Secure]),
+      .secure_ev_header        (ev_header[Secure]),
+      .secure_ev_epoch         (ev_epoch[Secure]),
+      .host_cpl_valid          (cpl_valid[Host]),
+      .host_cpl_header         (cpl_header[Host]),
+      .host_cpl_malformed      (cpl_malformed[Host]),
+      .secure_cpl_valid        (cpl_valid[Secure]),
+      .secure_cpl_header       (cpl_header[Secure]),
+      .secure_cpl_malformed    (cpl_malformed[Secure]),
+      .host_ev_cpl_valid       (ev_cpl_valid[S2h]),
+      .host_ev_cpl_err_type    (ev_cpl_err_type[S2h]),
+      .host_ev_cpl_reason      (ev_cpl_reason[S2h]),
+      .host_ev_cpl_header      (ev_cpl_header[S2h]),
+      .host_ev_cpl_epoch       (ev_cpl_epoch[S2h]),
+      .host_ev_timeout_valid   (ev_timeout_valid[S2h]),
+      .host_ev_timeout_header  (ev_timeout_header[S2h]),
+      .host_ev_timeout_epoch   (ev_timeout_epoch[S2h]),
+      .host_ev_abort_valid     (ev_abort_valid[H2s]),
+      .host_ev_abort_header    (ev_abort_header[H2s]),
+      .host_ev_abort_epoch     (ev_abort_epoch[H2s]),
+      .secure_ev_cpl_valid     (ev_cpl_valid[H2s]),
+      .secure_ev_cpl_err_type  (ev_cpl_err_type[H2s]),
+      .secure_ev_cpl_reason    (ev_cpl_reason[H2s]),
+      .secure_ev_cpl_header    (ev_cpl_header[H2s]),
+      .secure_ev_cpl_epoch     (ev_cpl_epoch[H2s]),
+      .secure_ev_timeout_valid (ev_timeout_valid[H2s]),
+      .secure_ev_timeout_header(ev_timeout_header[H2s]),
+      .secure_ev_timeout_epoch (ev_timeout_epoch[H2s]),
+      .secure_ev_abort_valid   (ev_abort_valid[S2h]),
+      .secure_ev_abort_header  (ev_abort_header[S2h]),
+      .secure_ev_abort_epoch   (ev_abort_epoch[S2h]),
+      .h2s_discard_valid       (discard_valid[H2s]),
+      .h2s_discard_count       (discard_count[H2s]),
+      .h2s_discard_cause_egress(discard_cause_egress[H2s]),
+      .s2h_discard_valid       (discard_valid[S2h]),
+      .s2h_discard_count       (discard_count[S2h]),
+      .s2h_discard_cause_egress(discard_cause_egress[S2h]),
+      .host_bme_discard        (bme_discard[Host]),
+      .secure_bme_discard      (bme_discard[Secure]),
       .live_epoch              (live_epoch),
       .contain_mask            (contain_mask),
       .contain_exit            (contain_exit),
@@ -1370,8 +1073,8 @@ module ipn_top #(
       .contain_cause           (contain_cause),
       .host_counters           (host_counters),
       .secure_counters         (secure_counters),
-      .host_drop_count         (host_drop_count),
-      .secure_drop_count       (secure_drop_count),
+      .host_drop_count         (drop_count[Host]),
+      .secure_drop_count       (drop_count[Secure]),
       .irq_events              (irq_events)
   );
 
