@@ -39,6 +39,13 @@ the egress side of S to H. Completions received on a port go to the inbound dire
 because they answer reads that direction issued, and completions returned to a port come
 from its outbound direction.
 
+The top builds both sides in one generate loop (``g_side``). Signals that come in pairs
+are arrays indexed by port (0 is the host, 1 the secure side), and a direction takes the
+index of its ingress port, so H to S is direction 0. Inside the loop, port ``side`` and
+its outbound direction are ``g_side[side].u_port`` and ``g_side[side].u_dir``, and the
+other port's signals are read at the index ``Far``. For example, the host port's inbound
+posted queue is read from ``head_valid[1]``, which the S to H direction drives.
+
 Ingress
 -------
 
@@ -58,9 +65,11 @@ never exceeds one row per beat, because a TLP has at least as many beats as rows
 
 Every TLP leaves the parser as one record after its end beat has been checked, so
 everything downstream sees a TLP whose length, poison and malformed status are final.
-The heads of the request and completion record FIFOs sit in registers of their own,
-loaded with the entry behind them on a pop, so the translator's decode and the error
-unit's request queue start from flops.
+The record FIFOs are a module of their own (``ipn_rx_records``), which takes up to two
+records a cycle and pops one. The heads of the request and completion FIFOs sit in
+registers of their own, loaded with the entry behind them on a pop, so the translator's
+decode and the error unit's request queue start from flops. The parser itself keeps the
+header decode, the checks and the payload rows.
 Store and forward costs nothing here, because a write has to be in the buffer before
 egress can send it anyway.
 
@@ -77,7 +86,19 @@ the window" is an equality compare of the address bits above the window size, an
 direct window's translation just replaces those bits with the target base. No adder is
 needed. The secure-range check compares 4 KB page numbers, because no TLP crosses a page.
 The translator is four stages deep: register the record and sample the epoch, window
-compare and translation, secure-range compares, decision.
+compare and translation, secure-range compares, decision. ``ipn_xlate`` decodes the
+record and the direct window and carries the record through the stages. Three child
+modules do the rest:
+
+====================  ================================================================
+Module                Work
+====================  ================================================================
+``ipn_xlate_lut``     Lookup-table window: BAR4 compare and segment index at entry, the
+                      segment table read, and the segment translation in stage 2
+``ipn_xlate_ranges``  Secure-range compares on the translated page, in 26-bit halves
+                      registered in stage 3 and combined in stage 4
+``ipn_xlate_decide``  Rule priority of the decision table and the output registers
+====================  ================================================================
 
 Each record carries the epoch bit it sampled as it entered, and reads the live
 configuration bank of that epoch. A commit can therefore flip the live bank between any
