@@ -100,15 +100,20 @@ puts "@@ section endpoints, the worst 2000"
 report_checks -format end -group_path_count 2000
 
 # One full path for every top-level instance that holds an endpoint
+# An instance inside a generate block of the top counts with its block (g_side[0].u_port),
+# so that the instances of one block are reported apart.
 set units [list]
 foreach cell [get_cells *] {
-  set name [get_full_name $cell]
-  set dot [string first . $name]
-  if {$dot > 0} {
-    set unit [string range $name 0 [expr {$dot - 1}]]
-    if {[lsearch -exact $units $unit] < 0} {
-      lappend units $unit
-    }
+  set parts [split [get_full_name $cell] .]
+  if {[llength $parts] < 2} {
+    continue
+  }
+  set unit [lindex $parts 0]
+  if {[string match g_* $unit] && [llength $parts] > 2} {
+    set unit "$unit.[lindex $parts 1]"
+  }
+  if {[lsearch -exact $units $unit] < 0} {
+    lappend units $unit
   }
 }
 foreach unit [lsort $units] {

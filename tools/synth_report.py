@@ -43,12 +43,12 @@ def main():
     print(f"worst setup slack   {float(figures['worst_slack']):.1f} ps")
     print(f"total neg. slack    {float(figures.get('tns', 0)):.1f} ps")
     print()
-    print(f"{'unit':24} {'slack ps':>10}  startpoint -> endpoint")
+    print(f"{'unit':26} {'slack ps':>10}  startpoint -> endpoint")
     for unit, endpoint, slack, start in units:
         if endpoint is None:
-            print(f"{unit:24} {'-':>10}  no timed path")
+            print(f"{unit:26} {'-':>10}  no timed path")
         else:
-            print(f"{unit:24} {float(slack):10.1f}  {start} -> {endpoint}")
+            print(f"{unit:26} {float(slack):10.1f}  {start} -> {endpoint}")
 
 
 if __name__ == "__main__":
