@@ -118,10 +118,10 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # Performance targets of the requirements, outside CI
-.PHONY: perf-throughput perf-latency perf-reconfig perf-read
-perf-throughput perf-latency perf-reconfig perf-read: perf-%:
-	python3 dv/run_tests.py --jobs 1 --logs $(BUILD_DIR)/perf --only top_perf_$*
-	python3 dv/perf_check.py $(BUILD_DIR)/perf/top_perf_$*/sim.log $*
+.PHONY: perf-throughput perf-throughput-lut perf-latency perf-reconfig perf-read
+perf-throughput perf-throughput-lut perf-latency perf-reconfig perf-read: perf-%:
+	python3 dv/run_tests.py --jobs 1 --logs $(BUILD_DIR)/perf --only top_perf_$(subst -,_,$*)
+	python3 dv/perf_check.py $(BUILD_DIR)/perf/top_perf_$(subst -,_,$*)/sim.log $(subst -,_,$*)
 
 # Isolation proof of one-way mode, outside CI
 # The sizes are reduced so that two copies of the bridge fit a bounded proof. The

@@ -52,6 +52,8 @@ Test                     What it drives
 ``commit_remap``         Window targets changed by commits under posted traffic
 ``random``               Everything above at once
 ``perf_throughput``      256-byte writes both ways at link pace, 20,000 TLPs
+``perf_throughput_lut``  ``perf_throughput`` through the lookup-table windows of both
+                         ports, every segment valid with a target below 4 GB
 ``perf_latency``         Single writes with the egress idle
 =======================  =================================================================
 

@@ -10,7 +10,7 @@ THROUGHPUT_TARGET_GBPS = 14.4
 LATENCY_TARGET_CYCLES = 32
 RECONFIG_TARGET_CYCLES = 2000
 RECONFIG_COMMITS = 500
-KINDS = ("throughput", "latency", "reconfig", "read")
+KINDS = ("throughput", "throughput_lut", "latency", "reconfig", "read")
 
 
 def figures(log_path, name):
@@ -27,12 +27,14 @@ def main():
     if len(sys.argv) != 3 or sys.argv[2] not in KINDS:
         sys.exit("usage: perf_check.py LOG " + "|".join(KINDS))
     log_path, kind = sys.argv[1], sys.argv[2]
-    if kind == "throughput":
+    if kind in ("throughput", "throughput_lut"):
+        window = "lookup-table window" if kind == "throughput_lut" else "direct window"
         values = figures(log_path, "throughput_gbps")
         rows = [(key, float(values[key])) for key in ("host_to_secure", "secure_to_host")]
         met = all(value >= THROUGHPUT_TARGET_GBPS for _, value in rows)
         for key, value in rows:
-            print(f"throughput {key}: {value:.2f} GB/s (target at least {THROUGHPUT_TARGET_GBPS})")
+            print(f"throughput {key} through the {window}: {value:.2f} GB/s "
+                  f"(target at least {THROUGHPUT_TARGET_GBPS})")
     elif kind == "latency":
         values = figures(log_path, "latency_cycles")
         value = int(values["max"])

@@ -606,6 +606,7 @@ package ipn_tb_env_pkg;
         "random": test_random();
         "perf_throughput": test_perf_throughput();
         "perf_latency": test_perf_latency();
+        "perf_throughput_lut": test_perf_throughput_lut();
         "read_basic": test_read_basic();
         "read_outstanding": test_read_outstanding();
         "read_completer": test_read_completer();
@@ -4710,6 +4711,54 @@ package ipn_tb_env_pkg;
       wait_reads(30000);
       for (int p = 0; p < 2; p++) wait_credits_home(p, 30000, "after the last commit");
       min_tx = 1000;
+    endtask
+    // 256-byte writes both ways through the lookup-table windows at link pace. Every
+    // segment is valid with a target below 4 GB, so the pieces carry 3-DW headers as in
+    // the direct-window figure.
+    task automatic test_perf_throughput_lut();
+      real seconds;
+      real rate[2];
+      watchdog_cycles = 400000;
+      set_layout(2);
+      bring_up(2);
+      for (int p = 0; p < 2; p++) begin
+        sink[p].advertised = '{64, 1024, 16, 64, 0, 0};
+        sink[p].ready_percent = 100;
+      end
+      global_reset(10);
+      for (int side = 0; side < 2; side++) begin
+        lut_place(side, 20);
+        win_enable[side] = 0;
+        program_window(side);
+        for (int i = 0; i < 128; i++) begin
+          seg_valid[side][i] = 1;
+          seg_target[side][i] = random_segment_target(0);
+          write_segment(side, i);
+        end
+        program_lut(side);
+      end
+      commit_expect(0);
+      fork
+        for (int i = 0; i < 10000; i++) begin
+          send(0, mem_write(0, lut_address(0, 0, 64'(256 * (i % 4096))), 64, 4'hF, 4'hF));
+          if (rx[0].pending.size() > 64) @(negedge mgmt.clk);
+        end
+        for (int i = 0; i < 10000; i++) begin
+          send(1, mem_write(1, lut_address(1, 0, 64'(256 * (i % 4096))), 64, 4'hF, 4'hF));
+          if (rx[1].pending.size() > 64) @(negedge mgmt.clk);
+        end
+      join
+      wait_all_idle();
+      wait_quiet(100);
+      for (int p = 0; p < 2; p++) begin
+        ipn_port_monitor out = monitor.ports[p];
+        seconds = real'(out.last_tx_end - out.first_tx_start + 1) * 2.353e-9;
+        rate[p] = out.first_tx_start < 0 ? 0.0 : real'(out.tx_payload_bytes) / seconds / 1.0e9;
+      end
+      $display("PERF throughput_gbps host_to_secure=%0.2f secure_to_host=%0.2f target=14.4", rate[1],
+               rate[0]);
+      min_tx = 20000;
+      min_rx = 20000;
     endtask
   endclass
 
