@@ -2902,9 +2902,13 @@ static void quarantine_tag(int port, int tag, long long from) {
   if (until > rp.quarantine[port][tag]) rp.quarantine[port][tag] = until;
 }
 
-static void drop_piece(piece_t *piece) {
+static void detach_piece(piece_t *piece) {
   rp.live[piece->port][piece->tag] = NULL;
   rp.live_count[piece->port]--;
+}
+
+static void drop_piece(piece_t *piece) {
+  detach_piece(piece);
   free(piece);
 }
 
@@ -2957,6 +2961,10 @@ static void read_timeouts(void) {
       piece_t *piece = rp.live[port][tag];
 
       if (!piece || piece->deadline_hi >= m.now) continue;
+
+      /* A timeout that enters containment ends every live piece, so this one leaves the
+       * table first */
+      detach_piece(piece);
       if (piece->tie_choice >= 0) {
         /* Still incomplete where the completion was taken, so it times out either way */
         if (alt_state(piece->tie_choice, 0) != STATE_DEAD) timeout_piece(piece, piece->tie_choice, 0);
@@ -2967,7 +2975,7 @@ static void read_timeouts(void) {
         timeout_piece(piece, -1, 0);
       }
       quarantine_tag(port, tag, piece->deadline_hi);
-      drop_piece(piece);
+      free(piece);
     }
   update_next_deadline();
 }
@@ -2984,9 +2992,10 @@ static int early_timeouts(int port, const read_t *read, const uint32_t *header) 
     if (!piece || piece->tie_choice >= 0 || m.now < piece->deadline_lo) continue;
     if (read && piece->read != read) continue;
     if (header && memcmp(piece->header, header, 4 * sizeof(uint32_t))) continue;
+    detach_piece(piece);
     timeout_piece(piece, -1, 0);
     quarantine_tag(port, tag, m.now);
-    drop_piece(piece);
+    free(piece);
     found = 1;
   }
   if (found) update_next_deadline();
