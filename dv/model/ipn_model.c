@@ -333,6 +333,8 @@ static struct {
   int counted_tag;
   long long reset_last[2];
   long long reset_start[2];
+  long long cut_start[2];
+  long long cuts;
   long long last_tx_start[2];
   tbool_t in_reset[2];
 
@@ -1929,6 +1931,7 @@ void ipn_model_init(int lut_window_en, int doorbell_en, int read_path_en) {
     m.cfg[port][0].cycle = -NEVER;
     m.reset_first[port] = NEVER;
     m.reset_last[port] = -NEVER;
+    m.cut_start[port] = NEVER;
     m.last_tx_start[port] = -NEVER;
     m.in_reset[port].lo = m.in_reset[port].hi = -NEVER;
   }
@@ -1945,6 +1948,7 @@ void ipn_model_set_features(int lut_window, int doorbell, int read_path) {
 void ipn_model_global_reset(long long cycle) {
   advance(cycle);
   reset_state(cycle);
+  m.cut_start[0] = m.cut_start[1] = NEVER;
 }
 
 /* Opens a cause that may discard a forwarded write before all of it has left. The counter event
@@ -1995,6 +1999,15 @@ static void lose_recent(int port, long long cycle) {
   }
 }
 
+void ipn_model_rx_cut(int port, long long start_cycle, long long cycle) {
+  advance(cycle);
+  m.cut_start[port] = start_cycle;
+  m.cuts++;
+  if (m.trace)
+    printf("IPN_MODEL TRACE: port %s TLP from cycle %lld cut off by the reset in cycle %lld\n",
+           port_names[port], start_cycle, cycle);
+}
+
 void ipn_model_port_reset(int port, long long cycle) {
   queue_t *queue;
   int i;
@@ -2009,11 +2022,14 @@ void ipn_model_port_reset(int port, long long cycle) {
     tbool_set(&m.in_reset[port], 1, cycle, cycle);
     lose_recent(port, cycle);
 
-    /* The testbench does not report a TLP that the reset cut off halfway, yet its start beat
-     * may have been decoded. It is never decided, so it counts in no other counter. */
-    tally_add(&m.counter[port][CNT_RX_TLP], -1, 0, cycle - LONGEST_TLP, cycle + EVENT_LATENCY, 1, 1,
-              0);
+    /* A TLP that the reset cut off halfway counts its start beat, unless that came in the
+     * window in which the pipeline may lose it. It is never decided, so it counts in no other
+     * counter. */
+    if (m.cut_start[port] != NEVER)
+      tally_add(&m.counter[port][CNT_RX_TLP], -1, 0, m.cut_start[port] + 1, cycle + EVENT_LATENCY,
+                1, m.cut_start[port] >= cycle - LOST_WINDOW, 0);
   }
+  m.cut_start[port] = NEVER;
 
   /* Posted records through the port whose first beat had not left. The oldest write toward the
    * port may have been leaving when its TX stream went into reset, and a write that had started
@@ -4631,6 +4647,7 @@ int ipn_model_final_check(long long cycle) {
   ow_final_check();
   printf("IPN_MODEL: AXI reads predicted exactly %lld, by range %lld, with bits masked %lld\n",
          m.reads_exact, m.reads_ranged, m.reads_masked);
+  printf("IPN_MODEL: TLPs cut off by a port reset %lld\n", m.cuts);
   printf("IPN_MODEL: final check at cycle %lld, %d errors in total, %d found now\n", cycle,
          m.errors, m.errors - errors_before);
   return m.errors;

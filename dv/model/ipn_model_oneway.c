@@ -496,9 +496,9 @@ static void judge_tick(int port, long long tick, int near_reset) {
   }
 }
 
-/* Judges the segments of a port up to cycle upto. Ticks in the cycles before a reset of the
- * port may have counted a TLP that the reset cut off, so their owed bound is not checked. */
-static void ow_judge(int port, long long upto, long long reset) {
+/* Judges the segments of a port up to cycle upto. A tick from the start beat of a TLP that a
+ * reset of the port cut off (cut) may have counted it, so its owed bound is not checked. */
+static void ow_judge(int port, long long upto, long long cut) {
   int i;
 
   for (i = 0; i < ow.segments[port]; i++) {
@@ -532,7 +532,7 @@ static void ow_judge(int port, long long upto, long long reset) {
       forbid_releases(port, at, tick - 1 < limit ? tick - 1 : limit, FAULT_BETWEEN,
                       "between pacer ticks of one-way mode");
       if (tick > limit) break;
-      judge_tick(port, tick, tick > reset - LONGEST_TLP);
+      judge_tick(port, tick, tick >= cut);
       segment->next_tick = tick + segment->interval;
       at = tick + 1;
     }
@@ -905,7 +905,7 @@ static void ow_port_reset(int port, long long cycle) {
   ow_segment_t *pace;
 
   if (cycle != ow.reset_at[port] + 1) {
-    ow_judge(port, cycle - 1, cycle);
+    ow_judge(port, cycle - 1, m.cut_start[port]);
     ow_exits(port, cycle - 1, 1);
     ow.exit_count[port] = 0;
     pace = ow_open_segment(port, SEG_PACE);
