@@ -187,7 +187,8 @@ the first rule that applies decides. Three checks come before the table.
   direction at its start beat (see `Flow control`_) gets no queue entry. In two-way mode
   this can only happen if the link partner exceeds its credits. The TLP is dropped and
   reported as Receiver Overflow, which always enters containment. It advances neither the
-  arrival count nor the retire count, and its credits are not released. On the sender of
+  arrival count nor the retire count. Its credits are still owed to the partner and are
+  released as those of a dropped TLP (see `Flow control`_). On the sender of
   live one-way mode the TLP is decided by the table instead, and only a write that rule 10
   would forward or a doorbell ring becomes an overflow drop (see `One-way mode`_).
 * **Malformed.** A TLP is malformed when any of these holds: Fmt and Type form a reserved
@@ -425,6 +426,9 @@ credits through ``*_rx_release_*`` and the controller adds them to its advertise
   1024 DWs) when its record leaves the posted queue: after its last piece has been sent,
   when it is dropped or consumed by a register write, or when the queue is flushed by a
   reset of the other port.
+* A posted TLP dropped as a receiver overflow in two-way mode has no queue entry. It
+  releases 1 PH and ``ceil(Length/4)`` PD as if it had the record of a dropped TLP, so they
+  leave after every earlier record of its direction.
 * A non-posted request releases 1 NPH, and ``ceil(Length/4)`` NPD for a request with
   data, when its completion has been accepted by the TX stream (local completions) or its
   last piece has been issued (forwarded reads).
@@ -745,7 +749,8 @@ While the mode is live and no commit that leaves it is running, X's posted credi
 released by a pacer and by nothing else. The releases of X's records as they leave the
 queue are withheld. The pacer counts the credits X is owed: 1 PH, and ``ceil(Length/4)``
 PD for a TLP with data, for every posted TLP received from X (dropped, malformed and
-BAR0 writes included), less every posted credit released to X. Every ``PACER_INTERVAL``
+BAR0 writes included, and receiver overflows of two-way mode), less every posted credit
+released to X. Every ``PACER_INTERVAL``
 cycles it releases the smaller of the ``PACER_CREDITS`` header field and the owed
 headers, and likewise for data. The first release comes ``PACER_INTERVAL`` cycles after
 the flip cycle, and the interval restarts when the pacer resumes after a refused commit.
@@ -755,6 +760,14 @@ pacer never looks at the queue or at Y. A reset of X's port clears the count and
 the interval, because X's controller restarts its credits. For example, with ``PACER_CREDITS`` 0x0004_0004
 and ``PACER_INTERVAL`` 256, X receives at most 4 headers and 64 data credits (1 KB) every
 256 cycles, about 1.7 GB/s at 425 MHz.
+
+A receiver overflow of X in two-way mode owes X its credits like any other received TLP,
+and they are released behind X's earlier records. When X becomes the sender while they are
+still owed, because X's writes ahead of the overflow were still queued at the flip, the
+pacer releases them at its rate with the rest of what X is owed. For example, if Y withholds
+its posted credits while X overruns its own and 20 writes of 256 bytes overflow, the 64
+queued writes and the 20 overflows are owed at the flip, and the pacer returns all 84
+headers and 1344 data credits at 4 headers and 64 data credits per interval.
 
 A posted TLP of X that finds no room at its start beat is decided by the table as usual.
 If rule 10 would forward it, or it is a doorbell ring, it is an overflow drop: it is

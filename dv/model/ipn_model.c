@@ -1278,9 +1278,9 @@ static void decide(const tlp_t *tlp, const context_t *ctx, outcome_t *out) {
     out->credits[CRED_NPD] = data_credits(tlp);
   }
 
-  /* Receiver overflow. The sender of live one-way mode goes through the table instead. */
+  /* Receiver overflow. The sender of live one-way mode goes through the table instead. The
+   * credits stay owed and leave in order like those of a dropped TLP. */
   if (tlp->cls == CLASS_POSTED && ctx->overflow && !sender_live && tlp->overflow_twoway) {
-    memset(out->credits, 0, sizeof(out->credits));
     out->reason = REASON_OVERFLOW;
     out->err_type = ERR_RECEIVER_OVERFLOW;
     count(out, port, CNT_OVERFLOW);
