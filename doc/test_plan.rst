@@ -5,7 +5,8 @@ Every top-level test runs the same testbench (``dv/tb``) with a different ``+tes
 sequence. The testbench drives both ports as their controllers would, checks every TX
 TLP, error request, credit release and register read against the C reference model
 (``dv/model``), and fails on any mismatch, any port protocol assertion or its cycle
-watchdog. Tests start from a random two-state state, with the seeds of
+watchdog. The port monitor also reports a TLP that a port reset cuts off halfway, so the
+model counts ``RX_TLP`` exactly across port resets. Tests start from a random two-state state, with the seeds of
 ``dv/tests/tests.list``. The unit testbenches cover the parser, the egress builder with
 the posted queue, the translator with the local completer, and the control registers
 with the error unit. The interface specification is the reference for every expected
@@ -47,7 +48,8 @@ Test                     What it drives
 ``dr7``                  Worst-case mixes of 256-byte and one-DW writes at full credits
                          (DR7)
 ``overflow``             A partner that overruns its posted credits, containment, then a
-                         BAR0 read on the other port that must complete (R3)
+                         BAR0 read on the other port that must complete (R3). At the end
+                         every credit of the overflow must have come back
 ``containment``          Containment entered by a malformed TLP, requests refused, then left
 ``commit_remap``         Window targets changed by commits under posted traffic
 ``random``               Everything above at once
@@ -198,6 +200,7 @@ Test                   What it drives
                        SLVERR for segment and ``LWIN_CTRL`` writes while a commit waits for
                        a read through the window
 =====================  ==================================================================
+
 Commit tests
 ------------
 
@@ -253,6 +256,7 @@ Test                        What it drives
                             draining to the flip, and fails when a commit is later than
                             2,000 cycles or a TLP is lost, duplicated or misrouted
 ==========================  ==============================================================
+
 Doorbell, MSI-X and audit log tests
 -----------------------------------
 
@@ -262,7 +266,9 @@ addresses (32-bit for even vectors, above 64 GB for odd ones), so an MSI-X write
 taken for forwarded data. The model checks every doorbell, scratchpad, table and PBA value a
 BAR0 read returns, every MSI-X write (entry, conditions, and that it leaves after the data
 its ring followed) and that no owed vector is left unsent. The audit log is not predicted by
-the model, so the audit tests compute the records they expect from the TLPs they send.
+the model, so the audit tests compute the records they expect from the TLPs they send. For a
+completion timeout the header is that of the MRd piece, which the test takes from the pieces
+the port monitor saw leave.
 
 =============================  ==================================================================
 Test                           What it drives
@@ -303,6 +309,22 @@ Test                           What it drives
                                and Unexpected Completion from each port with posted writes held
                                and reads live both ways, requests refused in it, one entry
                                record, and left under traffic
+``audit_timeout_overflow``     Reads toward a memory that never answers, 4 and then 8 per port
+                               with writes between them. Each issued piece writes one timeout
+                               record (reason 15, type 14, the piece's port and epoch, its MRd
+                               header) in issue order. Then each port overruns its credits while
+                               the other withholds its own: one overflow record (reason 12, type
+                               17, posted) per overflow, in arrival order, for exactly the last
+                               writes sent, as many as ``OVERFLOW`` counts, and one containment
+                               entry. The port is reset afterwards to restart its credits
+``contain_more_causes``        Containment entered by Completion Timeout, Completer Abort (a
+                               read through a lookup-table window that refuses non-posted
+                               traffic) and Receiver Overflow from each port, after writes and
+                               reads both ways. ``CONTAIN_STATUS`` shows the type, new reads get
+                               CA, writes are dropped, BAR0 reads are answered, queued writes
+                               drain, one entry record is written, and after the exit the type
+                               stays while traffic passes again. After an overflow the port is
+                               reset to restart its credits
 ``audit_reset_host``,          One reset while both ports fill the log and writes are held toward
 ``audit_reset_secure``,        the port. The other port's records all stay, the reset port's
 ``audit_reset_global``         form an ordered subsequence, the discard records add up to
@@ -342,6 +364,14 @@ Test                           What it drives
 ``oneway_reset_global``,       Each reset alone while the mode is live, in mid-traffic, and an
 ``oneway_reset_host``,         access in the first cycle after it ends
 ``oneway_reset_secure``
+``oneway_after_overflow``      The sender-to-be overruns its credits in two-way mode while the
+                               receiver withholds its own, containment is left, and the mode is
+                               entered with the writes still queued. The overflow's credits are
+                               then owed, and the model judges the pacer's releases of them and
+                               of the queued writes cycle by cycle
+``oneway_overflow_drained``    As ``oneway_after_overflow``, but the queue drains in two-way mode
+                               first. Every credit, the overflow's included, must be back before
+                               the flip, and the pacer then owes nothing of it
 ``oneway_toggle``              The mode switched on and off and its direction changed under full
                                traffic with the scoreboard running
 =============================  ==================================================================

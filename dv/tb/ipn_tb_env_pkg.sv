@@ -673,6 +673,10 @@ package ipn_tb_env_pkg;
         "oneway_reset_host": test_oneway_reset(PORT_HOST);
         "oneway_reset_secure": test_oneway_reset(PORT_SECURE);
         "oneway_toggle": test_oneway_toggle();
+        "audit_timeout_overflow": test_audit_timeout_overflow();
+        "contain_more_causes": test_contain_more_causes();
+        "oneway_after_overflow": test_oneway_after_overflow(0);
+        "oneway_overflow_drained": test_oneway_after_overflow(1);
         default: begin
           $display("unknown test %s", test_name);
           $display("TEST FAILED");
@@ -4759,6 +4763,271 @@ package ipn_tb_env_pkg;
                rate[0]);
       min_tx = 20000;
       min_rx = 20000;
+    endtask
+    // A partner on port p that overruns its posted credits while the other side withholds its
+    // own, so the posted queue toward it fills and the writes after that are receiver
+    // overflows. Returns what was sent.
+    task automatic overrun(int p, int count, ref ipn_tlp sent[$]);
+      sink[1 - p].withhold[CLASS_P] = 1;
+      rx[p].ignore_credits = 1;
+      for (int i = 0; i < count; i++) begin
+        ipn_tlp tlp = window_write(p, 256, 64);
+        sent.push_back(tlp);
+        send(p, tlp);
+      end
+      wait_rx_idle(p);
+      rx[p].ignore_credits = 0;
+    endtask
+
+    task automatic expect_contained(string what, int err_type);
+      int data;
+      axil.read(REG_CONTAIN_STATUS, data);
+      if (data[0] != 1 || data[12:8] != err_type)
+        tb_fail($sformatf("%s: CONTAIN_STATUS reads %08h, expected containment by type %0d", what,
+                          data, err_type));
+    endtask
+
+    function automatic bit is_entry(audit_record_t record, int err_type, int port);
+      return record.word[4] == (32'd9 | 32'(err_type) << 4 | 32'(port) << 9) &&
+          record.word[0] == 0 && record.word[1] == 0 && record.word[2] == 0 && record.word[3] == 0;
+    endfunction
+
+    // Records of Completion Timeout and Receiver Overflow, in content and order. Reads that
+    // nobody answers time out one record per issued piece, in issue order, with the header of
+    // the piece. Writes beyond the queue's room each write an overflow record in arrival order,
+    // and the overflow adds one containment entry.
+    task automatic test_audit_timeout_overflow();
+      audit_record_t records[$];
+      audit_record_t expected;
+      int epoch;
+      int count;
+      bring_up(layout);
+      axil.write_reg(REG_CONTAIN_MASK, 0);
+      set_timeout(50, 10);
+      audit_flush(1);
+      for (int round = 0; round < 2; round++)
+        for (int y = 0; y < 2; y++) begin
+          int x = 1 - y;
+          live_epoch(epoch);
+          memory[y].silent_percent = 100;
+          monitor.ports[y].read_log.delete();
+          monitor.ports[y].log_reads = 1;
+          for (int i = 0; i < 4 + 4 * round; i++) begin
+            send(x, window_read(x));
+            if (round == 1) send(x, window_write(x));
+          end
+          wait_all_idle();
+          cycles(1500);
+          memory[y].silent_percent = 0;
+          monitor.ports[y].log_reads = 0;
+          records.delete();
+          audit_collect(records);
+          if (monitor.ports[y].read_log.size() == 0)
+            tb_fail($sformatf("no read piece issued on port %s", port_name(y)));
+          if (records.size() != monitor.ports[y].read_log.size())
+            tb_fail($sformatf("timeouts on port %s: %0d records for %0d pieces issued",
+                              port_name(y), records.size(), monitor.ports[y].read_log.size()));
+          foreach (records[i]) begin
+            bit [127:0] header;
+            if (i >= monitor.ports[y].read_log.size()) break;
+            header = monitor.ports[y].read_log[i];
+            for (int w = 0; w < 4; w++) expected.word[w] = header[32*w+:32];
+            expected.word[4] = 32'd15 | 32'd14 << 4 | 32'(y) << 9 | 32'(epoch) << 10;
+            audit_compare($sformatf("timeout record %0d on port %s", i, port_name(y)), records[i],
+                          expected);
+          end
+          wait_reads(20000);
+        end
+
+      for (int p = 0; p < 2; p++) begin
+        ipn_tlp sent[$];
+        int entries = 0;
+        int first;
+        int overflows;
+        live_epoch(epoch);
+        axil.write_reg(REG_COUNTERS + 'h80 * p + 4 * CNT_OVERFLOW, 0);
+        overrun(p, 120, sent);
+        cycles(200);
+        records.delete();
+        audit_collect(records);
+        read_counter(p, CNT_OVERFLOW, overflows);
+        foreach (records[i]) if (is_entry(records[i], 17, p)) entries++;
+        if (entries != 1)
+          tb_fail($sformatf("overflow on port %s: %0d containment entry records, expected one",
+                            port_name(p), entries));
+        if (overflows == 0 || records.size() != overflows + entries)
+          tb_fail($sformatf("overflow on port %s: %0d records for %0d overflows", port_name(p),
+                            records.size(), overflows));
+        expect_contained($sformatf("overflow on port %s", port_name(p)), 17);
+
+        // The overflows are the last writes sent, because the full queue cannot drain
+        first = sent.size() - overflows;
+        count = 0;
+        foreach (records[i]) begin
+          if (is_entry(records[i], 17, p)) continue;
+          if (first + count >= sent.size() || first < 0) break;
+          audit_compare($sformatf("overflow record %0d on port %s", count, port_name(p)),
+                        records[i], audit_expect(sent[first+count], p, 12, 17, epoch));
+          count++;
+        end
+        sink[1 - p].withhold[CLASS_P] = 0;
+        wait_quiet_from_now(300);
+        leave_containment();
+
+        // The port's reset restarts its credits. The release of the overflow's own credits
+        // is judged by the oneway_after_overflow tests.
+        port_reset(p, 10);
+        cycles(50);
+        fork
+          posted_stream(0, 20);
+          posted_stream(1, 20);
+        join
+        wait_all_idle();
+        cycles(200);
+        records.delete();
+        audit_collect(records);
+      end
+      min_err = 2 * 4;
+      min_tx = 2 * 40;
+    endtask
+
+    // Containment entered by Completion Timeout, Completer Abort and Receiver Overflow from each
+    // port, with writes and reads through the direct windows before it. In containment every
+    // new read gets CA, writes are dropped, BAR0 reads are answered and queued writes drain.
+    // The lookup-table windows refuse non-posted traffic, so a read through BAR4 gets a CA
+    // by rule 8.
+    task automatic test_contain_more_causes();
+      int types[3] = '{14, 15, 17};
+      audit_record_t records[$];
+      int data;
+      bring_up(layout);
+      set_timeout(50, 10);
+      for (int side = 0; side < 2; side++) begin
+        lut_place(side, 20);
+        lut_np[side] = 0;
+        fill_segments(side);
+        program_lut(side);
+      end
+      commit_expect(0);
+      audit_collect(records);
+      for (int round = 0; round < 6; round++) begin
+        int p = round % 2;
+        int err_type = types[round / 2];
+        int entries = 0;
+        string what = $sformatf("containment by type %0d from port %s", err_type, port_name(p));
+        ipn_tlp sent[$];
+        axil.write_reg(REG_CONTAIN_MASK, 1 << err_type);
+        records.delete();
+        fork
+          posted_stream(0, 20);
+          posted_stream(1, 20);
+          for (int i = 0; i < 6; i++) random_read(0, 256, 64);
+          for (int i = 0; i < 6; i++) random_read(1, 256, 64);
+        join
+        wait_all_idle();
+        wait_reads(20000);
+        cycles(100);
+        case (err_type)
+          14: begin
+            memory[p].silent_percent = 100;
+            send(1 - p, window_read(1 - p));
+            wait_all_idle();
+            cycles(1200);
+            memory[p].silent_percent = 0;
+          end
+          15: send(p, lut_plain_read(p, $urandom_range(127), segment_offset(p) & ~64'hFFF, 1));
+          default: overrun(p, 120, sent);
+        endcase
+        wait_all_idle();
+        cycles(60);
+        expect_contained(what, err_type);
+
+        // The overrun port has spent its credits, and the queued writes drain in containment
+        sink[1 - p].withhold[CLASS_P] = 0;
+        for (int i = 0; i < 4; i++)
+          for (int q = 0; q < 2; q++) begin
+            send(q, window_write(q));
+            send(q, window_read(q));
+            send(q, bar0_read(q, 'hC, 1));
+          end
+        wait_all_idle();
+        cycles(200);
+        wait_reads(20000);
+        wait_quiet_from_now(300);
+        expect_contained(what, err_type);
+        audit_collect(records);
+        foreach (records[i]) if (is_entry(records[i], err_type, p)) entries++;
+        if (entries != 1) tb_fail($sformatf("%s: %0d entry records, expected one", what, entries));
+
+        leave_containment();
+        axil.read(REG_CONTAIN_STATUS, data);
+        if (data[0] != 0 || data[12:8] != err_type)
+          tb_fail($sformatf("%s: CONTAIN_STATUS reads %08h after leaving", what, data));
+        if (err_type == 17) begin
+          // The port's reset restarts its credits. The release of the overflow's own credits
+          // is judged by the oneway_after_overflow tests.
+          port_reset(p, 10);
+          cycles(50);
+        end
+        fork
+          posted_stream(0, 20);
+          posted_stream(1, 20);
+          for (int i = 0; i < 4; i++) random_read(0, 256, 64);
+          for (int i = 0; i < 4; i++) random_read(1, 256, 64);
+        join
+        wait_all_idle();
+        wait_reads(20000);
+        cycles(200);
+        axil.write_reg(REG_CONTAIN_MASK, 0);
+      end
+      min_tx = 6 * 40;
+      min_err = 6;
+    endtask
+
+    // A receiver overflow in two-way mode, then the overflowing port made the sender of one-way
+    // mode. The overflow's credits are owed and leave in order behind the port's queued
+    // writes. Unless drained, the receiver withholds its posted credits until after the flip,
+    // so they are still owed then and the pacer releases them. Drained, the queue empties in
+    // two-way mode first, which releases them before the flip. The model judges every release.
+    task automatic test_oneway_after_overflow(bit drained);
+      int x = sender;
+      int y = 1 - sender;
+      int overflows;
+      watchdog_cycles = 400000;
+      bring_up(layout);
+      for (int round = 0; round < 2; round++) begin
+        ipn_tlp sent[$];
+        axil.write_reg(REG_COUNTERS + 'h80 * x + 4 * CNT_OVERFLOW, 0);
+        overrun(x, 120, sent);
+        cycles(100);
+        read_counter(x, CNT_OVERFLOW, overflows);
+        if (overflows == 0) tb_fail($sformatf("round %0d: no receiver overflow", round));
+        expect_contained($sformatf("overflow of round %0d", round), 17);
+        leave_containment();
+        if (drained) begin
+          sink[y].withhold[CLASS_P] = 0;
+          wait_quiet_from_now(400);
+          if (!credits_home(x))
+            tb_fail($sformatf("round %0d: %s holds %0d PH and %0d PD credits after the queue drained, expected %0d and %0d",
+                              round, port_name(x), credits_held(x, 0), credits_held(x, 1),
+                              vif[x].init_ph, vif[x].init_pd));
+        end
+        set_pacer(2 + 2 * round, 32 + 32 * round, 48 << round);
+        set_mode(1, x);
+        cycles(300);
+        sink[y].withhold[CLASS_P] = 0;
+        posted_stream(x, 20);
+        posted_stream(y, 10);
+        wait_both_idle(40000, test_name);
+        wait_credits_home(x, 40000, $sformatf("one-way mode of round %0d", round));
+        set_mode(0, x);
+        posted_stream(x, 20);
+        posted_stream(y, 20);
+        wait_both_idle(40000, test_name);
+        cycles(300);
+      end
+      min_tx = 2 * 60;
+      min_err = 2;
     endtask
   endclass
 

@@ -632,6 +632,8 @@ package ipn_tb_pkg;
     // Read pieces the bridge issued, for the memory model behind the port
     bit [127:0] issued_reads[$];
     longint read_pieces;
+    bit log_reads;
+    bit [127:0] read_log[$];
 
     // Completions returned to this port's reader
     int reader_rid;
@@ -653,6 +655,7 @@ package ipn_tb_pkg;
       bit [31:0] dw0 = words[0];
       if (dw0[31:30] == 2'b00 && dw0[28:24] == 5'b00000) begin
         issued_reads.push_back({count > 3 ? words[3] : 32'h0, words[2], words[1], words[0]});
+        if (log_reads) read_log.push_back({dw0[29] ? words[3] : 32'h0, words[2], words[1], words[0]});
         read_pieces++;
       end
       if (dw0[28:24] == 5'b01010 && reader_rid >= 0 && words[2][31:16] == 16'(reader_rid)) begin
