@@ -976,6 +976,79 @@ static void test_credits_counted_once(void) {
   check(ipn_model_final_check(now) == before, "credits of the dropped write counted once");
 }
 
+/* A write outside every window: dropped and reported UR, its credits released */
+static void host_stray_write(uint32_t seed) {
+  uint32_t in[8];
+  uint32_t header[4];
+  int n = build_mwr(in, HOST_BAR2 + 0x10, 1, 0xF, 0, HOST_RID, seed, 0, 0);
+
+  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+  memcpy(header, in, 3 * sizeof(uint32_t));
+  header[3] = 0;
+  now += 10;
+  ipn_model_err_req(HOST, now, 20, header);
+  release_posted(HOST, 1);
+  now += 30;
+}
+
+/* RX_TLP across port resets: a reset that cut off nothing adds nothing, a TLP cut off just
+ * after its start beat may count or not, and one whose start beat came earlier counts */
+static void test_reset_cut(void) {
+  int before;
+  int wrong = 0;
+
+  start();
+  before = ipn_model_error_count();
+  host_stray_write(40);
+  reset_port(HOST, 5);
+  now += 60;
+  check(accepts(0x0200, 1), "RX_TLP after a reset that cut off nothing");
+  check(refuses(0x0200, 2, &wrong), "RX_TLP above a reset without a cut found");
+
+  host_stray_write(41);
+  ipn_model_rx_cut(HOST, now - 2, now);
+  reset_port(HOST, 5);
+  now += 60;
+  check(accepts(0x0200, 2) && accepts(0x0200, 3), "RX_TLP with and without a TLP cut early");
+  check(refuses(0x0200, 4, &wrong), "RX_TLP above one cut TLP found");
+
+  ipn_model_rx_cut(HOST, now - 40, now);
+  reset_port(HOST, 5);
+  now += 60;
+  check(accepts(0x0200, 3) && accepts(0x0200, 4), "a TLP cut late counts once");
+  check(refuses(0x0200, 2, &wrong), "RX_TLP without a TLP cut late found");
+  now += 100;
+  check(ipn_model_final_check(now) == before + wrong, "reset cuts end with the planted faults");
+}
+
+/* A receiver overflow in two-way mode owes its credits, which come back as a dropped TLP's */
+static void test_overflow_credits(int released) {
+  uint32_t in[8];
+  uint32_t header[4];
+  int before;
+  int k;
+  int n;
+
+  start();
+  before = ipn_model_error_count();
+  for (k = 0; k < 65; k++) {
+    n = build_mwr(in, HOST_BAR0 + 0x400, 1, 0xF, 0, HOST_RID, (uint32_t)(50 + k), 0, 0);
+    ipn_model_rx_tlp(HOST, now, now, in, n, 1, 0);
+    now += 2;
+  }
+  memcpy(header, in, 3 * sizeof(uint32_t));
+  header[3] = 0;
+  now += 10;
+  check(ipn_model_err_req(HOST, now, 17, header) == IPN_MODEL_OK, "receiver overflow reported");
+  now += 20;
+  for (k = 0; k < released; k++) release_posted(HOST, 1);
+  now += 100;
+  if (released == 65)
+    check(ipn_model_final_check(now) == before, "overflow credits released");
+  else
+    check(ipn_model_final_check(now) == before + 2, "overflow credits kept found");
+}
+
 static void test_credits(void) {
   uint32_t in[16];
   int n;
@@ -1993,6 +2066,9 @@ int main(void) {
   test_reset_edge();
   test_credits_counted_once();
   test_credits();
+  test_reset_cut();
+  test_overflow_credits(65);
+  test_overflow_credits(64);
   test_registers();
   test_lookup_window();
   test_one_way();
