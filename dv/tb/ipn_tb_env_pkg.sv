@@ -4764,6 +4764,7 @@ package ipn_tb_env_pkg;
       min_tx = 20000;
       min_rx = 20000;
     endtask
+
     // A partner on port p that overruns its posted credits while the other side withholds its
     // own, so the posted queue toward it fills and the writes after that are receiver
     // overflows. Returns what was sent.
