@@ -269,17 +269,19 @@ module ipn_audit_log (
 
   // Head record
   // An empty log, or one whose only record is popped, takes the first record written in
-  // this cycle as its head.
+  // this cycle as its head. The pop comes late from the AXI write, so the record to load is
+  // chosen from the count alone and the pop only enables the load. An empty log loads in
+  // every cycle, popped or not.
   reg  [RecordWidth-1:0] head_record_reg;
-  wire                   head_from_write;
+  wire                   head_load;
+  wire [RecordWidth-1:0] head_candidate;
 
-  assign head_from_write = count_is_0 || (do_pop && count_is_1);
+  assign head_load = count_is_0 || log_pop;
+  assign head_candidate = (count_is_0 || count_is_1) ? first_record : next_record;
 
   always @(posedge clk) begin
-    if (head_from_write) begin
-      head_record_reg <= first_record;
-    end else if (do_pop) begin
-      head_record_reg <= next_record;
+    if (head_load) begin
+      head_record_reg <= head_candidate;
     end
   end
 
