@@ -224,14 +224,18 @@ module ipn_doorbell #(
   reg  [           31:0] msix_data_reg;
   reg  [    Vectors-1:0] owed_reg;
   wire                   port_enable;
-  wire [    Vectors-1:0] sendable;
+  wire                   send_enable;
+  wire [    Vectors-1:0] unmasked;
   wire [    Vectors-1:0] pending;
 
   // The conditions and masks are read before this cycle's writes, so an event and a
-  // mask write in one cycle decide on the old mask
+  // mask write in one cycle decide on the old mask. The port's conditions come late from
+  // the config inputs and hold for every vector alike, so the pick leaves them out and
+  // they only gate the take.
   assign port_enable = cfg_msix_en && cfg_bus_master_en && !cfg_msix_mask && !oneway_blocked;
-  assign sendable = ~vector_mask & {Vectors{port_enable}};
-  assign pending = owed_reg & ~sendable;
+  assign send_enable = port_enable && !msix_valid_reg;
+  assign unmasked = ~vector_mask;
+  assign pending = owed_reg & ~(unmasked &{Vectors{port_enable}});
 
   // Pick under each outcome of the register write
   // The decode of the write's offset is the latest input of the pick, so the pick is formed
@@ -289,7 +293,7 @@ module ipn_doorbell #(
       end
 
       assign owed = owed_reg | vector_event;
-      assign candidates = owed & sendable;
+      assign candidates = owed & unmasked;
 
       // lowest candidate, through a prefix OR rather than a carry chain
       always @* begin
@@ -314,9 +318,9 @@ module ipn_doorbell #(
 
       // The pick waits for an empty channel instead of watching msix_ready, so the ready
       // of the arbiter stays off this path. Messages leave at most every other cycle.
-      assign outcome_take[outcome] = !msix_valid_reg && (candidates != {Vectors{1'b0}});
+      assign outcome_take[outcome] = send_enable && (candidates != {Vectors{1'b0}});
       assign outcome_owed_next[outcome*Vectors+:Vectors] = owed &
-          ~(msix_valid_reg ? {Vectors{1'b0}} : pick);
+          ~(send_enable ? pick : {Vectors{1'b0}});
       assign outcome_addr[outcome*`IPN_ADDR_W+:`IPN_ADDR_W] = addr;
       assign outcome_data[outcome*32+:32] = data;
     end
