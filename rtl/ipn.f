@@ -12,6 +12,8 @@ rtl/ipn_tx_arbiter.v
 rtl/ipn_tx_builder.v
 rtl/ipn_seg_tables.v
 rtl/ipn_commit_seq.v
+rtl/ipn_shadow_set.v
+rtl/ipn_ctrl_read.v
 rtl/ipn_ctrl_regs.v
 rtl/ipn_event_queue.v
 rtl/ipn_err_counters.v

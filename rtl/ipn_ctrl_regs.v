@@ -1,9 +1,9 @@
-// Management registers and the shadow configuration set.
-// Software fills the shadow set through AXI4-Lite and writes COMMIT. The commit
-// sequencer (ipn_commit_seq) decides when the shadow is copied into the inactive live
-// bank and when live_epoch flips, so translation always decides a TLP from one complete
-// bank. The bank that was live stays untouched for a while after the flip, because TLPs
-// that sampled the old epoch may still be reading it.
+// Management registers over AXI4-Lite.
+// Software fills the shadow set (ipn_shadow_set) and writes COMMIT. The commit sequencer
+// (ipn_commit_seq) decides when the shadow is copied into the inactive live bank and when
+// live_epoch flips, so translation always decides a TLP from one complete bank. This
+// module decodes writes, holds the plain registers, time and interrupts, and lays out the
+// global words for the read channel (ipn_ctrl_read).
 
 `include "ipn_defs.vh"
 
@@ -120,32 +120,9 @@ module ipn_ctrl_regs #(
     output wire irq
 );
 
-  // Shadow set layout
-  // Each side holds DWIN_CTRL, the direct window target and LWIN_CTRL. A control field is
-  // {size, allow non-posted, allow posted, enable}.
   localparam integer CtrlWidth = `IPN_WIN_CTRL_W;
-  localparam integer AddrWidth = `IPN_ADDR_W;
   localparam integer PageWidth = `IPN_PAGE_W;
   localparam integer Ranges = `IPN_SECURE_RANGES;
-  localparam integer SizeWidth = `IPN_WIN_SIZE_W;
-  localparam integer DwinCtrlLsb = 0;
-  localparam integer DwinTargetLsb = DwinCtrlLsb + CtrlWidth;
-  localparam integer LwinCtrlLsb = DwinTargetLsb + AddrWidth;
-  localparam integer SideWidth = LwinCtrlLsb + CtrlWidth;
-  localparam integer HostLsb = 0;
-  localparam integer SecureLsb = SideWidth;
-  localparam integer ModeLsb = 2 * SideWidth;
-  localparam integer RangeEnableLsb = ModeLsb + 2;
-  localparam integer RangeBaseLsb = RangeEnableLsb + Ranges;
-  localparam integer RangeLimitLsb = RangeBaseLsb + Ranges * PageWidth;
-  localparam integer SetWidth = RangeLimitLsb + Ranges * PageWidth;
-
-  // Word indexes inside the 0x0400 block
-  localparam reg [5:0] WordHost = 6'd0;
-  localparam reg [5:0] WordSecure = 6'd16;
-  localparam reg [5:0] WordMode = 6'd32;
-  localparam reg [5:0] WordRangeFirst = 6'd36;
-  localparam reg [5:0] WordRangeLast = 6'd51;
 
   localparam reg [15:0] TimeoutMin = `IPN_CPL_TIMEOUT_MIN;
   localparam reg [15:0] TimeoutMax = `IPN_CPL_TIMEOUT_MAX;
@@ -155,143 +132,9 @@ module ipn_ctrl_regs #(
 
   localparam reg [15:0] CounterBlockMask = 16'hFFC0;
   localparam reg [15:0] SetBlockMask = 16'hFF00;
-  localparam reg [15:0] LiveBlock = `IPN_REG_SHADOW_HOST + `IPN_REG_LIVE_OFFSET;
-
-  // Read regions
-  localparam reg [2:0] RegionNone = 3'd0;
-  localparam reg [2:0] RegionGlobal = 3'd1;
-  localparam reg [2:0] RegionHostCounters = 3'd2;
-  localparam reg [2:0] RegionSecureCounters = 3'd3;
-  localparam reg [2:0] RegionShadow = 3'd4;
-  localparam reg [2:0] RegionLive = 3'd5;
-  localparam reg [2:0] RegionSegments = 3'd6;
-
   localparam reg [15:0] SegmentBlockMask = 16'hF800;
-
-  function automatic [31:0] ctrl_word;
-    input [CtrlWidth-1:0] ctrl;
-    begin
-      ctrl_word = 32'd0;
-      ctrl_word[`IPN_WIN_CTRL_ENABLE] = ctrl[0];
-      ctrl_word[`IPN_WIN_CTRL_ALLOW_POSTED] = ctrl[1];
-      ctrl_word[`IPN_WIN_CTRL_ALLOW_NP] = ctrl[2];
-      ctrl_word[`IPN_WIN_CTRL_SIZE_LSB+:SizeWidth] = ctrl[3+:SizeWidth];
-    end
-  endfunction
-
-  function automatic is_set_word;
-    input [5:0] index;
-    begin
-      case (index)
-        WordHost + 6'd0, WordHost + 6'd2, WordHost + 6'd3, WordHost + 6'd4: is_set_word = 1'b1;
-        WordSecure + 6'd0, WordSecure + 6'd2, WordSecure + 6'd3, WordSecure + 6'd4:
-        is_set_word = 1'b1;
-        WordMode: is_set_word = 1'b1;
-        default: is_set_word = (index >= WordRangeFirst) && (index <= WordRangeLast);
-      endcase
-    end
-  endfunction
-
-  // Register word of a set, as the 0x0400 block shows it
-  function automatic [31:0] set_word;
-    input [SetWidth-1:0] set;
-    input [5:0] index;
-    reg [3:0] range_word;
-    reg [1:0] range;
-    reg [Ranges-1:0] enables;
-    begin
-      range_word = index[3:0] - WordRangeFirst[3:0];
-      range = range_word[3:2];
-      enables = set[RangeEnableLsb+:Ranges];
-      set_word = 32'd0;
-      case (index)
-        WordHost + 6'd0: set_word = ctrl_word(set[HostLsb+DwinCtrlLsb+:CtrlWidth]);
-        WordHost + 6'd2: set_word = set[HostLsb+DwinTargetLsb+:32];
-        WordHost + 6'd3: set_word = set[HostLsb+DwinTargetLsb+32+:32];
-        WordHost + 6'd4: set_word = ctrl_word(set[HostLsb+LwinCtrlLsb+:CtrlWidth]);
-        WordSecure + 6'd0: set_word = ctrl_word(set[SecureLsb+DwinCtrlLsb+:CtrlWidth]);
-        WordSecure + 6'd2: set_word = set[SecureLsb+DwinTargetLsb+:32];
-        WordSecure + 6'd3: set_word = set[SecureLsb+DwinTargetLsb+32+:32];
-        WordSecure + 6'd4: set_word = ctrl_word(set[SecureLsb+LwinCtrlLsb+:CtrlWidth]);
-        WordMode: set_word = {30'd0, set[ModeLsb+:2]};
-        default: begin
-          if ((index >= WordRangeFirst) && (index <= WordRangeLast)) begin
-            case (range_word[1:0])
-              2'd0: set_word = {set[RangeBaseLsb+range*PageWidth+:20], 11'd0, enables[range]};
-              2'd1: set_word = set[RangeBaseLsb+range*PageWidth+20+:32];
-              2'd2: set_word = {set[RangeLimitLsb+range*PageWidth+:20], 12'd0};
-              default: set_word = set[RangeLimitLsb+range*PageWidth+20+:32];
-            endcase
-          end
-        end
-      endcase
-    end
-  endfunction
-
-  // Set after a register write to one of its words
-  function automatic [SetWidth-1:0] set_write;
-    input [SetWidth-1:0] set;
-    input [5:0] index;
-    input [31:0] data;
-    reg [3:0] range_word;
-    reg [1:0] range;
-    reg [Ranges-1:0] enables;
-    reg [CtrlWidth-1:0] ctrl;
-    begin
-      range_word = index[3:0] - WordRangeFirst[3:0];
-      range = range_word[3:2];
-      enables = set[RangeEnableLsb+:Ranges];
-      enables[range] = data[0];
-      ctrl = {
-        data[`IPN_WIN_CTRL_SIZE_LSB+:SizeWidth],
-        data[`IPN_WIN_CTRL_ALLOW_NP],
-        data[`IPN_WIN_CTRL_ALLOW_POSTED],
-        data[`IPN_WIN_CTRL_ENABLE]
-      };
-      set_write = set;
-      case (index)
-        WordHost + 6'd0: set_write[HostLsb+DwinCtrlLsb+:CtrlWidth] = ctrl;
-        WordHost + 6'd2: set_write[HostLsb+DwinTargetLsb+:32] = data;
-        WordHost + 6'd3: set_write[HostLsb+DwinTargetLsb+32+:32] = data;
-        WordHost + 6'd4: set_write[HostLsb+LwinCtrlLsb+:CtrlWidth] = ctrl;
-        WordSecure + 6'd0: set_write[SecureLsb+DwinCtrlLsb+:CtrlWidth] = ctrl;
-        WordSecure + 6'd2: set_write[SecureLsb+DwinTargetLsb+:32] = data;
-        WordSecure + 6'd3: set_write[SecureLsb+DwinTargetLsb+32+:32] = data;
-        WordSecure + 6'd4: set_write[SecureLsb+LwinCtrlLsb+:CtrlWidth] = ctrl;
-        WordMode: set_write[ModeLsb+:2] = data[1:0];
-        default: begin
-          if ((index >= WordRangeFirst) && (index <= WordRangeLast)) begin
-            case (range_word[1:0])
-              2'd0: begin
-                set_write[RangeBaseLsb+range*PageWidth+:20] = data[31:12];
-                set_write[RangeEnableLsb+:Ranges] = enables;
-              end
-              2'd1: set_write[RangeBaseLsb+range*PageWidth+20+:32] = data;
-              2'd2: set_write[RangeLimitLsb+range*PageWidth+:20] = data[31:12];
-              default: set_write[RangeLimitLsb+range*PageWidth+20+:32] = data;
-            endcase
-          end
-        end
-      endcase
-    end
-  endfunction
-
-  // Commit scope of a shadow word: its own window, or everything for the mode and the
-  // secure ranges
-  function automatic [`IPN_SCOPE_W-1:0] set_scope;
-    input [5:0] index;
-    begin
-      set_scope = {`IPN_SCOPE_W{1'b0}};
-      case (index)
-        WordHost + 6'd0, WordHost + 6'd2, WordHost + 6'd3: set_scope[`IPN_SCOPE_HOST_DIRECT] = 1'b1;
-        WordHost + 6'd4: set_scope[`IPN_SCOPE_HOST_LUT] = 1'b1;
-        WordSecure + 6'd0, WordSecure + 6'd2, WordSecure + 6'd3:
-        set_scope[`IPN_SCOPE_SECURE_DIRECT] = 1'b1;
-        WordSecure + 6'd4: set_scope[`IPN_SCOPE_SECURE_LUT] = 1'b1;
-        default: set_scope[`IPN_SCOPE_ALL] = 1'b1;
-      endcase
-    end
-  endfunction
+  localparam integer LogDataWord = {16'd0, `IPN_REG_LOG_DATA} >> 2;
+  localparam integer LogDataWords = 8;
 
   // ------------------------------------------------------------------
   // AXI write channel
@@ -313,6 +156,7 @@ module ipn_ctrl_regs #(
   reg  [ 1:0] bresp_reg;
 
   wire        commit_busy;
+  wire        set_word_known;
 
   assign write_accept = s_axil_awvalid && s_axil_wvalid && !bvalid_reg;
   assign strobe_ok = (s_axil_wstrb == 4'hF);
@@ -324,7 +168,7 @@ module ipn_ctrl_regs #(
   assign write_host_counters = ((write_addr & CounterBlockMask) == `IPN_REG_COUNTERS_HOST);
   assign write_secure_counters = ((write_addr & CounterBlockMask) == `IPN_REG_COUNTERS_SECURE);
   assign write_shadow = ((write_addr & SetBlockMask) == `IPN_REG_SHADOW_HOST);
-  assign write_set_word = write_shadow && is_set_word(write_set_index);
+  assign write_set_word = write_shadow && set_word_known;
   assign write_segments = ((write_addr & SegmentBlockMask) == `IPN_REG_SEGMENTS_HOST);
   assign write_commit = (write_addr == `IPN_REG_COMMIT);
 
@@ -467,98 +311,86 @@ module ipn_ctrl_regs #(
 
   // ------------------------------------------------------------------
   // Shadow set and live banks
-  reg  [  SetWidth-1:0] shadow_set_reg;
-  reg  [2*SetWidth-1:0] live_set_reg;
-  wire                  live_epoch_reg;
-  wire [  SetWidth-1:0] live_in_force;
-  wire                  copy_enable;
+  wire                           live_epoch_reg;
+  wire                           copy_enable;
+  wire [       `IPN_SCOPE_W-1:0] set_scope;
+  wire [          CtrlWidth-1:0] shadow_host_dwin_ctrl;
+  wire [          PageWidth-1:0] shadow_host_dwin_page;
+  wire [          CtrlWidth-1:0] shadow_host_lwin_ctrl;
+  wire [                    1:0] shadow_mode;
+  wire [             Ranges-1:0] shadow_range_enable;
+  wire [   Ranges*PageWidth-1:0] shadow_range_base;
+  wire [   Ranges*PageWidth-1:0] shadow_range_limit;
+  wire [                    1:0] live_mode;
+  wire [             Ranges-1:0] live_range_enable;
+  wire [   Ranges*PageWidth-1:0] live_range_base;
+  wire [   Ranges*PageWidth-1:0] live_range_limit;
+  wire [  `IPN_SET_WORDS*32-1:0] shadow_words;
+  wire [2*`IPN_SET_WORDS*32-1:0] bank_words;
 
-  assign live_in_force = live_epoch_reg ? live_set_reg[SetWidth+:SetWidth] :
-      live_set_reg[0+:SetWidth];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      shadow_set_reg <= {SetWidth{1'b0}};
-    end else if (shadow_write) begin
-      shadow_set_reg <= set_write(shadow_set_reg, write_set_index, write_data);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      live_set_reg <= {(2 * SetWidth) {1'b0}};
-    end else if (copy_enable) begin
-      if (live_epoch_reg) begin
-        live_set_reg[0+:SetWidth] <= shadow_set_reg;
-      end else begin
-        live_set_reg[SetWidth+:SetWidth] <= shadow_set_reg;
-      end
-    end
-  end
-
-  genvar bank;
-  generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      localparam integer BankLsb = bank * SetWidth;
-      localparam integer HostCtrl = BankLsb + HostLsb + DwinCtrlLsb;
-      localparam integer SecureCtrl = BankLsb + SecureLsb + DwinCtrlLsb;
-      localparam integer HostLut = BankLsb + HostLsb + LwinCtrlLsb;
-      localparam integer SecureLut = BankLsb + SecureLsb + LwinCtrlLsb;
-
-      assign host_dwin_enable[bank] = live_set_reg[HostCtrl];
-      assign host_dwin_allow_posted[bank] = live_set_reg[HostCtrl+1];
-      assign host_dwin_allow_np[bank] = live_set_reg[HostCtrl+2];
-      assign host_dwin_size[bank*SizeWidth+:SizeWidth] = live_set_reg[HostCtrl+3+:SizeWidth];
-      assign host_dwin_target[bank*AddrWidth+:AddrWidth] =
-          live_set_reg[BankLsb+HostLsb+DwinTargetLsb+:AddrWidth];
-
-      assign host_lwin_enable[bank] = live_set_reg[HostLut];
-      assign host_lwin_allow_posted[bank] = live_set_reg[HostLut+1];
-      assign host_lwin_allow_np[bank] = live_set_reg[HostLut+2];
-      assign host_lwin_size[bank*SizeWidth+:SizeWidth] = live_set_reg[HostLut+3+:SizeWidth];
-
-      assign secure_lwin_enable[bank] = live_set_reg[SecureLut];
-      assign secure_lwin_allow_posted[bank] = live_set_reg[SecureLut+1];
-      assign secure_lwin_allow_np[bank] = live_set_reg[SecureLut+2];
-      assign secure_lwin_size[bank*SizeWidth+:SizeWidth] = live_set_reg[SecureLut+3+:SizeWidth];
-
-      assign secure_dwin_enable[bank] = live_set_reg[SecureCtrl];
-      assign secure_dwin_allow_posted[bank] = live_set_reg[SecureCtrl+1];
-      assign secure_dwin_allow_np[bank] = live_set_reg[SecureCtrl+2];
-      assign secure_dwin_size[bank*SizeWidth+:SizeWidth] = live_set_reg[SecureCtrl+3+:SizeWidth];
-      assign secure_dwin_target[bank*AddrWidth+:AddrWidth] =
-          live_set_reg[BankLsb+SecureLsb+DwinTargetLsb+:AddrWidth];
-
-      assign oneway_enable[bank] = live_set_reg[BankLsb+ModeLsb];
-      assign oneway_dir[bank] = live_set_reg[BankLsb+ModeLsb+1];
-
-      assign secure_range_enable[bank*Ranges+:Ranges] =
-          live_set_reg[BankLsb+RangeEnableLsb+:Ranges];
-      assign secure_range_base[bank*Ranges*PageWidth+:Ranges*PageWidth] =
-          live_set_reg[BankLsb+RangeBaseLsb+:Ranges*PageWidth];
-      assign secure_range_limit[bank*Ranges*PageWidth+:Ranges*PageWidth] =
-          live_set_reg[BankLsb+RangeLimitLsb+:Ranges*PageWidth];
-    end
-  endgenerate
+  ipn_shadow_set u_shadow_set (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .write_index             (write_set_index),
+      .write_data              (write_data),
+      .write_enable            (shadow_write),
+      .write_known             (set_word_known),
+      .write_scope             (set_scope),
+      .copy_enable             (copy_enable),
+      .live_epoch              (live_epoch_reg),
+      .shadow_host_dwin_ctrl   (shadow_host_dwin_ctrl),
+      .shadow_host_dwin_page   (shadow_host_dwin_page),
+      .shadow_host_lwin_ctrl   (shadow_host_lwin_ctrl),
+      .shadow_mode             (shadow_mode),
+      .shadow_range_enable     (shadow_range_enable),
+      .shadow_range_base       (shadow_range_base),
+      .shadow_range_limit      (shadow_range_limit),
+      .live_mode               (live_mode),
+      .live_range_enable       (live_range_enable),
+      .live_range_base         (live_range_base),
+      .live_range_limit        (live_range_limit),
+      .shadow_words            (shadow_words),
+      .bank_words              (bank_words),
+      .host_dwin_enable        (host_dwin_enable),
+      .host_dwin_allow_posted  (host_dwin_allow_posted),
+      .host_dwin_allow_np      (host_dwin_allow_np),
+      .host_dwin_size          (host_dwin_size),
+      .host_dwin_target        (host_dwin_target),
+      .secure_dwin_enable      (secure_dwin_enable),
+      .secure_dwin_allow_posted(secure_dwin_allow_posted),
+      .secure_dwin_allow_np    (secure_dwin_allow_np),
+      .secure_dwin_size        (secure_dwin_size),
+      .secure_dwin_target      (secure_dwin_target),
+      .oneway_enable           (oneway_enable),
+      .oneway_dir              (oneway_dir),
+      .secure_range_enable     (secure_range_enable),
+      .secure_range_base       (secure_range_base),
+      .secure_range_limit      (secure_range_limit),
+      .host_lwin_enable        (host_lwin_enable),
+      .host_lwin_allow_posted  (host_lwin_allow_posted),
+      .host_lwin_allow_np      (host_lwin_allow_np),
+      .host_lwin_size          (host_lwin_size),
+      .secure_lwin_enable      (secure_lwin_enable),
+      .secure_lwin_allow_posted(secure_lwin_allow_posted),
+      .secure_lwin_allow_np    (secure_lwin_allow_np),
+      .secure_lwin_size        (secure_lwin_size)
+  );
 
   assign live_epoch = live_epoch_reg;
 
   // ------------------------------------------------------------------
   // Commit sequencer
-  wire [   `IPN_SCOPE_W-1:0] shadow_scope;
-  wire                       commit_refused;
-  wire                       commit_flip;
-  wire                       refused;
-  wire [               15:0] commits_done;
-  wire [`IPN_WIN_CTRL_W-1:0] check_ctrl;
+  wire [`IPN_SCOPE_W-1:0] shadow_scope;
+  wire                    commit_refused;
+  wire                    commit_flip;
+  wire                    refused;
+  wire [            15:0] commits_done;
 
   // A segment write changes only the lookup-table window of its side
-  wire [   `IPN_SCOPE_W-1:0] scope_one = {{(`IPN_SCOPE_W - 1) {1'b0}}, 1'b1};
+  wire [`IPN_SCOPE_W-1:0] scope_one = {{(`IPN_SCOPE_W - 1) {1'b0}}, 1'b1};
 
-  assign shadow_scope = !write_segments ? set_scope(
-      write_set_index
-  ) : write_addr[10] ? (scope_one << `IPN_SCOPE_SECURE_LUT) : (scope_one << `IPN_SCOPE_HOST_LUT);
-  assign check_ctrl = shadow_set_reg[HostLsb+DwinCtrlLsb+:CtrlWidth];
+  assign shadow_scope = !write_segments ? set_scope :
+      write_addr[10] ? (scope_one << `IPN_SCOPE_SECURE_LUT) : (scope_one << `IPN_SCOPE_HOST_LUT);
 
   wire        seg_copy_start;
   wire        seg_copy_epoch;
@@ -586,10 +418,10 @@ module ipn_ctrl_regs #(
       .copy_epoch          (seg_copy_epoch),
       .copy_done           (seg_copy_done),
       .scan_hit            (seg_scan_hit),
-      .scan_ctrl           (shadow_set_reg[HostLsb+LwinCtrlLsb+:CtrlWidth]),
-      .scan_range_enable   (shadow_set_reg[RangeEnableLsb+:Ranges]),
-      .scan_range_base     (shadow_set_reg[RangeBaseLsb+:Ranges*PageWidth]),
-      .scan_range_limit    (shadow_set_reg[RangeLimitLsb+:Ranges*PageWidth]),
+      .scan_ctrl           (shadow_host_lwin_ctrl),
+      .scan_range_enable   (shadow_range_enable),
+      .scan_range_base     (shadow_range_base),
+      .scan_range_limit    (shadow_range_limit),
       .host_lookup_en      (host_seg_lookup_en),
       .host_lookup_addr    (host_seg_lookup_addr),
       .host_lookup_valid   (host_seg_lookup_valid),
@@ -607,22 +439,22 @@ module ipn_ctrl_regs #(
       .shadow_write        (shadow_write || segment_write),
       .shadow_scope        (shadow_scope),
       .lock                (lock_reg),
-      .check_ctrl          (check_ctrl),
-      .check_target        (shadow_set_reg[HostLsb+DwinTargetLsb+12+:PageWidth]),
-      .shadow_range_enable (shadow_set_reg[RangeEnableLsb+:Ranges]),
-      .shadow_range_base   (shadow_set_reg[RangeBaseLsb+:Ranges*PageWidth]),
-      .shadow_range_limit  (shadow_set_reg[RangeLimitLsb+:Ranges*PageWidth]),
-      .live_range_enable   (live_in_force[RangeEnableLsb+:Ranges]),
-      .live_range_base     (live_in_force[RangeBaseLsb+:Ranges*PageWidth]),
-      .live_range_limit    (live_in_force[RangeLimitLsb+:Ranges*PageWidth]),
+      .check_ctrl          (shadow_host_dwin_ctrl),
+      .check_target        (shadow_host_dwin_page),
+      .shadow_range_enable (shadow_range_enable),
+      .shadow_range_base   (shadow_range_base),
+      .shadow_range_limit  (shadow_range_limit),
+      .live_range_enable   (live_range_enable),
+      .live_range_base     (live_range_base),
+      .live_range_limit    (live_range_limit),
       .seg_copy_start      (seg_copy_start),
       .seg_copy_epoch      (seg_copy_epoch),
       .seg_copy_done       (seg_copy_done),
       .seg_scan_hit        (seg_scan_hit),
       .host_win_busy       (host_win_busy),
       .secure_win_busy     (secure_win_busy),
-      .live_mode           (live_in_force[ModeLsb+:2]),
-      .shadow_mode         (shadow_set_reg[ModeLsb+:2]),
+      .live_mode           (live_mode),
+      .shadow_mode         (shadow_mode),
       .h2s_reads_empty     (h2s_reads_empty),
       .s2h_reads_empty     (s2h_reads_empty),
       .to_host_send_empty  (to_host_send_empty),
@@ -663,44 +495,13 @@ module ipn_ctrl_regs #(
   assign irq = |(irq_status_reg & irq_enable_reg);
 
   // ------------------------------------------------------------------
-  // AXI read channel
-  // Stage 1 samples every candidate word in the acceptance cycle, so a write accepted in
-  // the same cycle is not seen. Stage 2 picks the region. The segment tables read one
-  // cycle later and their word arrives in the cycle rvalid rises, so it goes out directly
-  // in that cycle and is kept in rdata_reg after it.
-  wire                     read_accept;
-  wire [             15:0] read_addr;
-  wire [              3:0] read_counter_index;
-  reg  [              2:0] read_region;
-  reg  [             31:0] read_global_word;
-  reg                      read_pending_reg;
-  reg                      read_stage_reg;
-  reg  [              2:0] read_region_reg;
-  reg  [             31:0] read_global_reg;
-  reg  [             31:0] read_host_counter_reg;
-  reg  [             31:0] read_secure_counter_reg;
-  reg  [             31:0] read_shadow_reg;
-  reg  [             31:0] read_live_reg;
-  reg                      rvalid_reg;
-  reg  [             31:0] rdata_reg;
-  reg                      segment_word_reg;
-  reg  [             31:0] read_word;
+  // Register reads
+  reg     [`IPN_GLOBAL_WORDS*32-1:0] global_words;
+  wire    [                    31:0] build_word;
+  wire    [                    31:0] commit_status_word;
+  wire    [                    31:0] contain_status_word;
 
-  wire [             31:0] build_word;
-
-  // The counter blocks padded to 16 words, the last one unmapped
-  wire [16*`IPN_CNT_W-1:0] host_counter_words;
-  wire [16*`IPN_CNT_W-1:0] secure_counter_words;
-
-  assign host_counter_words   = {{(16 - `IPN_CNT_COUNT) * `IPN_CNT_W{1'b0}}, host_counters};
-  assign secure_counter_words = {{(16 - `IPN_CNT_COUNT) * `IPN_CNT_W{1'b0}}, secure_counters};
-  wire [31:0] commit_status_word;
-  wire [31:0] contain_status_word;
-
-  assign read_accept = s_axil_arvalid && !read_pending_reg;
-  assign segment_read = read_accept && (read_region == RegionSegments);
-  assign read_addr = {s_axil_araddr[15:2], 2'b00};
-  assign read_counter_index = read_addr[5:2];
+  integer                            log_word;
 
   assign build_word = {
     16'd0, `IPN_VERSION, 5'd0, READ_PATH_EN != 0, DOORBELL_EN != 0, LUT_WINDOW_EN != 0
@@ -708,112 +509,49 @@ module ipn_ctrl_regs #(
   assign commit_status_word = {commits_done, 13'd0, live_epoch_reg, refused, commit_busy};
   assign contain_status_word = {19'd0, contain_cause, 7'd0, containment};
 
+  // Global words by word offset, unmapped ones zero
   always @* begin
-    if (read_addr[15:7] == 9'd0) begin
-      read_region = RegionGlobal;
-    end else if (((read_addr & CounterBlockMask) == `IPN_REG_COUNTERS_HOST) &&
-                 (read_counter_index < `IPN_CNT_COUNT)) begin
-      read_region = RegionHostCounters;
-    end else if (((read_addr & CounterBlockMask) == `IPN_REG_COUNTERS_SECURE) &&
-                 (read_counter_index < `IPN_CNT_COUNT)) begin
-      read_region = RegionSecureCounters;
-    end else if ((read_addr & SetBlockMask) == `IPN_REG_SHADOW_HOST) begin
-      read_region = RegionShadow;
-    end else if ((read_addr & SetBlockMask) == LiveBlock) begin
-      read_region = RegionLive;
-    end else if ((read_addr & SegmentBlockMask) == `IPN_REG_SEGMENTS_HOST) begin
-      read_region = RegionSegments;
-    end else begin
-      read_region = RegionNone;
+    global_words = {(`IPN_GLOBAL_WORDS * 32) {1'b0}};
+    global_words[(`IPN_REG_ID>>2)*32+:32] = `IPN_ID_VALUE;
+    global_words[(`IPN_REG_BUILD>>2)*32+:32] = build_word;
+    global_words[(`IPN_REG_COMMIT_STATUS>>2)*32+:32] = commit_status_word;
+    global_words[(`IPN_REG_LOCK>>2)*32+:32] = {31'd0, lock_reg};
+    global_words[(`IPN_REG_CPL_TIMEOUT>>2)*32+:32] = {16'd0, cpl_timeout_reg};
+    global_words[(`IPN_REG_TICK_DIV>>2)*32+:32] = {22'd0, tick_div_reg};
+    global_words[(`IPN_REG_PACER_CREDITS>>2)*32+:32] = pacer_credits_reg;
+    global_words[(`IPN_REG_PACER_INTERVAL>>2)*32+:32] = {16'd0, pacer_interval_reg};
+    global_words[(`IPN_REG_CONTAIN_STATUS>>2)*32+:32] = contain_status_word;
+    global_words[(`IPN_REG_CONTAIN_MASK>>2)*32+:32] = contain_mask_reg;
+    global_words[(`IPN_REG_IRQ_STATUS>>2)*32+:32] = {24'd0, irq_status_reg};
+    global_words[(`IPN_REG_IRQ_ENABLE>>2)*32+:32] = {24'd0, irq_enable_reg};
+    global_words[(`IPN_REG_LOG_STATUS>>2)*32+:32] = {log_dropped, 7'd0, log_count};
+    global_words[(`IPN_REG_TIME_US>>2)*32+:32] = time_us_reg;
+    for (log_word = 0; log_word < LogDataWords; log_word = log_word + 1) begin
+      global_words[(LogDataWord+log_word)*32+:32] = log_data[log_word*32+:32];
     end
   end
 
-  always @* begin
-    case (read_addr)
-      `IPN_REG_ID: read_global_word = `IPN_ID_VALUE;
-      `IPN_REG_BUILD: read_global_word = build_word;
-      `IPN_REG_COMMIT_STATUS: read_global_word = commit_status_word;
-      `IPN_REG_LOCK: read_global_word = {31'd0, lock_reg};
-      `IPN_REG_CPL_TIMEOUT: read_global_word = {16'd0, cpl_timeout_reg};
-      `IPN_REG_TICK_DIV: read_global_word = {22'd0, tick_div_reg};
-      `IPN_REG_PACER_CREDITS: read_global_word = pacer_credits_reg;
-      `IPN_REG_PACER_INTERVAL: read_global_word = {16'd0, pacer_interval_reg};
-      `IPN_REG_CONTAIN_STATUS: read_global_word = contain_status_word;
-      `IPN_REG_CONTAIN_MASK: read_global_word = contain_mask_reg;
-      `IPN_REG_IRQ_STATUS: read_global_word = {24'd0, irq_status_reg};
-      `IPN_REG_IRQ_ENABLE: read_global_word = {24'd0, irq_enable_reg};
-      `IPN_REG_LOG_STATUS: read_global_word = {log_dropped, 7'd0, log_count};
-      `IPN_REG_TIME_US: read_global_word = time_us_reg;
-      default: begin
-        if ((read_addr >= `IPN_REG_LOG_DATA) && (read_addr[15:7] == 9'd0)) begin
-          read_global_word = log_data[read_addr[4:2]*32+:32];
-        end else begin
-          read_global_word = 32'd0;
-        end
-      end
-    endcase
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_pending_reg <= 1'b0;
-      read_stage_reg   <= 1'b0;
-      read_region_reg  <= RegionNone;
-      rvalid_reg       <= 1'b0;
-      rdata_reg        <= 32'd0;
-      segment_word_reg <= 1'b0;
-    end else begin
-      if (read_accept) begin
-        read_pending_reg <= 1'b1;
-        read_region_reg  <= read_region;
-      end else if (rvalid_reg && s_axil_rready) begin
-        read_pending_reg <= 1'b0;
-      end
-
-      read_stage_reg <= read_accept;
-      if (read_stage_reg) begin
-        rvalid_reg <= 1'b1;
-        rdata_reg  <= read_word;
-      end else if (s_axil_rready) begin
-        rvalid_reg <= 1'b0;
-      end
-
-      segment_word_reg <= read_stage_reg && (read_region_reg == RegionSegments);
-      if (segment_word_reg) begin
-        rdata_reg <= segment_read_data;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (read_accept) begin
-      read_global_reg         <= read_global_word;
-      read_host_counter_reg   <= host_counter_words[read_counter_index*`IPN_CNT_W+:`IPN_CNT_W];
-      read_secure_counter_reg <= secure_counter_words[read_counter_index*`IPN_CNT_W+:`IPN_CNT_W];
-      read_shadow_reg         <= set_word(shadow_set_reg, read_addr[7:2]);
-      read_live_reg           <= set_word(live_in_force, read_addr[7:2]);
-    end
-  end
-
-  always @* begin
-    case (read_region_reg)
-      RegionGlobal: read_word = read_global_reg;
-      RegionHostCounters: read_word = read_host_counter_reg;
-      RegionSecureCounters: read_word = read_secure_counter_reg;
-      RegionShadow: read_word = read_shadow_reg;
-      RegionLive: read_word = read_live_reg;
-      default: read_word = 32'd0;
-    endcase
-  end
-
-  assign s_axil_arready = !read_pending_reg;
-  assign s_axil_rvalid  = rvalid_reg;
-  assign s_axil_rdata   = segment_word_reg ? segment_read_data : rdata_reg;
-  assign s_axil_rresp   = `IPN_AXI_RESP_OKAY;
+  ipn_ctrl_read u_read (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .global_words     (global_words),
+      .host_counters    (host_counters),
+      .secure_counters  (secure_counters),
+      .shadow_words     (shadow_words),
+      .live_epoch       (live_epoch_reg),
+      .bank_words       (bank_words),
+      .segment_read     (segment_read),
+      .segment_read_data(segment_read_data)
+  );
 
   // Protection bits carry nothing here, and event bits 0 and 1 belong to the commit.
-  wire unused_inputs = ^{
-    s_axil_awaddr[1:0], s_axil_awprot, s_axil_araddr[1:0], s_axil_arprot, irq_events[1:0]
-  };
+  wire unused_inputs = ^{s_axil_awaddr[1:0], s_axil_awprot, s_axil_arprot, irq_events[1:0]};
 
 endmodule

@@ -300,6 +300,10 @@
 `define IPN_REG_SEGMENTS_HOST 16'h1000
 `define IPN_REG_SEGMENTS_SECURE 16'h1400
 
+// Words of the global register block and of a shadow or live block
+`define IPN_GLOBAL_WORDS 32
+`define IPN_SET_WORDS 64
+
 // Offsets inside a side's shadow block
 `define IPN_SH_DWIN_CTRL 6'h00
 `define IPN_SH_DWIN_TARGET_LO 6'h08

@@ -6,6 +6,7 @@ dv/checkers/ipn_local_cpl_checker.sv
 dv/checkers/ipn_tx_arbiter_checker.sv
 dv/checkers/ipn_tx_builder_checker.sv
 dv/checkers/ipn_ctrl_regs_checker.sv
+dv/checkers/ipn_shadow_set_checker.sv
 dv/checkers/ipn_err_contain_checker.sv
 dv/checkers/ipn_np_queue_checker.sv
 dv/checkers/ipn_splitter_checker.sv

@@ -3,7 +3,6 @@
 `include "ipn_defs.vh"
 
 module ipn_ctrl_regs_checker #(
-    parameter integer SET_WIDTH     = 1,
     parameter integer LUT_WINDOW_EN = 1
 ) (
     input logic                      clk,
@@ -14,6 +13,7 @@ module ipn_ctrl_regs_checker #(
     input logic                      s_axil_awready,
     input logic                      s_axil_wvalid,
     input logic                      s_axil_wready,
+    input logic                      shadow_write,
     input logic                      segment_write,
     input logic                      s_axil_bvalid,
     input logic                      s_axil_bready,
@@ -41,31 +41,19 @@ module ipn_ctrl_regs_checker #(
     input logic                      commit_flip,
     input logic                      host_posted_filter,
     input logic                      secure_posted_filter,
-    input logic                      pacer_stop,
-    input logic [   SET_WIDTH-1:0]   shadow_set,
-    input logic [ 2*SET_WIDTH-1:0]   live_set
+    input logic                      pacer_stop
 );
 
-  // Cycles since live_epoch last changed, saturating
-  logic [4:0] since_flip;
-  logic       past_valid;
+  logic past_valid;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      since_flip <= 5'd31;
-      past_valid <= 1'b0;
-    end else begin
-      past_valid <= 1'b1;
-      if (past_valid && (live_epoch != $past(live_epoch))) since_flip <= 5'd1;
-      else if (since_flip != 5'd31) since_flip <= since_flip + 5'd1;
-    end
+    if (!rst_n) past_valid <= 1'b0;
+    else past_valid <= 1'b1;
   end
 
   wire write_handshake = s_axil_awvalid && s_axil_awready;
   wire read_handshake = s_axil_arvalid && s_axil_arready;
   wire write_accept = s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready;
-  wire [SET_WIDTH-1:0] bank0 = live_set[0+:SET_WIDTH];
-  wire [SET_WIDTH-1:0] bank1 = live_set[SET_WIDTH+:SET_WIDTH];
 
   // AXI write channel
   a_ready_pair :
@@ -156,8 +144,9 @@ module ipn_ctrl_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
 
   // Commit
+  // The shadow set changes only on shadow_write (see its own checker), so it is frozen
   a_shadow_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_busy |=> $stable(shadow_set));
+  assert property (@(posedge clk) disable iff (!rst_n) commit_busy |-> !shadow_write);
   a_copy_in_commit :
   assert property (@(posedge clk) disable iff (!rst_n) copy_enable |-> commit_busy);
   a_copy_before_flip :
@@ -165,18 +154,6 @@ module ipn_ctrl_regs_checker #(
   a_epoch_by_flip :
   assert property (@(posedge clk) disable iff (!rst_n)
       past_valid && (live_epoch != $past(live_epoch)) |-> $past(commit_flip));
-  a_bank0_inactive :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      past_valid && (bank0 != $past(bank0)) |-> $past(copy_enable) && $past(live_epoch));
-  a_bank1_inactive :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      past_valid && (bank1 != $past(bank1)) |-> $past(copy_enable) && !$past(live_epoch));
-
-  // The bank that was live is written no earlier than 8 cycles after the flip.
-  a_bank_guard :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      past_valid && ((bank0 != $past(bank0)) || (bank1 != $past(bank1))) |->
-      $past(since_flip) >= 5'd7);
 
   // The pacer stop belongs to a running commit, the entry filter also to the cycle after
   // it like the hold, and only one port is filtered
@@ -191,13 +168,10 @@ module ipn_ctrl_regs_checker #(
 
   c_commit_done :
   cover property (@(posedge clk) disable iff (!rst_n) commit_flip);
-  c_back_to_back_guard :
-  cover property (@(posedge clk) disable iff (!rst_n) copy_enable && since_flip == 5'd7);
 
 endmodule
 
 bind ipn_ctrl_regs ipn_ctrl_regs_checker #(
-    .SET_WIDTH    (SetWidth),
     .LUT_WINDOW_EN(LUT_WINDOW_EN)
 ) u_checker (
     .clk                 (clk),
@@ -208,6 +182,7 @@ bind ipn_ctrl_regs ipn_ctrl_regs_checker #(
     .s_axil_awready      (s_axil_awready),
     .s_axil_wvalid       (s_axil_wvalid),
     .s_axil_wready       (s_axil_wready),
+    .shadow_write        (shadow_write),
     .segment_write       (segment_write),
     .s_axil_bvalid       (s_axil_bvalid),
     .s_axil_bready       (s_axil_bready),
@@ -235,7 +210,5 @@ bind ipn_ctrl_regs ipn_ctrl_regs_checker #(
     .commit_flip         (commit_flip),
     .host_posted_filter  (host_posted_filter),
     .secure_posted_filter(secure_posted_filter),
-    .pacer_stop          (pacer_stop),
-    .shadow_set          (shadow_set_reg),
-    .live_set            (live_set_reg)
+    .pacer_stop          (pacer_stop)
 );
