@@ -682,14 +682,16 @@ An event sends the MSI-X write if the vector is unmasked, the port's MSI-X Enabl
 Bus Master Enable are set, the Function Mask is clear and the port is not the sender
 of live one-way mode. Otherwise it sets the vector's PBA bit. A pending vector sends
 once, and its PBA bit clears, as soon as all these conditions hold. Events of a vector
-whose message has not yet been handed to the egress are merged into that message. For
-example, three rings of a masked vector followed by its unmask give one MSI-X write.
+whose message has not yet been handed to the egress, or is handed over in the cycle of
+the event, are merged into that message. For example, three rings of a masked vector
+followed by its unmask give one MSI-X write.
 
 An MSI-X write is a posted MWr of one DW to the entry's address with its data, First
 DW BE 1111, the port's requester ID, TC 0 and attributes 0. Each port sends one at a
-time, lowest vector first among the vectors that may go. The conditions and the entry
-are read when the message is handed to the egress, and a message already handed over
-is sent even if they change. A message that waits behind an earlier one goes to the
+time, lowest vector first among the vectors that may go. An event owes its message from
+the next cycle, so the message is handed to the egress one cycle after the event at the
+earliest. The conditions and the entry are read when the message is handed to the
+egress, and a message already handed over is sent even if they change. A message that waits behind an earlier one goes to the
 PBA if its vector or the port is masked before it is handed over.
 
 Control plane and commit
@@ -942,8 +944,9 @@ Doorbell ring and ``DB_MASK`` unmask of its   The bit ends set and the vector ge
 bit in one cycle
 ``DB_MASK`` unmask and ``DB_STATUS`` clear    No event unless a ring of that cycle leaves the
 of one bit in one two-DW write                bit set
-MSI-X mask write and a doorbell event in one  The event sees the old mask
-cycle
+MSI-X mask write and a doorbell event in one  The message sees the new mask, because it
+cycle                                         is handed over one cycle after the event at
+                                              the earliest
 Unmask of a vector with its PBA bit set       The message is sent once and the PBA bit
                                               cleared
 Vector masked while its message waits behind  The message stays pending in the PBA

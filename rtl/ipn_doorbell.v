@@ -228,117 +228,69 @@ module ipn_doorbell #(
   wire [    Vectors-1:0] unmasked;
   wire [    Vectors-1:0] pending;
 
-  // The conditions and masks are read before this cycle's writes, so an event and a
-  // mask write in one cycle decide on the old mask. The port's conditions come late from
-  // the config inputs and hold for every vector alike, so the pick leaves them out and
-  // they only gate the take.
   assign port_enable = cfg_msix_en && cfg_bus_master_en && !cfg_msix_mask && !oneway_blocked;
   assign send_enable = port_enable && !msix_valid_reg;
   assign unmasked = ~vector_mask;
   assign pending = owed_reg & ~(unmasked &{Vectors{port_enable}});
 
-  // Pick under each outcome of the register write
-  // The decode of the write's offset is the latest input of the pick, so the pick is formed
-  // for all three outcomes (no mask write, a write of DB_MASK, a write of the DB_STATUS
-  // pair whose high DW writes the mask) from the write's data alone, and the decode
-  // selects among the results.
-  localparam integer Outcomes = 3;
-  localparam integer OutcomeNone = 0;
-  localparam integer OutcomeMask = 1;
-  localparam integer OutcomeStatus = 2;
-
-  wire [           Doorbells-1:0] ring_event;
-  wire [  Outcomes*Doorbells-1:0] unmask_event;
-  wire [    Outcomes*Vectors-1:0] outcome_owed_next;
-  wire [            Outcomes-1:0] outcome_take;
-  wire [Outcomes*`IPN_ADDR_W-1:0] outcome_addr;
-  wire [         Outcomes*32-1:0] outcome_data;
-  wire                            write_status;
-  wire                            write_mask;
-  wire [             Vectors-1:0] owed_next;
-  wire                            take;
-  wire [         `IPN_ADDR_W-1:0] pick_addr;
-  wire [                    31:0] pick_data;
-
+  // Events
   // A ring sees the mask before this cycle's write. An unmask sees the status after
   // this cycle's ring and clear, so a ring that meets its own unmask is not lost.
-  assign ring_event = ring & ~mask_reg;
-  assign unmask_event[OutcomeNone*Doorbells+:Doorbells] = {Doorbells{1'b0}};
-  assign unmask_event[OutcomeMask*Doorbells+:Doorbells] = mask_reg & low_bytes[Doorbells-1:0] &
-      ~low_data[Doorbells-1:0] & (status_reg | ring);
-  assign unmask_event[OutcomeStatus*Doorbells+:Doorbells] = mask_reg &
-      high_bytes[Doorbells-1:0] & ~high_data[Doorbells-1:0] &
-      ((status_reg & ~(low_data[Doorbells-1:0] & low_bytes[Doorbells-1:0])) | ring);
+  wire [Doorbells-1:0] doorbell_event;
+  wire [  Vectors-1:0] vector_event;
 
-  genvar outcome;
+  assign doorbell_event = (ring & ~mask_reg) | (mask_reg & ~mask_next & status_next);
+
   generate
-    for (outcome = 0; outcome < Outcomes; outcome = outcome + 1) begin : g_outcome
-      wire [  Doorbells-1:0] event_bits;
-      wire [    Vectors-1:0] vector_event;
-      wire [    Vectors-1:0] owed;
-      wire [    Vectors-1:0] candidates;
-      reg  [    Vectors-1:0] candidates_below;
-      wire [    Vectors-1:0] pick;
-      reg  [`IPN_ADDR_W-1:0] addr;
-      reg  [           31:0] data;
-
-      assign event_bits = ring_event | unmask_event[outcome*Doorbells+:Doorbells];
-
-      for (vector = 0; vector < Vectors; vector = vector + 1) begin : g_event
-        if (vector < Doorbells) begin : g_raised
-          assign vector_event[vector] = event_bits[vector];
-        end else begin : g_none
-          assign vector_event[vector] = 1'b0;
-        end
+    for (vector = 0; vector < Vectors; vector = vector + 1) begin : g_event
+      if (vector < Doorbells) begin : g_raised
+        assign vector_event[vector] = doorbell_event[vector];
+      end else begin : g_none
+        assign vector_event[vector] = 1'b0;
       end
-
-      assign owed = owed_reg | vector_event;
-      assign candidates = owed & unmasked;
-
-      // lowest candidate, through a prefix OR rather than a carry chain
-      always @* begin
-        candidates_below = candidates << 1;
-        for (bit_index = 1; bit_index < Vectors; bit_index = bit_index * 2) begin
-          candidates_below = candidates_below | (candidates_below << bit_index);
-        end
-      end
-
-      assign pick = candidates & ~candidates_below;
-
-      always @* begin
-        addr = {`IPN_ADDR_W{1'b0}};
-        data = 32'd0;
-        for (vector_index = 0; vector_index < Vectors; vector_index = vector_index + 1) begin
-          if (pick[vector_index]) begin
-            addr = addr | table_words[vector_index*128+:64];
-            data = data | table_words[vector_index*128+64+:32];
-          end
-        end
-      end
-
-      // The pick waits for an empty channel instead of watching msix_ready, so the ready
-      // of the arbiter stays off this path. Messages leave at most every other cycle.
-      assign outcome_take[outcome] = send_enable && (candidates != {Vectors{1'b0}});
-      assign outcome_owed_next[outcome*Vectors+:Vectors] = owed &
-          ~(send_enable ? pick : {Vectors{1'b0}});
-      assign outcome_addr[outcome*`IPN_ADDR_W+:`IPN_ADDR_W] = addr;
-      assign outcome_data[outcome*32+:32] = data;
     end
   endgenerate
 
-  assign write_status = low_offset == StatusDw[OffsetWidth-1:0];
-  assign write_mask = low_offset == MaskDw[OffsetWidth-1:0];
+  // Pick
+  // The pick reads registers alone. An event owes its message from the next cycle, so the
+  // vector mask and the entry are read then, and the port's conditions, which come late
+  // from the config inputs and hold for every vector alike, only gate the take.
+  wire [    Vectors-1:0] candidates;
+  reg  [    Vectors-1:0] candidates_below;
+  wire [    Vectors-1:0] pick;
+  reg  [`IPN_ADDR_W-1:0] pick_addr;
+  reg  [           31:0] pick_data;
+  wire                   take;
+  wire [    Vectors-1:0] owed_next;
 
-  assign owed_next = write_status ? outcome_owed_next[OutcomeStatus*Vectors+:Vectors] :
-      write_mask ? outcome_owed_next[OutcomeMask*Vectors+:Vectors] :
-      outcome_owed_next[OutcomeNone*Vectors+:Vectors];
-  assign take = write_status ? outcome_take[OutcomeStatus] :
-      write_mask ? outcome_take[OutcomeMask] : outcome_take[OutcomeNone];
-  assign pick_addr = write_status ? outcome_addr[OutcomeStatus*`IPN_ADDR_W+:`IPN_ADDR_W] :
-      write_mask ? outcome_addr[OutcomeMask*`IPN_ADDR_W+:`IPN_ADDR_W] :
-      outcome_addr[OutcomeNone*`IPN_ADDR_W+:`IPN_ADDR_W];
-  assign pick_data = write_status ? outcome_data[OutcomeStatus*32+:32] :
-      write_mask ? outcome_data[OutcomeMask*32+:32] : outcome_data[OutcomeNone*32+:32];
+  assign candidates = owed_reg & unmasked;
+
+  // lowest candidate, through a prefix OR rather than a carry chain
+  always @* begin
+    candidates_below = candidates << 1;
+    for (bit_index = 1; bit_index < Vectors; bit_index = bit_index * 2) begin
+      candidates_below = candidates_below | (candidates_below << bit_index);
+    end
+  end
+
+  assign pick = candidates & ~candidates_below;
+
+  always @* begin
+    pick_addr = {`IPN_ADDR_W{1'b0}};
+    pick_data = 32'd0;
+    for (vector_index = 0; vector_index < Vectors; vector_index = vector_index + 1) begin
+      if (pick[vector_index]) begin
+        pick_addr = pick_addr | table_words[vector_index*128+:64];
+        pick_data = pick_data | table_words[vector_index*128+64+:32];
+      end
+    end
+  end
+
+  // The pick waits for an empty channel instead of watching msix_ready, so the ready
+  // of the arbiter stays off this path. Messages leave at most every other cycle. An
+  // event of the vector being taken merges into its message.
+  assign take = send_enable && (candidates != {Vectors{1'b0}});
+  assign owed_next = (owed_reg | vector_event) & ~(send_enable ? pick : {Vectors{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -114,10 +114,8 @@ bind ipn_doorbell ipn_doorbell_checker u_checker (
     .mask_reg         (mask_reg),
     .vector_mask      (vector_mask),
     .owed_reg         (owed_reg),
-    .candidates       (write_status ? g_outcome[2].candidates :
-                       write_mask ? g_outcome[1].candidates : g_outcome[0].candidates),
-    .pick             (write_status ? g_outcome[2].pick :
-                       write_mask ? g_outcome[1].pick : g_outcome[0].pick),
+    .candidates       (candidates),
+    .pick             (pick),
     .take             (take),
     .pending          (pending)
 );

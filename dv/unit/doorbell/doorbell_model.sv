@@ -178,6 +178,7 @@ package doorbell_model_pkg;
       bit [Doorbells-1:0] doorbell_event;
       bit port_allowed;
       bit table_mask_written[Vectors];
+      int taken;
 
       if (in_reset) begin
         reset();
@@ -213,17 +214,10 @@ package doorbell_model_pkg;
       if ((mask & ~new_mask & new_status) != 0) unmask_events++;
       if ((ring & mask & ~new_mask) != 0) ring_unmask_same_cycle++;
 
-      // events owe a message to their vector
-      for (int v = 0; v < Vectors && v < Doorbells; v++) begin
-        if (doorbell_event[v]) begin
-          events++;
-          if (vector_masked[v] || !port_allowed) events_pending++;
-          owed[v] = 1;
-        end
-        if (owed[v] && (vector_masked[v] || !port_allowed)) was_pending[v] = 1;
-      end
-
-      // the channel: held until ready, a new message only once it is empty
+      // the channel: held until ready, a new message only once it is empty. The pick sees
+      // the messages owed before this edge, so an event's message goes a cycle later, and
+      // an event of the vector being taken merges into its message.
+      taken = -1;
       if (msix_valid) begin
         if (msix_ready) msix_valid = 0;
         else held_cycles++;
@@ -235,12 +229,23 @@ package doorbell_model_pkg;
             msix_addr = {address_high[v], address_low[v]};
             msix_data = message_data[v];
             owed[v] = 0;
+            taken = v;
             sent++;
             if (was_pending[v]) sent_after_pending++;
             was_pending[v] = 0;
             break;
           end
         end
+      end
+
+      // events owe a message to their vector
+      for (int v = 0; v < Vectors && v < Doorbells; v++) begin
+        if (doorbell_event[v]) begin
+          events++;
+          if (vector_masked[v] || !port_allowed) events_pending++;
+          if (v != taken) owed[v] = 1;
+        end
+        if (owed[v] && (vector_masked[v] || !port_allowed)) was_pending[v] = 1;
       end
 
       // table writes land after the decisions above, which saw the old entries
