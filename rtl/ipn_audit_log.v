@@ -269,20 +269,18 @@ module ipn_audit_log (
 
   // Head record
   // An empty log, or one whose only record is popped, takes the first record written in
-  // this cycle as its head. The pop comes late from the AXI write, so the record to load is
-  // chosen from the count alone and the pop only enables the load. An empty log loads in
-  // every cycle, popped or not.
-  reg  [RecordWidth-1:0] head_record_reg;
-  wire                   head_load;
-  wire [RecordWidth-1:0] head_candidate;
+  // this cycle as its head. The pop comes late from the AXI write, so at every edge we
+  // keep both heads, the one without a pop and the one a pop would bring, and the pop
+  // registered in popped_reg picks between them in the next cycle.
+  reg  [RecordWidth-1:0] head_kept_reg;
+  reg  [RecordWidth-1:0] head_popped_reg;
+  wire [RecordWidth-1:0] head_record;
 
-  assign head_load = count_is_0 || log_pop;
-  assign head_candidate = (count_is_0 || count_is_1) ? first_record : next_record;
+  assign head_record = popped_reg ? head_popped_reg : head_kept_reg;
 
   always @(posedge clk) begin
-    if (head_load) begin
-      head_record_reg <= head_candidate;
-    end
+    head_kept_reg   <= count_is_0 ? first_record : head_record;
+    head_popped_reg <= (count_is_0 || count_is_1) ? first_record : next_record;
   end
 
   // Pointers, count and drops
@@ -322,14 +320,14 @@ module ipn_audit_log (
   // Register view
   wire [31:0] fields_word;
 
-  assign fields_word = {{(32 - FieldsWidth) {1'b0}}, head_record_reg[HeaderWidth+:FieldsWidth]};
+  assign fields_word = {{(32 - FieldsWidth) {1'b0}}, head_record[HeaderWidth+:FieldsWidth]};
 
   assign log_count = count_reg;
   assign log_dropped = dropped_shown[DroppedWidth] ? {DroppedWidth{1'b1}} :
       dropped_shown[DroppedWidth-1:0];
   assign log_data = count_is_0 ? 256'd0 : {
-    64'd0, head_record_reg[HeaderWidth+FieldsWidth+:32], fields_word,
-    head_record_reg[0+:HeaderWidth]
+    64'd0, head_record[HeaderWidth+FieldsWidth+:32], fields_word,
+    head_record[0+:HeaderWidth]
   };
   assign log_written = store_first;
   assign log_drop_event = (dropped_now != 2'd0) || (rec_lost_count != 4'd0);
