@@ -315,20 +315,33 @@ lowest vector that may go to the egress, one message at a time. The PBA is simpl
 vectors that are masked or blocked, so a vector that is unmasked again goes out once and
 drops out of the PBA in the same step. A new message is picked only while the channel is
 empty, which keeps the arbiter's ready off the pick logic and costs one idle cycle
-between messages. The decode of a register write's offset is the latest input of the
-pick, so we form the pick for each outcome of the write (no mask write, a ``DB_MASK``
-write, a write of the ``DB_STATUS`` pair) and let the decode select the result. The 16
-scratchpads sit in ``ipn_scratchpad``, shared by both sides and reset only by ``rst_n``.
-A byte that both sides write in one cycle takes the secure side's value.
+between messages. The pick and the 32-way select of the entry read registers alone. An
+event (from a ring or from a register write) only sets its owed bit, and the message is
+picked from the owed bits in the next cycle, so the write decode, the pick and the entry
+select never share a cycle. The port's own conditions (MSI-X Enable, Function Mask, Bus
+Master Enable and the one-way block) arrive late from the config inputs and are the same
+for every vector, so the pick leaves them out and they only gate whether the pick is
+taken. The 16 scratchpads sit in ``ipn_scratchpad``, shared by both sides and reset only
+by ``rst_n``. A byte that both sides write in one cycle takes the secure side's value.
 
 Control plane and commit
 ------------------------
 
-``ipn_ctrl_regs`` decodes the AXI registers and holds the shadow set (windows, policies,
-one-way mode and direction, secure ranges) and its two live banks in flops. The segment
-tables live in ``ipn_seg_tables``: per side, a shadow table written through AXI and one
-live RAM of 256 rows (both epochs), read by the side's translator. Valid bits are kept in
-flops, so nothing has to sweep the RAMs after reset.
+``ipn_ctrl_regs`` decodes AXI writes and holds the plain registers, the microsecond time
+and the interrupt status. It has two children of its own. ``ipn_shadow_set`` holds the
+shadow set (windows, policies, one-way mode and direction, secure ranges) and its two live
+banks in flops, and knows their layout, so it also answers which shadow words exist and
+which commit scope a write touches. ``ipn_ctrl_read`` is the read channel. The AXI read
+address arrives late in its cycle, so every readable word is laid out in advance as a
+table of finished words (the global block from ``ipn_ctrl_regs``, the shadow block and
+each live bank from ``ipn_shadow_set``), and the acceptance cycle only selects one word of
+each table by the address. The next cycle picks the region. A live word is selected in
+that next cycle, from the address and the epoch sampled at acceptance. The bank that was
+in force then cannot have changed, because a copy only ever writes the other bank.
+
+The segment tables live in ``ipn_seg_tables``: per side, a shadow table written through
+AXI and one live RAM of 256 rows (both epochs), read by the side's translator. Valid bits
+are kept in flops, so nothing has to sweep the RAMs after reset.
 
 ``ipn_commit_seq`` runs a commit in five steps:
 
@@ -437,10 +450,12 @@ whose head waits until a write slot of the log is free.
 two records of a cycle always go to different banks. The oldest record is held in a
 register, because ``LOG_DATA`` can be read in any cycle. Every cycle we also read the
 record behind it from the RAM, or catch it from the write port when it is being written,
-so a pop can refill the head at once. When the log is full new records are dropped and
-counted, and so are records that found their merge or slow queue full. The drops of a cycle
-reach the count register a cycle late, because the offers come late, and ``LOG_STATUS``
-adds them back so the delay cannot be seen.
+so a pop can refill the head at once. The pop comes late in its cycle from the AXI write,
+so at every edge we keep two heads, the one without a pop and the one a pop would bring,
+and the registered pop picks between them in the next cycle. When the log is full new
+records are dropped and counted, and so are records that found their merge or slow queue
+full. The drops of a cycle reach the count register a cycle late, because the offers come
+late, and ``LOG_STATUS`` adds them back so the delay cannot be seen.
 
 Resets
 ------
