@@ -311,7 +311,6 @@ module ipn_ctrl_regs #(
 
   // ------------------------------------------------------------------
   // Shadow set and live banks
-  wire                           live_epoch_reg;
   wire                           copy_enable;
   wire [       `IPN_SCOPE_W-1:0] set_scope;
   wire [          CtrlWidth-1:0] shadow_host_dwin_ctrl;
@@ -337,7 +336,7 @@ module ipn_ctrl_regs #(
       .write_known             (set_word_known),
       .write_scope             (set_scope),
       .copy_enable             (copy_enable),
-      .live_epoch              (live_epoch_reg),
+      .live_epoch              (live_epoch),
       .shadow_host_dwin_ctrl   (shadow_host_dwin_ctrl),
       .shadow_host_dwin_page   (shadow_host_dwin_page),
       .shadow_host_lwin_ctrl   (shadow_host_lwin_ctrl),
@@ -375,8 +374,6 @@ module ipn_ctrl_regs #(
       .secure_lwin_allow_np    (secure_lwin_allow_np),
       .secure_lwin_size        (secure_lwin_size)
   );
-
-  assign live_epoch = live_epoch_reg;
 
   // ------------------------------------------------------------------
   // Commit sequencer
@@ -467,7 +464,7 @@ module ipn_ctrl_regs #(
       .host_hold           (host_hold),
       .secure_hold         (secure_hold),
       .copy_enable         (copy_enable),
-      .live_epoch          (live_epoch_reg),
+      .live_epoch          (live_epoch),
       .busy                (commit_busy),
       .refused             (refused),
       .commits_done        (commits_done),
@@ -506,7 +503,7 @@ module ipn_ctrl_regs #(
   assign build_word = {
     16'd0, `IPN_VERSION, 5'd0, READ_PATH_EN != 0, DOORBELL_EN != 0, LUT_WINDOW_EN != 0
   };
-  assign commit_status_word = {commits_done, 13'd0, live_epoch_reg, refused, commit_busy};
+  assign commit_status_word = {commits_done, 13'd0, live_epoch, refused, commit_busy};
   assign contain_status_word = {19'd0, contain_cause, 7'd0, containment};
 
   // Global words by word offset, unmapped ones zero
@@ -545,7 +542,7 @@ module ipn_ctrl_regs #(
       .host_counters    (host_counters),
       .secure_counters  (secure_counters),
       .shadow_words     (shadow_words),
-      .live_epoch       (live_epoch_reg),
+      .live_epoch       (live_epoch),
       .bank_words       (bank_words),
       .segment_read     (segment_read),
       .segment_read_data(segment_read_data)
