@@ -1,9 +1,9 @@
 // AXI4-Lite read channel of the management registers.
 // In the acceptance cycle we sample one candidate word of each region, selected from
 // finished word tables by the address alone, so a write accepted in the same cycle is not
-// seen. The next cycle picks the region. The segment tables read one cycle later and
-// their word arrives in the cycle rvalid rises, so it goes out directly in that cycle and
-// is kept in rdata_reg after it.
+// seen. The next cycle picks the region and selects the live word. The segment tables read
+// one cycle later and their word arrives in the cycle rvalid rises, so it goes out directly
+// in that cycle and is kept in rdata_reg after it.
 
 `include "ipn_defs.vh"
 
