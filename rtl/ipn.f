@@ -20,6 +20,9 @@ rtl/ipn_audit_log.v
 rtl/ipn_tag_fifo.v
 rtl/ipn_tag_pool.v
 rtl/ipn_cbuf.v
+rtl/ipn_cpl_records.v
+rtl/ipn_cpl_check.v
+rtl/ipn_cpl_writer.v
 rtl/ipn_cpl_intake.v
 rtl/ipn_cpl_timeout.v
 rtl/ipn_tracker.v

@@ -103,121 +103,14 @@ module ipn_cpl_intake (
 
   localparam integer CtxDepth = 8;
   localparam integer CtxW = 3;
-  localparam integer RecDepth = 8;
   localparam integer RecW = 3;
   localparam integer BytesW = `IPN_REQ_BYTES_W;
   localparam integer CplHeaderW = 3 * 32;
-  localparam integer RecordW = CplHeaderW + 2 + `IPN_SEQ_W;
-  localparam integer Lanes = `IPN_DW_PER_BEAT;
   localparam integer LaneW = `IPN_DW_LANE_W;
-  localparam integer AddrDwW = `IPN_GRANULE_DW_W;
   localparam integer RowW = `IPN_PIECE_ROW_W;
-  localparam integer BufferDwW = `IPN_CBUF_ROW_W + LaneW;
-  localparam integer IdPadW = `IPN_RID_W - `IPN_BUS_W - `IPN_DEVICE_W;
   localparam integer RelW = `IPN_LEN_W + 1 - LaneW;
-  localparam reg [LaneW-1:0] HeaderDws = 3;
 
-  integer                   i;
-  integer                   j;
-
-  // Stage 1: beat and header registered, tag lookup in flight
-  reg                       s1_valid_reg;
-  reg                       s1_sop_reg;
-  reg                       s1_eop_reg;
-  reg     [`IPN_DATA_W-1:0] s1_data_reg;
-
-  assign lookup_valid = beat_valid & beat_sop;
-  assign lookup_tag   = beat_data[64+8+:`IPN_TAG_W];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid_reg <= 1'b0;
-    end else begin
-      s1_valid_reg <= beat_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    s1_sop_reg  <= beat_sop;
-    s1_eop_reg  <= beat_eop;
-    s1_data_reg <= beat_data;
-  end
-
-  // Header fields of the stage-1 start beat
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] s1_dw0 = s1_data_reg[31:0];
-  wire [31:0] s1_dw1 = s1_data_reg[63:32];
-  wire [31:0] s1_dw2 = s1_data_reg[95:64];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [`IPN_RID_W-1:0] own_id = {cfg_bus, cfg_device, {IdPadW{1'b0}}};
-  wire s1_is_cpl = (s1_dw0[28:24] == `IPN_TYPE_CPL);
-  wire s1_fmt_data = (s1_dw0[31:29] == `IPN_FMT_3DW_DATA);
-  wire s1_fmt_nodata = (s1_dw0[31:29] == `IPN_FMT_3DW_NODATA);
-  wire [`IPN_CPL_STATUS_W-1:0] s1_status = s1_dw1[15:13];
-  wire s1_sc_ok = s1_fmt_data & (s1_status == `IPN_CPL_SC);
-  wire                         s1_kind_ok = s1_is_cpl & (s1_sc_ok |
-      (s1_fmt_nodata & ((s1_status == `IPN_CPL_UR) | (s1_status == `IPN_CPL_CA))));
-
-  assign piece_index = lookup_piece;
-
-  // Stage 2: piece fields registered
-  reg                         s2_valid_reg;
-  reg                         s2_sop_reg;
-  reg                         s2_eop_reg;
-  reg [      `IPN_DATA_W-1:0] s2_data_reg;
-  reg                         s2_head_ok_reg;
-  reg                         s2_with_data_reg;
-  reg [`IPN_CPL_STATUS_W-1:0] s2_status_reg;
-  reg [         `IPN_LEN_W:0] s2_len_reg;
-  reg [        `IPN_BCNT_W:0] s2_bc_reg;
-  reg [     `IPN_LADDR_W-1:0] s2_la_reg;
-  reg [       `IPN_TAG_W-1:0] s2_tag_reg;
-  reg                         s2_hit_reg;
-  reg [     `IPN_PIECE_W-1:0] s2_piece_reg;
-  reg                         s2_waiting_reg;
-  reg [   `IPN_GRANULE_W-1:0] s2_granule_reg;
-  reg [          AddrDwW-1:0] s2_addr_dw_reg;
-  reg [                  1:0] s2_first_byte_reg;
-  reg [         `IPN_LEN_W:0] s2_length_reg;
-  reg [           BytesW-1:0] s2_bytes_reg;
-  reg [           BytesW-1:0] s2_received_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid_reg <= 1'b0;
-    end else begin
-      s2_valid_reg <= s1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    s2_sop_reg  <= s1_sop_reg;
-    s2_eop_reg  <= s1_eop_reg;
-    s2_data_reg <= s1_data_reg;
-    if (s1_valid_reg & s1_sop_reg) begin
-      s2_head_ok_reg <= s1_kind_ok & (s1_dw2[31:16] == own_id);
-      s2_with_data_reg <= s1_fmt_data;
-      s2_status_reg <= s1_status;
-      s2_len_reg <= {s1_dw0[`IPN_LEN_W-1:0] == {`IPN_LEN_W{1'b0}}, s1_dw0[`IPN_LEN_W-1:0]};
-      s2_bc_reg <= {s1_dw1[`IPN_BCNT_W-1:0] == {`IPN_BCNT_W{1'b0}}, s1_dw1[`IPN_BCNT_W-1:0]};
-      s2_la_reg <= s1_dw2[`IPN_LADDR_W-1:0];
-      s2_tag_reg <= s1_dw2[15:8];
-      s2_hit_reg <= lookup_hit;
-      s2_piece_reg <= lookup_piece;
-      s2_waiting_reg <= piece_waiting;
-      s2_granule_reg <= piece_granule;
-      s2_addr_dw_reg <= piece_addr_dw;
-      s2_first_byte_reg <= piece_first_byte;
-      s2_length_reg <= piece_length;
-      s2_bytes_reg <= piece_bytes;
-      s2_received_reg <= piece_received;
-      // A commit in this cycle lands in the flops too late for the read above
-      if (commit_valid & commit_pass & (commit_piece == lookup_piece)) begin
-        if (commit_data) s2_received_reg <= commit_received;
-        s2_waiting_reg <= commit_data & ~commit_complete;
-      end
-    end
-  end
+  integer i;
 
   // Context list: completions from stage 2 until their commit
   reg [CtxDepth-1:0] ctx_valid_reg;
@@ -250,142 +143,112 @@ module ipn_cpl_intake (
   // The flag is kept per context and registered, a cycle behind the record FIFO.
   reg [CtxDepth-1:0] known_malformed_reg;
 
-  // Sums of the stage-2 piece that do not depend on the pick
-  wire [BytesW-1:0] first_byte = {{(BytesW - 2) {1'b0}}, s2_first_byte_reg};
-  wire [BytesW-1:0] addr_dw = {{(BytesW - AddrDwW) {1'b0}}, s2_addr_dw_reg};
-  wire [BytesW-1:0] len_dw = {{(BytesW - `IPN_LEN_W - 1) {1'b0}}, s2_len_reg};
-  wire [BytesW-1:0] length_dw = {{(BytesW - `IPN_LEN_W - 1) {1'b0}}, s2_length_reg};
-  wire [BytesW-1:0] one = {{(BytesW - 1) {1'b0}}, 1'b1};
-  wire [BytesW-1:0] base_next_byte = first_byte + s2_received_reg;
-  wire [BytesW-1:0] base_expected = s2_bytes_reg - s2_received_reg;
-  wire [BytesW-1:0] piece_end_byte = first_byte + s2_bytes_reg;
-  wire [BytesW-1:0] len_bytes = {len_dw[BytesW-3:0], 2'b00};
-  wire [BytesW-1:0] len_less_first_byte = len_bytes - first_byte;
-  wire [BytesW-1:0] piece_end_less_len = piece_end_byte - len_bytes;
-  wire [BytesW:0] length_less_len = {1'b0, length_dw} - {1'b0, len_dw};
-  wire [BytesW-1:0] len_in_granules = len_dw + addr_dw;
-  wire [BytesW-1:0] last_in_granules = len_in_granules - one;
-  wire [BufferDwW-1:0] granule_dw = {s2_granule_reg, {AddrDwW{1'b0}}} +
-      {{(BufferDwW - AddrDwW) {1'b0}}, s2_addr_dw_reg};
-  wire [BufferDwW-1:0] granule_dw_less_header = granule_dw -
-      {{(BufferDwW - LaneW) {1'b0}}, HeaderDws};
-  wire [`IPN_LEN_W:0] last_lane_offset = s2_len_reg - {{`IPN_LEN_W{1'b0}}, 1'b1};
-
-  // Speculative state of the stage-2 piece: the youngest pending completion that passed
-  reg spec_found;
-  reg [CtxW-1:0] spec_index;
-  reg spec_final;
-  reg [BytesW-1:0] spec_next_byte;
-  reg [BytesW-1:0] spec_expected;
-
-  // The piece compares are made a cycle ahead against the stage-1 piece, with the piece
-  // of the context being inserted in that cycle, to keep this search short
+  // Pending completions of the stage-2 piece. The piece compares are made a cycle ahead
+  // against the stage-1 piece, with the piece of the context being inserted in that cycle,
+  // to keep the pick short.
   reg [CtxDepth-1:0] same_piece_reg;
+  reg [CtxDepth-1:0] eligible;
+  reg [CtxDepth*BytesW-1:0] ctx_next_bytes;
+  reg [CtxDepth*BytesW-1:0] ctx_expected_all;
   wire insert;
 
   // Commit of the oldest context in this cycle
   wire head_ready;
-
-  // One-hot pick of the youngest eligible context. younger_reg[k*CtxDepth+j] is set when
-  // context k is younger than context j, and follows the head a cycle ahead.
-  reg [CtxDepth*CtxDepth-1:0] younger_reg;
-  reg [CtxDepth-1:0] eligible;
-  reg [CtxDepth-1:0] pick;
-  reg [CtxDepth-1:0] younger_than;
-  reg [CtxW-1:0] age_k;
-  reg [CtxW-1:0] age_j;
   wire [CtxW-1:0] head_next = ctx_head_reg + {{(CtxW - 1) {1'b0}}, head_ready};
-
-  reg [CtxDepth*CtxDepth-1:0] younger_next;
-
-  always @(*) begin
-    for (i = 0; i < CtxDepth; i = i + 1) begin
-      for (j = 0; j < CtxDepth; j = j + 1) begin
-        age_k = i[CtxW-1:0] - head_next;
-        age_j = j[CtxW-1:0] - head_next;
-        younger_next[i*CtxDepth+j] = (age_k > age_j);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    younger_reg <= younger_next;
-  end
 
   always @(*) begin
     for (i = 0; i < CtxDepth; i = i + 1) begin
       eligible[i] = ctx_valid_reg[i] & ctx_ok_reg[i] & ~ctx_stale_reg[i] & same_piece_reg[i] &
           ~known_malformed_reg[i];
-    end
-    for (j = 0; j < CtxDepth; j = j + 1) begin
-      for (i = 0; i < CtxDepth; i = i + 1) begin
-        younger_than[i] = younger_reg[i*CtxDepth+j];
-      end
-      pick[j] = eligible[j] & ~|(eligible & younger_than);
-    end
-    spec_found     = |eligible;
-    spec_index     = {CtxW{1'b0}};
-    spec_final     = 1'b0;
-    spec_next_byte = spec_found ? {BytesW{1'b0}} : base_next_byte;
-    spec_expected  = spec_found ? {BytesW{1'b0}} : base_expected;
-    for (i = 0; i < CtxDepth; i = i + 1) begin
-      if (pick[i]) begin
-        spec_index     = spec_index | i[CtxW-1:0];
-        spec_final     = spec_final | ctx_final_reg[i];
-        spec_next_byte = spec_next_byte | ctx_next_byte_reg[i];
-        spec_expected  = spec_expected | ctx_expected_reg[i];
-      end
+      ctx_next_bytes[i*BytesW+:BytesW] = ctx_next_byte_reg[i];
+      ctx_expected_all[i*BytesW+:BytesW] = ctx_expected_reg[i];
     end
   end
 
-  wire base_waiting = s2_waiting_reg & ~(spec_found & spec_final);
+  // Stages 1 and 2: tag lookup, header and piece checks, placement
+  wire s1_start;
+  wire s2_valid;
+  wire s2_sop;
+  wire s2_eop;
+  wire [`IPN_DATA_W-1:0] s2_data;
+  wire [`IPN_TAG_W-1:0] s2_tag;
+  wire [`IPN_PIECE_W-1:0] s2_piece;
+  wire s2_with_data;
+  wire [`IPN_CPL_STATUS_W-1:0] s2_status;
+  wire s2_ok;
+  wire s2_final;
+  wire [BytesW-1:0] s2_new_received;
+  wire [BytesW-1:0] s2_new_next_byte;
+  wire [BytesW-1:0] s2_new_expected;
+  wire [RowW-1:0] s2_row_lo;
+  wire [RowW-1:0] s2_row_hi;
+  wire s2_chained;
+  wire [CtxW-1:0] s2_base;
+  wire [LaneW-1:0] rotate;
+  wire [`IPN_CBUF_ROW_W-1:0] first_row;
+  wire first_wraps;
+  wire [RelW-1:0] last_rel;
 
-  // Checks of the stage-2 start beat against the expected bytes. Each context keeps the
-  // next byte and the bytes still expected after it, so a single adder follows the pick.
-  wire [BytesW-1:0] expected = spec_expected;
-  wire [BytesW-1:0] next_byte = spec_next_byte;
-  wire [BytesW-3:0] start_dw = next_byte[BytesW-1:2];
-  wire [BytesW-1:0] start_dw_wide = {2'b00, start_dw};
-  wire [`IPN_LADDR_W-1:0] next_la = {s2_addr_dw_reg[`IPN_LADDR_W-3:0], 2'b00} +
-      next_byte[`IPN_LADDR_W-1:0];
-  wire [BytesW-1:0] start_byte = {start_dw, 2'b00};
-  wire [LaneW-1:0] end_lane = start_dw[LaneW-1:0] + len_in_granules[LaneW-1:0];
-  // The end DW (start_dw + len_dw) is compared with the piece's length as start_dw against
-  // the precomputed difference
-  wire last_cpl = ({1'b0, start_dw_wide} == length_less_len);
-  wire fits = ~length_less_len[BytesW] & (start_dw_wide <= length_less_len[BytesW-1:0]);
-  wire aligned = last_cpl | (end_lane == {LaneW{1'b0}});
-  wire [BytesW-1:0] end_byte = start_byte + len_bytes;
-  wire [BytesW-1:0] end_bytes = start_byte + len_less_first_byte;
-  wire [BytesW-1:0] left_bytes = piece_end_less_len - start_byte;
-  wire data_ok = s2_with_data_reg ? (fits & aligned) : 1'b1;
-  wire s2_ok = s2_head_ok_reg & s2_hit_reg & base_waiting & (s2_bc_reg == expected) &
-      (s2_la_reg == next_la) & data_ok;
-  wire s2_final = ~s2_with_data_reg | last_cpl;
-  wire [BytesW-1:0] s2_new_received = s2_final ? s2_bytes_reg : end_bytes;
-  wire [BytesW-1:0] s2_new_next_byte = s2_final ? piece_end_byte : end_byte;
-  wire [BytesW-1:0] s2_new_expected = s2_final ? {BytesW{1'b0}} : left_bytes;
+  ipn_cpl_check #(
+      .CTX_DEPTH(CtxDepth),
+      .CTX_W    (CtxW)
+  ) u_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_bus         (cfg_bus),
+      .cfg_device      (cfg_device),
+      .beat_valid      (beat_valid),
+      .beat_sop        (beat_sop),
+      .beat_eop        (beat_eop),
+      .beat_data       (beat_data),
+      .lookup_valid    (lookup_valid),
+      .lookup_tag      (lookup_tag),
+      .lookup_hit      (lookup_hit),
+      .lookup_piece    (lookup_piece),
+      .piece_index     (piece_index),
+      .piece_waiting   (piece_waiting),
+      .piece_granule   (piece_granule),
+      .piece_addr_dw   (piece_addr_dw),
+      .piece_first_byte(piece_first_byte),
+      .piece_length    (piece_length),
+      .piece_bytes     (piece_bytes),
+      .piece_received  (piece_received),
+      .commit_valid    (commit_valid),
+      .commit_pass     (commit_pass),
+      .commit_piece    (commit_piece),
+      .commit_data     (commit_data),
+      .commit_complete (commit_complete),
+      .commit_received (commit_received),
+      .eligible        (eligible),
+      .ctx_final       (ctx_final_reg),
+      .ctx_next_bytes  (ctx_next_bytes),
+      .ctx_expected    (ctx_expected_all),
+      .head_next       (head_next),
+      .s1_start        (s1_start),
+      .s2_valid        (s2_valid),
+      .s2_sop          (s2_sop),
+      .s2_eop          (s2_eop),
+      .s2_data         (s2_data),
+      .s2_tag          (s2_tag),
+      .s2_piece        (s2_piece),
+      .s2_with_data    (s2_with_data),
+      .s2_status       (s2_status),
+      .s2_ok           (s2_ok),
+      .s2_final        (s2_final),
+      .s2_new_received (s2_new_received),
+      .s2_new_next_byte(s2_new_next_byte),
+      .s2_new_expected (s2_new_expected),
+      .s2_row_lo       (s2_row_lo),
+      .s2_row_hi       (s2_row_hi),
+      .s2_chained      (s2_chained),
+      .s2_base         (s2_base),
+      .rotate          (rotate),
+      .first_row       (first_row),
+      .first_wraps     (first_wraps),
+      .last_rel        (last_rel)
+  );
 
-  // Placement in the buffer, in DWs modulo the buffer size. The header's three DWs lead the
-  // first beat, so lane 3 of the beat lands on the first data lane, and the row of the
-  // beat's lane 0 comes from the sum less three.
-  wire [LaneW-1:0] first_lane = granule_dw[LaneW-1:0] + start_dw[LaneW-1:0];
-  wire first_wraps = (first_lane < HeaderDws);
-  wire [BufferDwW-1:0] beat_dw = granule_dw_less_header +
-      {{(BufferDwW - BytesW + 2) {1'b0}}, start_dw};
-  wire [`IPN_CBUF_ROW_W-1:0] first_row = beat_dw[BufferDwW-1:LaneW];
-  wire [LaneW-1:0] rotate = beat_dw[LaneW-1:0];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`IPN_LEN_W:0] last_lane = {{(`IPN_LEN_W + 1 - LaneW) {1'b0}}, first_lane} +
-      last_lane_offset;
-  wire [BytesW-1:0] start_in_piece = start_dw_wide + addr_dw;
-  wire [BytesW-1:0] end_in_piece = start_dw_wide + last_in_granules;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [RelW-1:0] last_rel_max = {{(RelW - 1) {1'b1}}, 1'b0};
-  wire [RelW-1:0] last_rel = (last_lane[`IPN_LEN_W:LaneW] > last_rel_max) ? last_rel_max :
-      last_lane[`IPN_LEN_W:LaneW];
-
-  wire s2_start = s2_valid_reg & s2_sop_reg;
+  wire s2_start = s2_valid & s2_sop;
 
   // While Y is in reset its parser sends no more records, so a completion without its record
   // is dropped here, and the ones whose records arrived still commit. A start beat that was
@@ -405,38 +268,43 @@ module ipn_cpl_intake (
   wire drop;
 
   // Commit: the oldest context with its record
-  reg [RecordW-1:0] rec_fifo_reg[0:RecDepth-1];
-  reg [RecW-1:0] rec_head_reg;
-  reg [RecW-1:0] rec_tail_reg;
   reg [RecW:0] rec_count_reg;
-  reg [RecDepth-1:0] rec_head_onehot_reg;
-  wire [RecordW-3:0] rec_head_fields = rec_fifo_reg[rec_head_reg][RecordW-1:2];
-  reg [RecDepth-1:0] rec_malformed_bits;
-  reg [RecDepth-1:0] rec_poisoned_bits;
+  wire rec_head_malformed;
+  wire rec_head_poisoned;
+  wire [`IPN_SEQ_W-1:0] rec_head_stamp;
+  wire [CplHeaderW-1:0] rec_head_header;
+  wire [CtxDepth-1:0] rec_aged_malformed;
 
-  always @(*) begin
-    for (i = 0; i < RecDepth; i = i + 1) begin
-      rec_malformed_bits[i] = rec_fifo_reg[i][0];
-      rec_poisoned_bits[i]  = rec_fifo_reg[i][1];
-    end
-  end
-
-  wire rec_head_malformed = |(rec_malformed_bits & rec_head_onehot_reg);
-  wire rec_head_poisoned = |(rec_poisoned_bits & rec_head_onehot_reg);
-  wire [`IPN_SEQ_W-1:0] rec_head_stamp = rec_head_fields[0+:`IPN_SEQ_W];
-  wire [CplHeaderW-1:0] rec_head_header = rec_head_fields[RecordW-3-:CplHeaderW];
+  ipn_cpl_records #(
+      .DEPTH_W (RecW),
+      .HEADER_W(CplHeaderW)
+  ) u_records (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push          (rec_valid),
+      .push_header   (rec_header[CplHeaderW-1:0]),
+      .push_poisoned (rec_poisoned),
+      .push_malformed(rec_malformed),
+      .push_stamp    (rec_stamp),
+      .pop           (head_ready),
+      .count         (rec_count_reg),
+      .head_malformed(rec_head_malformed),
+      .head_poisoned (rec_head_poisoned),
+      .head_stamp    (rec_head_stamp),
+      .head_header   (rec_head_header),
+      .aged_malformed(rec_aged_malformed)
+  );
 
   always @(posedge clk) begin
     for (i = 0; i < CtxDepth; i = i + 1) begin
       same_piece_reg[i] <= (insert && ctx_tail_reg == i[CtxW-1:0]) ?
-          (s2_piece_reg == lookup_piece) : (ctx_piece_reg[i] == lookup_piece);
+          (s2_piece == lookup_piece) : (ctx_piece_reg[i] == lookup_piece);
     end
   end
 
   always @(posedge clk) begin
     for (i = 0; i < CtxDepth; i = i + 1) begin
-      known_malformed_reg[ctx_head_reg+i[CtxW-1:0]] <= (i < rec_count_reg) &&
-          rec_fifo_reg[rec_head_reg+i[RecW-1:0]][0];
+      known_malformed_reg[ctx_head_reg+i[CtxW-1:0]] <= rec_aged_malformed[i];
     end
   end
 
@@ -505,14 +373,7 @@ module ipn_cpl_intake (
     head_row_hi_reg
   };
   wire [HeadW-1:0] inserted_word = {
-    s2_piece_reg,
-    s2_tag_reg,
-    s2_with_data_reg,
-    s2_final,
-    s2_status_reg,
-    s2_new_received,
-    start_in_piece[LaneW+RowW-1:LaneW],
-    end_in_piece[LaneW+RowW-1:LaneW]
+    s2_piece, s2_tag, s2_with_data, s2_final, s2_status, s2_new_received, s2_row_lo, s2_row_hi
   };
   wire [HeadW-1:0] behind_word = {
     behind_piece,
@@ -560,7 +421,7 @@ module ipn_cpl_intake (
   wire commit_fail = head_ready & ~pass;
   wire commit_frees = head_ready & pass & (~head_data_reg | head_final_reg);
 
-  // Record FIFO
+  // Record count
   wire [RecW:0] rec_count_next = rec_count_reg + {{RecW{1'b0}}, rec_valid} -
       {{RecW{1'b0}}, head_ready};
   reg [CtxDepth-1:0] recorded_next;
@@ -578,55 +439,21 @@ module ipn_cpl_intake (
     if (!rst_n) begin
       ctx_recorded_reg <= {CtxDepth{1'b0}};
       rec_waiting_reg  <= 1'b0;
+      rec_count_reg    <= {(RecW + 1) {1'b0}};
     end else begin
       ctx_recorded_reg <= recorded_next;
       rec_waiting_reg  <= (rec_count_next != {(RecW + 1) {1'b0}});
+      rec_count_reg    <= rec_count_next;
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rec_head_reg        <= {RecW{1'b0}};
-      rec_head_onehot_reg <= {{(RecDepth - 1) {1'b0}}, 1'b1};
-      rec_tail_reg        <= {RecW{1'b0}};
-      rec_count_reg       <= {(RecW + 1) {1'b0}};
-    end else begin
-      if (head_ready) begin
-        rec_head_onehot_reg <= {rec_head_onehot_reg[RecDepth-2:0], rec_head_onehot_reg[RecDepth-1]};
-      end
-      rec_tail_reg  <= rec_tail_reg + {{(RecW - 1) {1'b0}}, rec_valid};
-      rec_head_reg  <= rec_head_reg + {{(RecW - 1) {1'b0}}, head_ready};
-      rec_count_reg <= rec_count_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rec_valid) begin
-      rec_fifo_reg[rec_tail_reg] <= {
-        rec_header[CplHeaderW-1:0], rec_stamp, rec_poisoned, rec_malformed
-      };
-    end
-  end
-
-  // Write context of the beat in stage 3
-  reg                        s3_valid_reg;
-  reg                        s3_eop_reg;
-  reg  [    `IPN_DATA_W-1:0] s3_data_reg;
-  reg                        wr_allowed_reg;
-  reg  [   `IPN_PIECE_W-1:0] wr_piece_reg;
-  reg  [           CtxW-1:0] wr_ctx_reg;
-  reg  [          LaneW-1:0] wr_rotate_reg;
-  reg  [`IPN_CBUF_ROW_W-1:0] wr_row_reg;
-  reg  [             RelW:0] wr_rel_reg;
-  reg  [           RelW-1:0] wr_last_rel_reg;
-  reg  [    `IPN_DATA_W-1:0] carry_reg;
-
-  wire                       kill_write = kill_valid & (kill_piece == wr_piece_reg);
-  wire                       s2_kill = kill_valid & (kill_piece == s2_piece_reg);
+  // End beat in stage 3
+  wire closed_valid;
+  wire [CtxW-1:0] closed_ctx;
 
   // Context list update
-  assign insert = s2_start &
-      ((port_rst_n & ~s2_before_reset_reg) | (ctx_count_reg < rec_count_reg));
+  wire insert_room = (port_rst_n & ~s2_before_reset_reg) | (ctx_count_reg < rec_count_reg);
+  assign insert = s2_start & insert_room;
   assign drop = ~port_rst_n & (ctx_count_reg > rec_count_reg);
   // The record FIFO is as deep as the list, so both counts have the same width
   assign ctx_count_next = (drop ? rec_count_reg : ctx_count_reg + {{CtxW{1'b0}}, insert}) -
@@ -666,122 +493,56 @@ module ipn_cpl_intake (
         ctx_stale_reg[i] <= 1'b1;
       end
     end
-    if (s3_valid_reg & s3_eop_reg) begin
-      ctx_closed_reg[wr_ctx_reg] <= 1'b1;
+    if (closed_valid) begin
+      ctx_closed_reg[closed_ctx] <= 1'b1;
     end
     if (insert) begin
-      ctx_piece_reg[ctx_tail_reg]     <= s2_piece_reg;
-      ctx_tag_reg[ctx_tail_reg]       <= s2_tag_reg;
+      ctx_piece_reg[ctx_tail_reg]     <= s2_piece;
+      ctx_tag_reg[ctx_tail_reg]       <= s2_tag;
       ctx_ok_reg[ctx_tail_reg]        <= s2_ok;
-      ctx_chained_reg[ctx_tail_reg]   <= spec_found;
-      ctx_base_reg[ctx_tail_reg]      <= spec_index;
-      ctx_stale_reg[ctx_tail_reg]     <= spec_found & commit_fail & (spec_index == ctx_head_reg);
+      ctx_chained_reg[ctx_tail_reg]   <= s2_chained;
+      ctx_base_reg[ctx_tail_reg]      <= s2_base;
+      ctx_stale_reg[ctx_tail_reg]     <= s2_chained & commit_fail & (s2_base == ctx_head_reg);
       ctx_closed_reg[ctx_tail_reg]    <= 1'b0;
-      ctx_data_reg[ctx_tail_reg]      <= s2_with_data_reg;
+      ctx_data_reg[ctx_tail_reg]      <= s2_with_data;
       ctx_final_reg[ctx_tail_reg]     <= s2_final;
-      ctx_status_reg[ctx_tail_reg]    <= s2_status_reg;
+      ctx_status_reg[ctx_tail_reg]    <= s2_status;
       ctx_received_reg[ctx_tail_reg]  <= s2_new_received;
       ctx_next_byte_reg[ctx_tail_reg] <= s2_new_next_byte;
       ctx_expected_reg[ctx_tail_reg]  <= s2_new_expected;
-      ctx_row_lo_reg[ctx_tail_reg]    <= start_in_piece[LaneW+RowW-1:LaneW];
-      ctx_row_hi_reg[ctx_tail_reg]    <= end_in_piece[LaneW+RowW-1:LaneW];
+      ctx_row_lo_reg[ctx_tail_reg]    <= s2_row_lo;
+      ctx_row_hi_reg[ctx_tail_reg]    <= s2_row_hi;
     end
   end
 
-  // Stage 3: rotate the beat into address lanes and close rows
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s3_valid_reg   <= 1'b0;
-      wr_allowed_reg <= 1'b0;
-    end else begin
-      s3_valid_reg <= s2_valid_reg;
-      if (s2_start) begin
-        wr_allowed_reg <= insert & s2_ok & s2_with_data_reg & ~s2_kill;
-      end else if (kill_write) begin
-        wr_allowed_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    s3_eop_reg  <= s2_eop_reg;
-    s3_data_reg <= s2_data_reg;
-    if (s2_start) begin
-      wr_piece_reg    <= s2_piece_reg;
-      wr_ctx_reg      <= ctx_tail_reg;
-      wr_rotate_reg   <= rotate;
-      wr_row_reg      <= first_row;
-      wr_rel_reg      <= {{RelW{1'b0}}, ~first_wraps};
-      wr_last_rel_reg <= last_rel;
-    end else if (s3_valid_reg) begin
-      wr_row_reg <= wr_row_reg + {{(`IPN_CBUF_ROW_W - 1) {1'b0}}, 1'b1};
-      if (wr_rel_reg != {(RelW + 1) {1'b1}}) begin
-        wr_rel_reg <= wr_rel_reg + {{RelW{1'b0}}, 1'b1};
-      end
-    end
-  end
-
-  // Lane L of the beat goes to lane L + rotate of the row
-  wire [2*`IPN_DATA_W-1:0] doubled = {s3_data_reg, s3_data_reg};
-  wire [  `IPN_DATA_W-1:0] rotated = doubled[(2*`IPN_DATA_W-1-32*wr_rotate_reg)-:`IPN_DATA_W];
-  reg  [  `IPN_DATA_W-1:0] closed_row;
-
-  always @(*) begin
-    for (i = 0; i < Lanes; i = i + 1) begin
-      closed_row[32*i+:32] = (i < wr_rotate_reg) ? carry_reg[32*i+:32] : rotated[32*i+:32];
-    end
-  end
-
-  // wr_rel counts the row of this beat from the first data row, plus one
-  wire row_a_valid = s3_valid_reg & wr_allowed_reg & ~kill_write &
-      (wr_rel_reg != {(RelW + 1) {1'b0}}) &
-      (wr_rel_reg <= {1'b0, wr_last_rel_reg} + {{RelW{1'b0}}, 1'b1});
-  wire row_b_valid = s3_valid_reg & s3_eop_reg & wr_allowed_reg & ~kill_write &
-      (wr_rel_reg <= {1'b0, wr_last_rel_reg});
-  // Row B has the other parity, so its lowest bit is never needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`IPN_CBUF_ROW_W-1:0] row_b = wr_row_reg + {{(`IPN_CBUF_ROW_W - 1) {1'b0}}, 1'b1};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    if (s3_valid_reg) begin
-      carry_reg <= rotated;
-    end
-  end
-
-  // Write registers in front of the banks
-  reg                        even_en_reg;
-  reg                        odd_en_reg;
-  reg  [`IPN_CBUF_ROW_W-2:0] even_addr_reg;
-  reg  [`IPN_CBUF_ROW_W-2:0] odd_addr_reg;
-  reg  [    `IPN_DATA_W-1:0] even_data_reg;
-  reg  [    `IPN_DATA_W-1:0] odd_data_reg;
-
-  wire                       a_odd = wr_row_reg[0];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      even_en_reg <= 1'b0;
-      odd_en_reg  <= 1'b0;
-    end else begin
-      even_en_reg <= a_odd ? row_b_valid : row_a_valid;
-      odd_en_reg  <= a_odd ? row_a_valid : row_b_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    even_addr_reg <= a_odd ? row_b[`IPN_CBUF_ROW_W-1:1] : wr_row_reg[`IPN_CBUF_ROW_W-1:1];
-    odd_addr_reg  <= a_odd ? wr_row_reg[`IPN_CBUF_ROW_W-1:1] : row_b[`IPN_CBUF_ROW_W-1:1];
-    even_data_reg <= a_odd ? rotated : closed_row;
-    odd_data_reg  <= a_odd ? closed_row : rotated;
-  end
-
-  assign even_wr_en   = even_en_reg;
-  assign even_wr_addr = even_addr_reg;
-  assign even_wr_data = even_data_reg;
-  assign odd_wr_en    = odd_en_reg;
-  assign odd_wr_addr  = odd_addr_reg;
-  assign odd_wr_data  = odd_data_reg;
+  // Stage 3: rotate the beat into address lanes and write the rows
+  ipn_cpl_writer #(
+      .CTX_W(CtxW)
+  ) u_writer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s2_valid      (s2_valid),
+      .s2_eop        (s2_eop),
+      .s2_data       (s2_data),
+      .s2_start      (s2_start),
+      .s2_allowed    (insert & s2_ok & s2_with_data),
+      .s2_piece      (s2_piece),
+      .s2_ctx        (ctx_tail_reg),
+      .s2_rotate     (rotate),
+      .s2_first_row  (first_row),
+      .s2_first_wraps(first_wraps),
+      .s2_last_rel   (last_rel),
+      .kill_valid    (kill_valid),
+      .kill_piece    (kill_piece),
+      .closed_valid  (closed_valid),
+      .closed_ctx    (closed_ctx),
+      .even_wr_en    (even_wr_en),
+      .even_wr_addr  (even_wr_addr),
+      .even_wr_data  (even_wr_data),
+      .odd_wr_en     (odd_wr_en),
+      .odd_wr_addr   (odd_wr_addr),
+      .odd_wr_data   (odd_wr_data)
+  );
 
   // The timeout leaves the walker's piece alone while a completion of it is in flight
   reg walk_ctx_busy;
@@ -793,8 +554,8 @@ module ipn_cpl_intake (
     end
   end
 
-  assign walk_busy = walk_ctx_busy | (s2_valid_reg & s2_sop_reg & (s2_piece_reg == walk_piece)) |
-      (s1_valid_reg & s1_sop_reg & (lookup_piece == walk_piece));
+  assign walk_busy = walk_ctx_busy | (s2_valid & s2_sop & (s2_piece == walk_piece)) |
+      (s1_start & (lookup_piece == walk_piece));
 
   // A record belongs to the i-th oldest completion, which is in the list or still in stage
   // 2 or 1 when its record came early
@@ -817,9 +578,8 @@ module ipn_cpl_intake (
     end
   end
 
-  wire s2_early = s2_valid_reg & s2_sop_reg & rec_ahead_reg;
-  wire s1_early = s1_valid_reg & s1_sop_reg & ((s2_valid_reg & s2_sop_reg) ? early_two_reg :
-      early_one_reg);
+  wire s2_early = s2_valid & s2_sop & rec_ahead_reg;
+  wire s1_early = s1_start & ((s2_valid & s2_sop) ? early_two_reg : early_one_reg);
 
   always @(*) begin
     ended = {`IPN_PIECES{1'b0}};
@@ -828,7 +588,7 @@ module ipn_cpl_intake (
         ended[ctx_piece_reg[i]] = 1'b1;
       end
     end
-    if (s2_early) ended[s2_piece_reg] = 1'b1;
+    if (s2_early) ended[s2_piece] = 1'b1;
     if (s1_early) ended[lookup_piece] = 1'b1;
   end
 
@@ -882,16 +642,16 @@ module ipn_cpl_intake (
     end
   endfunction
 
-  wire insert_live = insert_waiting && (insert_tag == s2_tag_reg);
+  wire insert_live = insert_waiting && (insert_tag == s2_tag);
 
-  assign insert_piece = s2_piece_reg;
+  assign insert_piece = s2_piece;
 
   always @(posedge clk) begin
     for (i = 0; i < CtxDepth; i = i + 1) begin
       ctx_live_reg[i] <= still_live(ctx_live_reg[i], ctx_piece_reg[i], ctx_tag_reg[i]);
     end
     if (insert) begin
-      ctx_live_reg[ctx_tail_reg] <= still_live(insert_live, s2_piece_reg, s2_tag_reg);
+      ctx_live_reg[ctx_tail_reg] <= still_live(insert_live, s2_piece, s2_tag);
     end
   end
 
