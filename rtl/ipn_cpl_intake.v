@@ -308,11 +308,50 @@ module ipn_cpl_intake (
     end
   end
 
-  assign head_ready = |(ctx_valid_reg & head_onehot_reg) & rec_waiting_reg &
-      (|(ctx_closed_reg & head_onehot_reg) | rec_head_malformed);
+  // Decision flags of the head context
+  // The commit enables writes to every piece, so it decides from copies of the head's flags
+  // and of the oldest record's malformed bit. Each copy is loaded from the next state of the
+  // context that will be the head, which keeps the pointer's select off the commit. The live
+  // bit is still picked by the pointer, because its next state reads a flag of the piece.
+  reg head_valid_reg;
+  reg head_closed_reg;
+  reg head_checked_reg;
+  reg [CtxDepth-1:0] ctx_valid_next;
+  reg [CtxDepth-1:0] ctx_closed_next;
+  reg [CtxDepth-1:0] ctx_ok_next;
+  reg [CtxDepth-1:0] ctx_stale_kept;
+  reg [CtxDepth-1:0] ctx_stale_next;
+  wire [CtxDepth-1:0] behind_onehot = {head_onehot_reg[CtxDepth-2:0], head_onehot_reg[CtxDepth-1]};
+
+  assign head_ready = head_valid_reg & rec_waiting_reg & (head_closed_reg | rec_head_malformed);
   wire head_live = |(ctx_live_reg & head_onehot_reg);
-  wire pass = |(ctx_ok_reg & head_onehot_reg) & ~|(ctx_stale_reg & head_onehot_reg) &
-      ~rec_head_malformed & head_live;
+  wire pass = head_checked_reg & ~rec_head_malformed & head_live;
+  wire commit_fail = head_ready & ~pass;
+
+  // The check of the completion being inserted comes late, so it is selected last
+  wire insert_stale = s2_chained & commit_fail & (s2_base == ctx_head_reg);
+  wire insert_at_head = insert & (ctx_tail_reg == head_next);
+  wire [CtxDepth-1:0] checked_kept = ctx_ok_reg & ~ctx_stale_kept;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg <= 1'b0;
+    end else begin
+      head_valid_reg <= head_ready ? |(ctx_valid_next & behind_onehot) :
+          |(ctx_valid_next & head_onehot_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    head_closed_reg <= head_ready ? |(ctx_closed_next & behind_onehot) :
+        |(ctx_closed_next & head_onehot_reg);
+    if (insert_at_head) begin
+      head_checked_reg <= s2_ok & ~insert_stale;
+    end else begin
+      head_checked_reg <= head_ready ? |(checked_kept & behind_onehot) :
+          |(checked_kept & head_onehot_reg);
+    end
+  end
 
   // Copy of the head context
   // The commit drives the write enables of every piece, so its fields come from registers
@@ -418,7 +457,6 @@ module ipn_cpl_intake (
   assign commit_row_lo   = head_row_lo_reg;
   assign commit_row_hi   = head_row_hi_reg;
 
-  wire commit_fail = head_ready & ~pass;
   wire commit_frees = head_ready & pass & (~head_data_reg | head_final_reg);
 
   // Record count
@@ -459,6 +497,37 @@ module ipn_cpl_intake (
   assign ctx_count_next = (drop ? rec_count_reg : ctx_count_reg + {{CtxW{1'b0}}, insert}) -
       {{CtxW{1'b0}}, head_ready};
 
+  always @(*) begin
+    ctx_valid_next  = ctx_valid_reg;
+    ctx_closed_next = ctx_closed_reg;
+    ctx_ok_next     = ctx_ok_reg;
+    ctx_stale_kept  = ctx_stale_reg;
+    for (i = 0; i < CtxDepth; i = i + 1) begin
+      // A failed commit takes back the bytes it promised, so its followers fail too
+      if (commit_fail && ctx_chained_reg[i] && ctx_base_reg[i] == ctx_head_reg) begin
+        ctx_stale_kept[i] = 1'b1;
+      end
+    end
+    ctx_stale_next = ctx_stale_kept;
+    if (closed_valid) begin
+      ctx_closed_next[closed_ctx] = 1'b1;
+    end
+    if (insert) begin
+      ctx_valid_next[ctx_tail_reg]  = 1'b1;
+      ctx_ok_next[ctx_tail_reg]     = s2_ok;
+      ctx_stale_next[ctx_tail_reg]  = insert_stale;
+      ctx_closed_next[ctx_tail_reg] = 1'b0;
+    end
+    if (drop) begin
+      for (i = 0; i < CtxDepth; i = i + 1) begin
+        if (i >= rec_count_reg) ctx_valid_next[ctx_head_reg+i[CtxW-1:0]] = 1'b0;
+      end
+    end
+    if (head_ready) begin
+      ctx_valid_next[ctx_head_reg] = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ctx_valid_reg   <= {CtxDepth{1'b0}};
@@ -467,43 +536,30 @@ module ipn_cpl_intake (
       ctx_tail_reg    <= {CtxW{1'b0}};
       ctx_count_reg   <= {(CtxW + 1) {1'b0}};
     end else begin
+      ctx_valid_reg <= ctx_valid_next;
       if (insert) begin
-        ctx_valid_reg[ctx_tail_reg] <= 1'b1;
-        ctx_tail_reg                <= ctx_tail_reg + {{(CtxW - 1) {1'b0}}, 1'b1};
+        ctx_tail_reg <= ctx_tail_reg + {{(CtxW - 1) {1'b0}}, 1'b1};
       end
       if (drop) begin
-        for (i = 0; i < CtxDepth; i = i + 1) begin
-          if (i >= rec_count_reg) ctx_valid_reg[ctx_head_reg+i[CtxW-1:0]] <= 1'b0;
-        end
         ctx_tail_reg <= ctx_head_reg + rec_count_reg[CtxW-1:0];
       end
       if (head_ready) begin
-        ctx_valid_reg[ctx_head_reg] <= 1'b0;
         ctx_head_reg <= ctx_head_reg + {{(CtxW - 1) {1'b0}}, 1'b1};
-        head_onehot_reg <= {head_onehot_reg[CtxDepth-2:0], head_onehot_reg[CtxDepth-1]};
+        head_onehot_reg <= behind_onehot;
       end
       ctx_count_reg <= ctx_count_next;
     end
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < CtxDepth; i = i + 1) begin
-      // A failed commit takes back the bytes it promised, so its followers fail too
-      if (commit_fail && ctx_chained_reg[i] && ctx_base_reg[i] == ctx_head_reg) begin
-        ctx_stale_reg[i] <= 1'b1;
-      end
-    end
-    if (closed_valid) begin
-      ctx_closed_reg[closed_ctx] <= 1'b1;
-    end
+    ctx_closed_reg <= ctx_closed_next;
+    ctx_ok_reg     <= ctx_ok_next;
+    ctx_stale_reg  <= ctx_stale_next;
     if (insert) begin
       ctx_piece_reg[ctx_tail_reg]     <= s2_piece;
       ctx_tag_reg[ctx_tail_reg]       <= s2_tag;
-      ctx_ok_reg[ctx_tail_reg]        <= s2_ok;
       ctx_chained_reg[ctx_tail_reg]   <= s2_chained;
       ctx_base_reg[ctx_tail_reg]      <= s2_base;
-      ctx_stale_reg[ctx_tail_reg]     <= s2_chained & commit_fail & (s2_base == ctx_head_reg);
-      ctx_closed_reg[ctx_tail_reg]    <= 1'b0;
       ctx_data_reg[ctx_tail_reg]      <= s2_with_data;
       ctx_final_reg[ctx_tail_reg]     <= s2_final;
       ctx_status_reg[ctx_tail_reg]    <= s2_status;

@@ -49,7 +49,23 @@ module ipn_cpl_records #(
     end
   end
 
-  assign head_malformed = |(malformed_bits & head_onehot_reg);
+  // The commit decides on the oldest record's malformed bit, so it comes from a register
+  // loaded with the bit of the next oldest record, or of the record being written there.
+  reg head_malformed_reg;
+  wire [Depth-1:0] after_onehot = {head_onehot_reg[Depth-2:0], head_onehot_reg[Depth-1]};
+  wire [DEPTH_W-1:0] head_after = head_reg + {{(DEPTH_W - 1) {1'b0}}, 1'b1};
+
+  always @(posedge clk) begin
+    if (pop) begin
+      head_malformed_reg <= (push && tail_reg == head_after) ? push_malformed :
+          |(malformed_bits & after_onehot);
+    end else begin
+      head_malformed_reg <= (push && tail_reg == head_reg) ? push_malformed :
+          |(malformed_bits & head_onehot_reg);
+    end
+  end
+
+  assign head_malformed = head_malformed_reg;
   assign head_poisoned  = |(poisoned_bits & head_onehot_reg);
   assign head_stamp     = head_fields[0+:`IPN_SEQ_W];
   assign head_header    = head_fields[RecordW-3-:HEADER_W];
@@ -62,7 +78,7 @@ module ipn_cpl_records #(
       tail_reg        <= {DEPTH_W{1'b0}};
     end else begin
       if (pop) begin
-        head_onehot_reg <= {head_onehot_reg[Depth-2:0], head_onehot_reg[Depth-1]};
+        head_onehot_reg <= after_onehot;
       end
       tail_reg <= tail_reg + {{(DEPTH_W - 1) {1'b0}}, push};
       head_reg <= head_reg + {{(DEPTH_W - 1) {1'b0}}, pop};

@@ -46,6 +46,8 @@ module ipn_tracker_checker (
     input wire commit_tag_match,
     input wire ctx_head_valid,
     input wire ctx_head_copied,
+    input wire ctx_head_valid_copied,
+    input wire rec_head_malformed_copied,
     input wire retire_granules_copied,
     input wire retire_mark_copied,
 
@@ -178,6 +180,10 @@ module ipn_tracker_checker (
   // The intake's copy of the head context matches the context list
   a_head_copy :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_head_valid |-> ctx_head_copied);
+  a_head_valid_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_head_valid_copied);
+  a_record_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_waiting |-> rec_head_malformed_copied);
 
   // The intake's one-hot pointers and record flags follow its binary pointers and counts
   reg [7:0] recorded_ref;
@@ -267,7 +273,15 @@ bind ipn_tracker ipn_tracker_checker u_checker (
         u_intake.head_status_reg == u_intake.ctx_status_reg[u_intake.ctx_head_reg] &&
         u_intake.head_received_reg == u_intake.ctx_received_reg[u_intake.ctx_head_reg] &&
         u_intake.head_row_lo_reg == u_intake.ctx_row_lo_reg[u_intake.ctx_head_reg] &&
-        u_intake.head_row_hi_reg == u_intake.ctx_row_hi_reg[u_intake.ctx_head_reg]),
+        u_intake.head_row_hi_reg == u_intake.ctx_row_hi_reg[u_intake.ctx_head_reg] &&
+        u_intake.head_closed_reg == u_intake.ctx_closed_reg[u_intake.ctx_head_reg] &&
+        u_intake.head_checked_reg == (u_intake.ctx_ok_reg[u_intake.ctx_head_reg] &&
+            !u_intake.ctx_stale_reg[u_intake.ctx_head_reg])),
+    .ctx_head_valid_copied (
+        u_intake.head_valid_reg == u_intake.ctx_valid_reg[u_intake.ctx_head_reg]),
+    .rec_head_malformed_copied (
+        u_intake.u_records.head_malformed_reg ==
+        u_intake.u_records.fifo_reg[u_intake.u_records.head_reg][0]),
     .retire_granules_copied(retire_granules_reg == granules_reg[retire_index]),
     .retire_mark_copied    (retire_mark_reg == close_mark_reg[retire_index]),
     .ctx_head              (u_intake.ctx_head_reg),
