@@ -112,70 +112,20 @@ module ipn_tracker (
   localparam integer BytesW = `IPN_REQ_BYTES_W;
   localparam integer ReturnW = `IPN_RID_W + `IPN_TAG_W + `IPN_TC_W + `IPN_ATTR_W + BytesW +
       `IPN_REQ_SERIAL_W + 4;
-  localparam reg [IndexW:0] RingSize = `IPN_PIECES;
-  localparam reg [`IPN_GRANULE_W:0] GranuleCount = `IPN_GRANULES;
-  localparam integer GranulePadW = `IPN_GRANULE_W + 1 - `IPN_MAX_PIECE_GRANULES_W;
   localparam integer RowW = `IPN_PIECE_ROW_W;
-  localparam integer SerialW = `IPN_REQ_SERIAL_W;
-  localparam reg [1:0] StatusNone = 2'd0;
-  localparam reg [1:0] StatusUr = 2'd1;
-  localparam reg [1:0] StatusCa = 2'd2;
-  localparam reg [1:0] StatusAbort = 2'd3;
-
-  integer e;
-
-  function automatic [1:0] first_enabled(input reg [`IPN_BE_W-1:0] be);
-    casez (be)
-      4'b???1: first_enabled = 2'd0;
-      4'b??10: first_enabled = 2'd1;
-      4'b?100: first_enabled = 2'd2;
-      4'b1000: first_enabled = 2'd3;
-      default: first_enabled = 2'd0;
-    endcase
-  endfunction
 
   wire flush = containment | ~cpl_rst_n;
 
   // Ring pointers, one wrap bit above the index
-  reg [IndexW:0] tail_reg;
-  reg [IndexW:0] return_reg;
-  reg [IndexW:0] retire_reg;
-  reg [`IPN_GRANULE_W:0] gran_tail_reg;
-  reg [`IPN_GRANULE_W:0] free_granules_reg;
-  reg [IndexW:0] free_pieces_reg;
-  wire [IndexW-1:0] tail_index = tail_reg[IndexW-1:0];
-  wire [IndexW-1:0] return_index = return_reg[IndexW-1:0];
-  wire [IndexW-1:0] retire_index = retire_reg[IndexW-1:0];
-
-  // Piece flags
-  reg [Pieces-1:0] tag_held_reg;
-  reg [Pieces-1:0] waiting_reg;
-  reg [Pieces-1:0] complete_reg;
-  reg [Pieces-1:0] orphan_reg;
-  reg [Pieces-1:0] ended_reg;
-  reg [Pieces-1:0] poison_reg;
-  reg [Pieces-1:0] window_reg;
-  reg [Pieces-1:0] epoch_reg;
-
-  // Piece fields for intake, timeout and retire
-  reg [`IPN_GRANULE_W-1:0] granule_reg[0:Pieces-1];
-  reg [`IPN_MAX_PIECE_GRANULES_W-1:0] granules_reg[0:Pieces-1];
-  reg [`IPN_GRANULE_DW_W-1:0] addr_dw_reg[0:Pieces-1];
-  reg [1:0] first_byte_reg[0:Pieces-1];
-  reg [`IPN_LEN_W:0] length_reg[0:Pieces-1];
-  reg [BytesW-1:0] bytes_reg[0:Pieces-1];
-  reg [BytesW-1:0] received_reg[0:Pieces-1];
-  reg [`IPN_US_W-1:0] issue_time_reg[0:Pieces-1];
-  reg [`IPN_TAG_W-1:0] tag_reg[0:Pieces-1];
-  // Serials of all pieces in one word, so the compare of every piece with a mark takes
-  // fixed slices rather than reads of an array
-  reg [Pieces*SerialW-1:0] serials_reg;
-  reg [1:0] request_status_reg[0:Pieces-1];
-  reg [`IPN_SEQ_W-1:0] stamp_reg[0:Pieces-1];
-  reg [RowW-1:0] poison_lo_reg[0:Pieces-1];
-  reg [RowW-1:0] poison_hi_reg[0:Pieces-1];
-  reg [1:0] status_reg[0:Pieces-1];
-  reg [`IPN_RCPL_COUNT_W-1:0] close_mark_reg[0:Pieces-1];
+  wire [IndexW:0] tail_ptr;
+  wire [IndexW:0] return_ptr;
+  wire [IndexW:0] retire_ptr;
+  wire [`IPN_GRANULE_W-1:0] gran_tail;
+  wire [IndexW-1:0] tail_index = tail_ptr[IndexW-1:0];
+  wire [IndexW-1:0] return_index = return_ptr[IndexW-1:0];
+  wire [IndexW-1:0] retire_index = retire_ptr[IndexW-1:0];
+  wire [IndexW-1:0] retire_index_next = retire_index + 1'b1;
+  wire retire;
 
   // Tag map
   reg [`IPN_TAGS-1:0] map_valid_reg;
@@ -214,7 +164,32 @@ module ipn_tracker (
   wire [`IPN_CBUF_ROW_W-2:0] odd_wr_addr;
   wire [`IPN_DATA_W-1:0] odd_wr_data;
 
-  wire commit_matched = tag_held_reg[commit_piece] & (tag_reg[commit_piece] == commit_tag);
+  // Piece table
+  wire table_commit_tag_held;
+  wire [`IPN_TAG_W-1:0] table_commit_tag;
+  wire table_commit_orphan;
+  wire table_commit_ended;
+  wire table_commit_epoch;
+  wire walk_tag_held;
+  wire walk_waiting;
+  wire [`IPN_US_W-1:0] walk_issue_time;
+  wire [`IPN_TAG_W-1:0] walk_tag;
+  wire walk_ended;
+  wire read_waiting;
+  wire [`IPN_GRANULE_W-1:0] read_granule;
+  wire [`IPN_GRANULE_DW_W-1:0] read_addr_dw;
+  wire [1:0] read_first_byte;
+  wire [`IPN_LEN_W:0] read_length;
+  wire [BytesW-1:0] read_bytes;
+  wire [BytesW-1:0] read_received;
+  wire insert_waiting;
+  wire [`IPN_TAG_W-1:0] insert_tag;
+  wire retire_tag_held;
+  wire [`IPN_MAX_PIECE_GRANULES_W-1:0] retire_next_granules;
+  wire [`IPN_RCPL_COUNT_W-1:0] retire_next_mark;
+  wire [Pieces-1:0] flush_pieces;
+
+  wire commit_matched = table_commit_tag_held & (table_commit_tag == commit_tag);
   wire commit_ok = commit_valid & commit_pass;
   // Commit writes by the intake's one-hot copy of the head piece
   wire [Pieces-1:0] commit_hits = commit_onehot & {Pieces{commit_ok}};
@@ -241,267 +216,63 @@ module ipn_tracker (
   wire quarantine_valid;
   wire [`IPN_TAG_W-1:0] quarantine_tag;
 
-  // Failures that end a request: a completer's UR or CA, a timeout, or a dead entry. The
-  // first one in time decides the request's status, and every piece of the request is
-  // marked ended in the next cycle. The candidates are looked up before the commit decides,
-  // because the commit's live check already takes most of the cycle.
-  reg mark_valid_reg;
-  reg mark_first_reg;
-  reg [`IPN_REQ_SERIAL_W-1:0] mark_serial_reg;
-  reg [1:0] mark_status_reg;
-  reg end_valid_reg;
-  reg [`IPN_REQ_SERIAL_W-1:0] end_serial_reg;
-  reg [`IPN_REQ_SERIAL_W-1:0] last_serial_reg;
-  reg last_ended_reg;
-  reg [1:0] last_status_reg;
-
+  // End marks of requests
   wire alloc_piece = alloc_valid & ~alloc_dead;
-  wire mark_hits_alloc = mark_valid_reg & (mark_serial_reg == alloc_serial);
-  wire alloc_inherits = ~alloc_first & (last_ended_reg | mark_hits_alloc);
-  wire [1:0] alloc_status = (mark_hits_alloc & mark_first_reg) ? mark_status_reg : last_status_reg;
-
-  // Pieces of the request being marked, from the one compare per piece that the mark needs
-  // anyway. A request has ended, or ends now, when its piece shows either.
-  reg [Pieces-1:0] mark_hits;
-  reg [Pieces-1:0] ended_now;
-
-  always @(*) begin
-    for (e = 0; e < Pieces; e = e + 1) begin
-      mark_hits[e] = mark_valid_reg && (serials_reg[e*SerialW+:SerialW] == mark_serial_reg);
-    end
-    ended_now = ended_reg | mark_hits;
-  end
-
+  wire alloc_inherits;
+  wire [1:0] alloc_status;
+  wire mark_valid;
+  wire mark_first;
+  wire [`IPN_REQ_SERIAL_W-1:0] mark_serial;
+  wire [1:0] mark_status;
+  wire [`IPN_REQ_SERIAL_W-1:0] commit_serial;
   // The walker's serial comes with the issued piece from the timeout's RAM
-  wire [`IPN_REQ_SERIAL_W-1:0] commit_serial = serials_reg[commit_piece*SerialW+:SerialW];
   wire [`IPN_REQ_SERIAL_W-1:0] walk_serial;
-  wire commit_first = ~ended_now[commit_piece];
-  wire walk_first = ~ended_now[walk_index];
-  wire dead_failure = alloc_valid & alloc_dead & ~commit_failure & ~walk_timeout;
-  wire fail_now = commit_failure | walk_timeout | dead_failure;
-  wire [`IPN_REQ_SERIAL_W-1:0] fail_serial = commit_failure ? commit_serial :
-      walk_timeout ? walk_serial : alloc_serial;
-  wire fail_first = commit_failure ? commit_first : walk_timeout ? walk_first : ~alloc_inherits;
-  wire [1:0] fail_status = ~commit_failure ? StatusAbort :
-      (commit_status == `IPN_CPL_UR) ? StatusUr : StatusCa;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      mark_valid_reg <= 1'b0;
-      end_valid_reg  <= 1'b0;
-      last_ended_reg <= 1'b0;
-    end else begin
-      mark_valid_reg <= fail_now;
-      end_valid_reg  <= commit_failure ? commit_first : (walk_timeout & walk_first);
-      if (alloc_valid) begin
-        last_ended_reg <= alloc_inherits;
-      end else if (mark_valid_reg & (mark_serial_reg == last_serial_reg)) begin
-        last_ended_reg <= 1'b1;
-      end
-    end
-  end
+  ipn_end_marks u_end_marks (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc_valid   (alloc_valid),
+      .alloc_dead    (alloc_dead),
+      .alloc_first   (alloc_first),
+      .alloc_serial  (alloc_serial),
+      .alloc_inherits(alloc_inherits),
+      .alloc_status  (alloc_status),
+      .commit_failure(commit_failure),
+      .commit_status (commit_status),
+      .commit_serial (commit_serial),
+      .commit_ended  (table_commit_ended),
+      .walk_timeout  (walk_timeout),
+      .walk_serial   (walk_serial),
+      .walk_ended    (walk_ended),
+      .mark_valid    (mark_valid),
+      .mark_first    (mark_first),
+      .mark_serial   (mark_serial),
+      .mark_status   (mark_status),
+      .end_valid     (end_valid),
+      .end_serial    (end_serial)
+  );
 
-  always @(posedge clk) begin
-    mark_first_reg  <= fail_first;
-    mark_serial_reg <= fail_serial;
-    mark_status_reg <= fail_status;
-    end_serial_reg  <= fail_serial;
-    if (alloc_valid) begin
-      last_serial_reg <= alloc_serial;
-      last_status_reg <= alloc_status;
-    end else if (mark_valid_reg & mark_first_reg & (mark_serial_reg == last_serial_reg)) begin
-      last_status_reg <= mark_status_reg;
-    end
-  end
-
-  assign end_valid  = end_valid_reg;
-  assign end_serial = end_serial_reg;
-
-  // Retire at the head
-  // The close mark and the granules of the piece at the retire pointer are kept in
-  // registers, loaded from the entry that the pointer will show next, so the retire decision
-  // and the free count start from registers.
-  reg [`IPN_RCPL_COUNT_W-1:0] retire_mark_reg;
-  reg [`IPN_MAX_PIECE_GRANULES_W-1:0] retire_granules_reg;
-  wire retire_ready = (retire_reg != return_reg) & ~tag_held_reg[retire_index];
-  wire [`IPN_RCPL_COUNT_W-1:0] unsent = retire_mark_reg - sent_count;
-  wire retire = retire_ready &
-      ((unsent == {`IPN_RCPL_COUNT_W{1'b0}}) | unsent[`IPN_RCPL_COUNT_W-1]);
-  wire [IndexW-1:0] retire_index_next = retire_index + 1'b1;
-  wire [`IPN_RCPL_COUNT_W-1:0] mark_at_next = (close_valid && return_index == retire_index_next) ?
-      close_mark : close_mark_reg[retire_index_next];
-  wire [`IPN_RCPL_COUNT_W-1:0] mark_at_same = (close_valid && return_index == retire_index) ?
-      close_mark : retire_mark_reg;
-  wire [`IPN_MAX_PIECE_GRANULES_W-1:0] granules_at_next =
-      (alloc_valid && tail_index == retire_index_next) ? alloc_granules :
-      granules_reg[retire_index_next];
-  wire [`IPN_MAX_PIECE_GRANULES_W-1:0] granules_at_same =
-      (alloc_valid && tail_index == retire_index) ? alloc_granules : retire_granules_reg;
-
-  always @(posedge clk) begin
-    retire_mark_reg     <= retire ? mark_at_next : mark_at_same;
-    retire_granules_reg <= retire ? granules_at_next : granules_at_same;
-  end
-
-  // Free counts
-  // The four outcomes of this cycle's issue and retirement are summed beside the retire
-  // decision and picked by it at the end.
-  wire [`IPN_GRANULE_W:0] granules_in = {{GranulePadW{1'b0}}, alloc_granules};
-  wire [`IPN_GRANULE_W:0] granules_out = {{GranulePadW{1'b0}}, retire_granules_reg};
-  wire [`IPN_GRANULE_W:0] free_after_out = free_granules_reg + granules_out;
-  wire [`IPN_GRANULE_W:0] free_after_in = free_granules_reg - granules_in;
-  wire [`IPN_GRANULE_W:0] free_after_both = free_after_out - granules_in;
-  wire [IndexW:0] pieces_after_out = free_pieces_reg + {{IndexW{1'b0}}, 1'b1};
-  wire [IndexW:0] pieces_after_in = free_pieces_reg - {{IndexW{1'b0}}, 1'b1};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tail_reg          <= {(IndexW + 1) {1'b0}};
-      return_reg        <= {(IndexW + 1) {1'b0}};
-      retire_reg        <= {(IndexW + 1) {1'b0}};
-      gran_tail_reg     <= {(`IPN_GRANULE_W + 1) {1'b0}};
-      free_granules_reg <= GranuleCount;
-      free_pieces_reg   <= RingSize;
-    end else begin
-      if (alloc_valid) begin
-        tail_reg <= tail_reg + 1'b1;
-      end
-      if (alloc_piece) begin
-        gran_tail_reg <= gran_tail_reg + granules_in;
-      end
-      if (close_valid) begin
-        return_reg <= return_reg + 1'b1;
-      end
-      if (retire) begin
-        retire_reg <= retire_reg + 1'b1;
-      end
-      case ({
-        alloc_piece, retire
-      })
-        2'b01:   free_granules_reg <= free_after_out;
-        2'b10:   free_granules_reg <= free_after_in;
-        2'b11:   free_granules_reg <= free_after_both;
-        default: free_granules_reg <= free_granules_reg;
-      endcase
-      case ({
-        alloc_valid, retire
-      })
-        2'b01:   free_pieces_reg <= pieces_after_out;
-        2'b10:   free_pieces_reg <= pieces_after_in;
-        default: free_pieces_reg <= free_pieces_reg;
-      endcase
-    end
-  end
-
-  assign free_granules = free_granules_reg;
-  assign free_pieces   = free_pieces_reg;
-
-  // Containment and a reset of Y end every waiting piece with CA. A piece whose completion
-  // has fully arrived but not yet committed is ended only after that commit, so the
-  // completion that arrived first wins.
-  reg  [Pieces-1:0] flush_pending_reg;
-  reg  [Pieces-1:0] flush_now;
-  wire [Pieces-1:0] flush_pieces = {Pieces{flush}} | flush_pending_reg;
-
-  always @(*) begin
-    for (e = 0; e < Pieces; e = e + 1) begin
-      flush_now[e] = flush_pieces[e] & waiting_reg[e] & ~ended_pieces[e] &
-          ~(commit_end_data & commit_onehot[e]);
-    end
-  end
-
-  // Flags
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tag_held_reg <= {Pieces{1'b0}};
-      waiting_reg  <= {Pieces{1'b0}};
-      complete_reg <= {Pieces{1'b0}};
-      orphan_reg   <= {Pieces{1'b0}};
-      ended_reg    <= {Pieces{1'b0}};
-      poison_reg   <= {Pieces{1'b0}};
-      flush_pending_reg <= {Pieces{1'b0}};
-    end else begin
-      for (e = 0; e < Pieces; e = e + 1) begin
-        if (flush_now[e]) waiting_reg[e] <= 1'b0;
-        flush_pending_reg[e] <= (flush | flush_pending_reg[e]) & waiting_reg[e] & ~flush_now[e];
-        if (!req_rst_n) begin
-          orphan_reg[e] <= 1'b1;
-        end
-        if (mark_hits[e]) begin
-          ended_reg[e] <= 1'b1;
-        end
-      end
-      for (e = 0; e < Pieces; e = e + 1) begin
-        if (commit_hits[e]) begin
-          if (commit_free) begin
-            tag_held_reg[e] <= 1'b0;
-            waiting_reg[e]  <= 1'b0;
-          end
-          complete_reg[e] <= commit_end_data;
-          if (commit_poison) poison_reg[e] <= 1'b1;
-        end
-      end
-      if (walk_release) begin
-        tag_held_reg[walk_index] <= 1'b0;
-        waiting_reg[walk_index]  <= 1'b0;
-      end
-      if (alloc_valid) begin
-        tag_held_reg[tail_index] <= alloc_piece;
-        waiting_reg[tail_index]  <= alloc_piece;
-        complete_reg[tail_index] <= 1'b0;
-        orphan_reg[tail_index]   <= ~req_rst_n;
-        ended_reg[tail_index]    <= alloc_inherits;
-        poison_reg[tail_index]   <= 1'b0;
-      end
-    end
-  end
-
-  // Fields
-  always @(posedge clk) begin
-    for (e = 0; e < Pieces; e = e + 1) begin
-      if (mark_hits[e] && mark_first_reg) begin
-        request_status_reg[e] <= mark_status_reg;
-      end
-      if (flush_now[e]) status_reg[e] <= StatusAbort;
-    end
-    for (e = 0; e < Pieces; e = e + 1) begin
-      if (commit_hits[e]) begin
-        if (commit_data) begin
-          received_reg[e] <= commit_received;
-          stamp_reg[e]    <= commit_stamp;
-        end else begin
-          status_reg[e] <= (commit_status == `IPN_CPL_UR) ? StatusUr : StatusCa;
-        end
-        if (commit_poison) begin
-          if (!poison_reg[e]) poison_lo_reg[e] <= commit_row_lo;
-          poison_hi_reg[e] <= commit_row_hi;
-        end
-      end
-    end
-    if (walk_timeout) begin
-      status_reg[walk_index] <= StatusAbort;
-    end
-    if (close_valid) begin
-      close_mark_reg[return_index] <= close_mark;
-    end
-    if (alloc_valid) begin
-      granule_reg[tail_index] <= gran_tail_reg[`IPN_GRANULE_W-1:0];
-      granules_reg[tail_index] <= alloc_granules;
-      addr_dw_reg[tail_index] <= alloc_addr[`IPN_GRANULE_DW_W+1:2];
-      first_byte_reg[tail_index] <= alloc_dead ? alloc_addr[1:0] : first_enabled(alloc_first_be);
-      length_reg[tail_index] <= {alloc_length == {`IPN_LEN_W{1'b0}}, alloc_length};
-      bytes_reg[tail_index] <= alloc_bytes;
-      received_reg[tail_index] <= {BytesW{1'b0}};
-      issue_time_reg[tail_index] <= time_us;
-      tag_reg[tail_index] <= alloc_tag;
-      serials_reg[tail_index*SerialW+:SerialW] <= alloc_serial;
-      request_status_reg[tail_index] <= alloc_status;
-      stamp_reg[tail_index] <= {`IPN_SEQ_W{1'b0}};
-      status_reg[tail_index] <= alloc_dead ? StatusAbort : StatusNone;
-      window_reg[tail_index] <= alloc_window;
-      epoch_reg[tail_index] <= alloc_epoch;
-    end
-  end
+  // Ring space: pointers, free counts and the retire decision
+  ipn_ring_space u_ring (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .alloc_valid         (alloc_valid),
+      .alloc_piece         (alloc_piece),
+      .alloc_granules      (alloc_granules),
+      .close_valid         (close_valid),
+      .close_mark          (close_mark),
+      .sent_count          (sent_count),
+      .retire_tag_held     (retire_tag_held),
+      .retire_next_granules(retire_next_granules),
+      .retire_next_mark    (retire_next_mark),
+      .tail_ptr            (tail_ptr),
+      .return_ptr          (return_ptr),
+      .retire_ptr          (retire_ptr),
+      .gran_tail           (gran_tail),
+      .retire              (retire),
+      .free_granules       (free_granules),
+      .free_pieces         (free_pieces)
+  );
 
   // Tags freed by a commit reach the pool a cycle later, off the commit's long path
   reg free_valid_reg;
@@ -547,8 +318,8 @@ module ipn_tracker (
       .cpl_timeout_us    (cpl_timeout_us),
       .cpl_cfg_bus       (cpl_cfg_bus),
       .cpl_cfg_device    (cpl_cfg_device),
-      .tail              (tail_reg),
-      .retire_ptr        (retire_reg),
+      .tail              (tail_ptr),
+      .retire_ptr        (retire_ptr),
       .retire            (retire),
       .alloc_valid       (alloc_valid),
       .alloc_addr        (alloc_addr),
@@ -561,10 +332,10 @@ module ipn_tracker (
       .alloc_serial      (alloc_serial),
       .walk_ptr          (walk_ptr),
       .walk_index        (walk_index),
-      .walk_tag_held     (tag_held_reg[walk_index]),
-      .walk_entry_waiting(waiting_reg[walk_index]),
-      .walk_issue_time   (issue_time_reg[walk_index]),
-      .walk_tag          (tag_reg[walk_index]),
+      .walk_tag_held     (walk_tag_held),
+      .walk_entry_waiting(walk_waiting),
+      .walk_issue_time   (walk_issue_time),
+      .walk_tag          (walk_tag),
       .walk_busy         (walk_busy),
       .hold              (commit_failure | flush),
       .walk_timeout      (walk_timeout),
@@ -613,16 +384,16 @@ module ipn_tracker (
       .lookup_hit      (lookup_hit_reg),
       .lookup_piece    (lookup_piece_reg),
       .piece_index     (read_index),
-      .piece_waiting   (waiting_reg[read_index]),
-      .piece_granule   (granule_reg[read_index]),
-      .piece_addr_dw   (addr_dw_reg[read_index]),
-      .piece_first_byte(first_byte_reg[read_index]),
-      .piece_length    (length_reg[read_index]),
-      .piece_bytes     (bytes_reg[read_index]),
-      .piece_received  (received_reg[read_index]),
+      .piece_waiting   (read_waiting),
+      .piece_granule   (read_granule),
+      .piece_addr_dw   (read_addr_dw),
+      .piece_first_byte(read_first_byte),
+      .piece_length    (read_length),
+      .piece_bytes     (read_bytes),
+      .piece_received  (read_received),
       .insert_piece    (insert_piece),
-      .insert_waiting  (waiting_reg[insert_piece]),
-      .insert_tag      (tag_reg[insert_piece]),
+      .insert_waiting  (insert_waiting),
+      .insert_tag      (insert_tag),
       .flush_pieces    (flush_pieces),
       .alloc_valid     (alloc_valid),
       .alloc_index     (tail_index),
@@ -634,8 +405,8 @@ module ipn_tracker (
       .commit_onehot   (commit_onehot),
       .commit_tag      (commit_tag),
       .commit_live     (commit_live),
-      .commit_orphan   (orphan_reg[commit_piece] | ended_reg[commit_piece]),
-      .commit_epoch    (commit_matched & epoch_reg[commit_piece]),
+      .commit_orphan   (table_commit_orphan),
+      .commit_epoch    (commit_matched & table_commit_epoch),
       .commit_data     (commit_data),
       .commit_status   (commit_status),
       .commit_complete (commit_complete),
@@ -706,97 +477,126 @@ module ipn_tracker (
   // Snapshot of the return engine's piece
   reg [IndexW:0] head_sample_reg;
   reg head_present_reg;
-  reg [`IPN_GRANULE_W-1:0] head_granule_reg;
-  reg [`IPN_GRANULE_DW_W-1:0] head_addr_dw_reg;
-  reg [1:0] head_first_byte_reg;
-  reg [`IPN_LEN_W:0] head_length_reg;
-  reg [BytesW-1:0] head_bytes_reg;
-  reg [BytesW-1:0] head_received_reg;
-  reg head_waiting_reg;
-  reg head_complete_reg;
-  reg head_tag_held_reg;
-  reg [1:0] head_status_reg;
-  reg head_orphan_reg;
-  reg head_ended_reg;
-  reg [1:0] head_request_status_reg;
-  reg [`IPN_SEQ_W-1:0] head_stamp_reg;
-  reg head_poison_reg;
-  reg [RowW-1:0] head_poison_lo_reg;
-  reg [RowW-1:0] head_poison_hi_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       head_sample_reg  <= {(IndexW + 1) {1'b0}};
       head_present_reg <= 1'b0;
     end else begin
-      head_sample_reg  <= return_reg;
-      head_present_reg <= (return_reg != tail_reg);
+      head_sample_reg  <= return_ptr;
+      head_present_reg <= (return_ptr != tail_ptr);
     end
   end
 
-  always @(posedge clk) begin
-    head_granule_reg        <= granule_reg[return_index];
-    head_addr_dw_reg        <= addr_dw_reg[return_index];
-    head_first_byte_reg     <= first_byte_reg[return_index];
-    head_length_reg         <= length_reg[return_index];
-    head_bytes_reg          <= bytes_reg[return_index];
-    head_received_reg       <= received_reg[return_index];
-    head_waiting_reg        <= waiting_reg[return_index];
-    head_complete_reg       <= complete_reg[return_index];
-    head_tag_held_reg       <= tag_held_reg[return_index];
-    head_status_reg         <= status_reg[return_index];
-    head_orphan_reg         <= orphan_reg[return_index];
-    head_ended_reg          <= ended_reg[return_index];
-    head_request_status_reg <= request_status_reg[return_index];
-    head_stamp_reg          <= stamp_reg[return_index];
-    head_poison_reg         <= poison_reg[return_index];
-    head_poison_lo_reg      <= poison_lo_reg[return_index];
-    head_poison_hi_reg      <= poison_hi_reg[return_index];
-  end
-
-  assign head_sync = (head_sample_reg == return_reg);
+  assign head_sync = (head_sample_reg == return_ptr);
   assign head_present = head_present_reg;
-  assign head_granule = head_granule_reg;
-  assign head_addr_dw = head_addr_dw_reg;
-  assign head_first_byte = head_first_byte_reg;
-  assign head_length = head_length_reg;
-  assign head_bytes = head_bytes_reg;
-  assign head_received = head_received_reg;
-  assign head_waiting = head_waiting_reg;
-  assign head_complete = head_complete_reg;
-  assign head_tag_held = head_tag_held_reg;
-  assign head_status = head_status_reg;
-  assign head_orphan = head_orphan_reg;
-  assign head_ended = head_ended_reg;
-  assign head_request_status = head_request_status_reg;
-  assign head_stamp = head_stamp_reg;
-  assign head_poison = head_poison_reg;
-  assign head_poison_lo = head_poison_lo_reg;
-  assign head_poison_hi = head_poison_hi_reg;
   assign {head_requester_id, head_orig_tag, head_tc, head_attr, head_remaining, head_serial,
           head_first, head_last, head_dead, head_epoch} = return_word;
 
+  ipn_piece_table u_table (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .req_rst_n           (req_rst_n),
+      .flush               (flush),
+      .time_us             (time_us),
+      .alloc_valid         (alloc_valid),
+      .alloc_piece         (alloc_piece),
+      .alloc_index         (tail_index),
+      .alloc_dead          (alloc_dead),
+      .alloc_addr          (alloc_addr[`IPN_GRANULE_DW_W+1:0]),
+      .alloc_length        (alloc_length),
+      .alloc_first_be      (alloc_first_be),
+      .alloc_bytes         (alloc_bytes),
+      .alloc_granule       (gran_tail),
+      .alloc_granules      (alloc_granules),
+      .alloc_serial        (alloc_serial),
+      .alloc_tag           (alloc_tag),
+      .alloc_window        (alloc_window),
+      .alloc_epoch         (alloc_epoch),
+      .alloc_inherits      (alloc_inherits),
+      .alloc_status        (alloc_status),
+      .mark_valid          (mark_valid),
+      .mark_first          (mark_first),
+      .mark_serial         (mark_serial),
+      .mark_status         (mark_status),
+      .commit_hits         (commit_hits),
+      .commit_onehot       (commit_onehot),
+      .commit_free         (commit_free),
+      .commit_end_data     (commit_end_data),
+      .commit_data         (commit_data),
+      .commit_status       (commit_status),
+      .commit_received     (commit_received),
+      .commit_stamp        (commit_stamp),
+      .commit_poison       (commit_poison),
+      .commit_row_lo       (commit_row_lo),
+      .commit_row_hi       (commit_row_hi),
+      .commit_piece        (commit_piece),
+      .commit_tag_held     (table_commit_tag_held),
+      .commit_tag          (table_commit_tag),
+      .commit_orphan       (table_commit_orphan),
+      .commit_ended        (table_commit_ended),
+      .commit_epoch        (table_commit_epoch),
+      .commit_serial       (commit_serial),
+      .ended_pieces        (ended_pieces),
+      .flush_pieces        (flush_pieces),
+      .walk_timeout        (walk_timeout),
+      .walk_release        (walk_release),
+      .walk_index          (walk_index),
+      .walk_tag_held       (walk_tag_held),
+      .walk_waiting        (walk_waiting),
+      .walk_issue_time     (walk_issue_time),
+      .walk_tag            (walk_tag),
+      .walk_ended          (walk_ended),
+      .close_valid         (close_valid),
+      .close_mark          (close_mark),
+      .return_index        (return_index),
+      .read_index          (read_index),
+      .read_waiting        (read_waiting),
+      .read_granule        (read_granule),
+      .read_addr_dw        (read_addr_dw),
+      .read_first_byte     (read_first_byte),
+      .read_length         (read_length),
+      .read_bytes          (read_bytes),
+      .read_received       (read_received),
+      .insert_index        (insert_piece),
+      .insert_waiting      (insert_waiting),
+      .insert_tag          (insert_tag),
+      .retire_index        (retire_index),
+      .retire_tag_held     (retire_tag_held),
+      .retire_next_index   (retire_index_next),
+      .retire_next_granules(retire_next_granules),
+      .retire_next_mark    (retire_next_mark),
+      .head_granule        (head_granule),
+      .head_addr_dw        (head_addr_dw),
+      .head_first_byte     (head_first_byte),
+      .head_length         (head_length),
+      .head_bytes          (head_bytes),
+      .head_received       (head_received),
+      .head_waiting        (head_waiting),
+      .head_complete       (head_complete),
+      .head_tag_held       (head_tag_held),
+      .head_status         (head_status),
+      .head_ended          (head_ended),
+      .head_request_status (head_request_status),
+      .head_orphan         (head_orphan),
+      .head_stamp          (head_stamp),
+      .head_poison         (head_poison),
+      .head_poison_lo      (head_poison_lo),
+      .head_poison_hi      (head_poison_hi),
+      .piece_window_busy   (piece_window_busy)
+  );
 
-  // Window drain and emptiness
-  reg [`IPN_WINDOWS-1:0] window_busy_reg;
+  // Emptiness
   reg ring_empty_reg;
-  wire [Pieces-1:0] pending = waiting_reg & ~ended_reg & ~orphan_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      window_busy_reg <= {`IPN_WINDOWS{1'b0}};
-      ring_empty_reg  <= 1'b1;
+      ring_empty_reg <= 1'b1;
     end else begin
-      // A piece issued in this cycle counts at once, because the splitter stops counting it
-      window_busy_reg[`IPN_WIN_DIRECT] <= |(pending & ~window_reg) |
-          (alloc_piece & (alloc_window == `IPN_WIN_DIRECT));
-      window_busy_reg[`IPN_WIN_LUT] <= |(pending & window_reg) |
-          (alloc_piece & (alloc_window == `IPN_WIN_LUT));
-      ring_empty_reg <= (retire_reg == tail_reg) & ~alloc_valid;
+      ring_empty_reg <= (retire_ptr == tail_ptr) & ~alloc_valid;
     end
   end
 
-  assign piece_window_busy = window_busy_reg;
   assign ring_empty = ring_empty_reg;
 
 endmodule

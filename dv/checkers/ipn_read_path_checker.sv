@@ -118,7 +118,7 @@ bind ipn_read_path ipn_read_path_checker u_checker (
     .head_last       (ret_last),
     .head_orphan     (ret_orphan),
     .head_serial     (ret_serial),
-    .ring_live       (u_tracker.return_reg != u_tracker.tail_reg),
+    .ring_live       (u_tracker.u_ring.return_reg != u_tracker.u_ring.tail_reg),
     .ev_cpl_valid    (ev_cpl_valid),
     .ev_timeout_valid(ev_timeout_valid),
     .ev_abort_valid  (ev_abort_valid)

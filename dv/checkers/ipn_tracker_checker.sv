@@ -233,8 +233,8 @@ bind ipn_tracker ipn_tracker_checker u_checker (
     .alloc_tag             (alloc_tag),
     .alloc_tag_valid       (alloc_tag_valid),
     .alloc_granules        (alloc_granules),
-    .free_granules         (free_granules_reg),
-    .gran_tail             (gran_tail_reg[`IPN_GRANULE_W-1:0]),
+    .free_granules         (u_ring.free_granules_reg),
+    .gran_tail             (u_ring.gran_tail_reg[`IPN_GRANULE_W-1:0]),
     .free_push             (free_valid_reg),
     .free_tag              (free_tag_reg),
     .quarantine_push       (quarantine_valid),
@@ -242,19 +242,19 @@ bind ipn_tracker ipn_tracker_checker u_checker (
     .quarantine_release    (u_tag_pool.release_now),
     .quarantine_release_tag(u_tag_pool.quarantine_head_tag),
     .retire                (retire),
-    .retire_granule        (granule_reg[retire_index]),
-    .retire_granules       (granules_reg[retire_index]),
-    .retire_tag_held       (tag_held_reg[retire_index]),
-    .tail                  (tail_reg),
-    .return_ptr            (return_reg),
-    .retire_ptr            (retire_reg),
+    .retire_granule        (u_table.granule_reg[retire_index]),
+    .retire_granules       (u_table.granules_reg[retire_index]),
+    .retire_tag_held       (u_table.tag_held_reg[retire_index]),
+    .tail                  (u_ring.tail_reg),
+    .return_ptr            (u_ring.return_reg),
+    .retire_ptr            (u_ring.retire_reg),
     .walk_ptr              (walk_ptr),
     .row_a_valid           (u_intake.u_writer.row_a_valid),
     .row_b_valid           (u_intake.u_writer.row_b_valid),
     .row_a                 (u_intake.u_writer.wr_row_reg),
-    .write_granule         (granule_reg[u_intake.u_writer.wr_piece_reg]),
-    .write_granules        (granules_reg[u_intake.u_writer.wr_piece_reg]),
-    .write_piece_live      (tag_held_reg[u_intake.u_writer.wr_piece_reg]),
+    .write_granule         (u_table.granule_reg[u_intake.u_writer.wr_piece_reg]),
+    .write_granules        (u_table.granules_reg[u_intake.u_writer.wr_piece_reg]),
+    .write_piece_live      (u_table.tag_held_reg[u_intake.u_writer.wr_piece_reg]),
     .ctx_insert            (u_intake.insert),
     .ctx_tail_busy         (u_intake.ctx_valid_reg[u_intake.ctx_tail_reg]),
     .rec_push              (cpl_valid),
@@ -262,8 +262,8 @@ bind ipn_tracker ipn_tracker_checker u_checker (
     .commit_valid          (commit_valid),
     .commit_pass           (commit_pass),
     .commit_live           (commit_live),
-    .commit_waiting        (waiting_reg[commit_piece]),
-    .commit_tag_match      (tag_reg[commit_piece] == commit_tag),
+    .commit_waiting        (u_table.waiting_reg[commit_piece]),
+    .commit_tag_match      (u_table.tag_reg[commit_piece] == commit_tag),
     .ctx_head_valid        (u_intake.ctx_valid_reg[u_intake.ctx_head_reg]),
     .ctx_head_copied       (
         u_intake.head_piece_reg == u_intake.ctx_piece_reg[u_intake.ctx_head_reg] &&
@@ -282,8 +282,8 @@ bind ipn_tracker ipn_tracker_checker u_checker (
     .rec_head_malformed_copied (
         u_intake.u_records.head_malformed_reg ==
         u_intake.u_records.fifo_reg[u_intake.u_records.head_reg][0]),
-    .retire_granules_copied(retire_granules_reg == granules_reg[retire_index]),
-    .retire_mark_copied    (retire_mark_reg == close_mark_reg[retire_index]),
+    .retire_granules_copied(u_ring.retire_granules_reg == u_table.granules_reg[retire_index]),
+    .retire_mark_copied    (u_ring.retire_mark_reg == u_table.close_mark_reg[retire_index]),
     .ctx_head              (u_intake.ctx_head_reg),
     .head_onehot           (u_intake.head_onehot_reg),
     .commit_piece          (commit_piece),
@@ -299,5 +299,5 @@ bind ipn_tracker ipn_tracker_checker u_checker (
     .walk_due              (
         u_timeout.waiting && u_timeout.expired_reg &&
         u_timeout.expired_at_reg == u_timeout.walk_reg),
-    .walk_tag_stable       (quarantine_tag == tag_reg[walk_index])
+    .walk_tag_stable       (quarantine_tag == u_table.tag_reg[walk_index])
 );

@@ -10,6 +10,9 @@ rtl/ipn_cpl_check.v
 rtl/ipn_cpl_writer.v
 rtl/ipn_cpl_intake.v
 rtl/ipn_cpl_timeout.v
+rtl/ipn_piece_table.v
+rtl/ipn_end_marks.v
+rtl/ipn_ring_space.v
 rtl/ipn_tracker.v
 rtl/ipn_cpl_return.v
 rtl/ipn_read_path.v
