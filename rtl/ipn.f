@@ -15,6 +15,7 @@ rtl/ipn_commit_seq.v
 rtl/ipn_ctrl_regs.v
 rtl/ipn_event_queue.v
 rtl/ipn_err_counters.v
+rtl/ipn_err_port.v
 rtl/ipn_err_contain.v
 rtl/ipn_audit_log.v
 rtl/ipn_tag_fifo.v

@@ -135,19 +135,12 @@ module ipn_err_contain #(
 
   // Error request sources of a port, in the order their requests are queued
   localparam integer Sources = 5;
-  localparam integer SourceTranslator = 0;
-  localparam integer SourceRecord = 1;
-  localparam integer SourceReadCpl = 2;
-  localparam integer SourceTimeout = 3;
-  localparam integer SourceAbort = 4;
-  localparam integer RequestWidth = TypeWidth + HeaderWidth;
   localparam integer RequestDepth = 16;
 
   // Audit records: {posted, epoch, error type, reason, header}, and the slow ones with the
   // port on top
   localparam integer RecordWidth = 2 + TypeWidth + ReasonWidth + HeaderWidth;
   localparam integer SlowWidth = RecordWidth + 1;
-  localparam integer Arrivals = 3;
   localparam integer ArrivalDepth = 8;
   localparam integer SlowInputs = 6;
   localparam integer SlowDepth = 8;
@@ -278,162 +271,68 @@ module ipn_err_contain #(
   wire [Ports-1:0] overflow_drop;
   assign overflow_drop = {secure_overflow_drop, host_overflow_drop};
 
+  // Error requests, arrival records and counters of each port
   genvar port;
   generate
     for (port = 0; port < Ports; port = port + 1) begin : g_port
-      wire [TypeWidth-1:0] event_type;
-      wire [TypeWidth-1:0] record_type;
-      wire                 record_error;
+      // Seen by the checker
+      wire [           Sources-1:0] source_valid;
+      wire [$clog2(RequestDepth):0] request_fill;
+      wire [$clog2(ArrivalDepth):0] arrival_fill;
 
-      assign event_type   = ev_err_type[port*TypeWidth+:TypeWidth];
-
-      // Without a read path every completion that is not malformed is unexpected. With
-      // one, the read path reports it.
-      assign record_type  = cpl_malformed[port] ? `IPN_ERR_MALFORMED : `IPN_ERR_UNEXPECTED_CPL;
-      assign record_error = cpl_malformed[port] || (READ_PATH_EN == 0);
-
-      // Error requests
-      wire [             Sources-1:0] source_valid;
-      wire [   Sources*TypeWidth-1:0] source_type;
-      wire [Sources*RequestWidth-1:0] source_entry;
-      wire [             Sources-1:0] source_taken;
-      wire [        RequestWidth-1:0] head;
-      wire                            pop;
-      wire [                     4:0] request_fill;
-      wire                            request_waiting;
-
-      assign source_valid[SourceTranslator] = ev_valid[port] && (event_type != `IPN_ERR_NONE);
-      assign source_valid[SourceRecord] = cpl_valid[port] && record_error;
-      assign source_valid[SourceReadCpl] = read_cpl_valid[port];
-      assign source_valid[SourceTimeout] = timeout_valid[port];
-      assign source_valid[SourceAbort] = abort_valid[port];
-      assign source_type = {
-        `IPN_ERR_COMPLETER_ABORT,
-        `IPN_ERR_CPL_TIMEOUT,
-        read_cpl_err_type[port*TypeWidth+:TypeWidth],
-        record_type,
-        event_type
-      };
-      assign source_entry = {
-        `IPN_ERR_COMPLETER_ABORT,
-        abort_header[port*HeaderWidth+:HeaderWidth],
-        `IPN_ERR_CPL_TIMEOUT,
-        timeout_header[port*HeaderWidth+:HeaderWidth],
-        read_cpl_err_type[port*TypeWidth+:TypeWidth],
-        read_cpl_header[port*HeaderWidth+:HeaderWidth],
-        record_type,
-        cpl_header[port*HeaderWidth+:HeaderWidth],
-        event_type,
-        ev_header[port*HeaderWidth+:HeaderWidth]
-      };
       assign request_valid[port*Sources+:Sources] = source_valid;
-      assign request_type[port*Sources*TypeWidth+:Sources*TypeWidth] = source_type;
 
-      assign pop = err_valid[port] && err_ready[port];
-
-      // A port in reset takes no requests and loses those it holds.
-      ipn_event_queue #(
-          .INPUTS(Sources),
-          .DEPTH (RequestDepth),
-          .WIDTH (RequestWidth)
-      ) u_requests (
-          .clk       (clk),
-          .rst_n     (port_rst_n[port]),
-          .push_valid(source_valid & {Sources{port_rst_n[port]}}),
-          .push_data (source_entry),
-          .push_taken(source_taken),
-          .pop       (pop),
-          .head_valid(request_waiting),
-          .head_data (head),
-          .fill      (request_fill)
+      ipn_err_port #(
+          .READ_PATH_EN (READ_PATH_EN),
+          .SOURCES      (Sources),
+          .STEP_W       (StepWidth),
+          .REQUEST_DEPTH(RequestDepth),
+          .ARRIVAL_DEPTH(ArrivalDepth)
+      ) u_port (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .port_rst_n       (port_rst_n[port]),
+          .ev_valid         (ev_valid[port]),
+          .ev_err_type      (ev_err_type[port*TypeWidth+:TypeWidth]),
+          .ev_reason        (ev_reason[port*ReasonWidth+:ReasonWidth]),
+          .ev_posted        (ev_posted[port]),
+          .ev_forwarded     (ev_forwarded[port]),
+          .ev_header        (ev_header[port*HeaderWidth+:HeaderWidth]),
+          .ev_epoch         (ev_epoch[port]),
+          .cpl_valid        (cpl_valid[port]),
+          .cpl_header       (cpl_header[port*HeaderWidth+:HeaderWidth]),
+          .cpl_malformed    (cpl_malformed[port]),
+          .read_cpl_valid   (read_cpl_valid[port]),
+          .read_cpl_err_type(read_cpl_err_type[port*TypeWidth+:TypeWidth]),
+          .read_cpl_reason  (read_cpl_reason[port*ReasonWidth+:ReasonWidth]),
+          .read_cpl_header  (read_cpl_header[port*HeaderWidth+:HeaderWidth]),
+          .read_cpl_epoch   (read_cpl_epoch[port]),
+          .timeout_valid    (timeout_valid[port]),
+          .timeout_header   (timeout_header[port*HeaderWidth+:HeaderWidth]),
+          .abort_valid      (abort_valid[port]),
+          .abort_header     (abort_header[port*HeaderWidth+:HeaderWidth]),
+          .overflow_drop    (overflow_drop[port]),
+          .reset_discard    (reset_discard[port*StepWidth+:StepWidth]),
+          .bme_discard      (bme_discard[port]),
+          .counter_clear    (counter_clear[port*`IPN_CNT_COUNT+:`IPN_CNT_COUNT]),
+          .err_valid        (err_valid[port]),
+          .err_ready        (err_ready[port]),
+          .err_type         (err_type[port*TypeWidth+:TypeWidth]),
+          .err_header       (err_header[port*HeaderWidth+:HeaderWidth]),
+          .request_valid    (source_valid),
+          .request_type     (request_type[port*Sources*TypeWidth+:Sources*TypeWidth]),
+          .request_queued   (request_queued[port]),
+          .request_fill     (request_fill),
+          .rec_valid        (rec_valid[port]),
+          .rec_data         (rec_data[port*RecordWidth+:RecordWidth]),
+          .arrival_lost     (arrival_lost[port*2+:2]),
+          .arrival_fill     (arrival_fill),
+          .counters         (counters[port*`IPN_CNT_COUNT*`IPN_CNT_W+:`IPN_CNT_COUNT*`IPN_CNT_W]),
+          .drop_count       (drop_counts[port*32+:32])
       );
-
-      assign err_valid[port] = port_rst_n[port] && request_waiting;
-      assign err_type[port*TypeWidth+:TypeWidth] = head[HeaderWidth+:TypeWidth];
-      assign err_header[port*HeaderWidth+:HeaderWidth] = head[0+:HeaderWidth];
-      assign request_queued[port] = |source_taken;
-
-      // Arrival records
-      // Every arriving TLP causes one of these at most, and a port's TLPs arrive one per
-      // cycle at most, so a few entries cover the difference in latency of the sources.
-      wire [            Arrivals-1:0] arrival_valid;
-      wire [Arrivals*RecordWidth-1:0] arrival_record;
-      wire [            Arrivals-1:0] arrival_taken;
-      wire [                     3:0] arrival_fill;
-      wire [         ReasonWidth-1:0] record_reason;
-
-      assign record_reason = cpl_malformed[port] ? `IPN_REASON_MALFORMED :
-          `IPN_REASON_UNEXPECTED_CPL;
-      assign arrival_valid = {
-        read_cpl_valid[port],
-        cpl_valid[port] && record_error,
-        ev_valid[port] && (ev_reason[port*ReasonWidth+:ReasonWidth] != `IPN_REASON_NONE)
-      };
-      assign arrival_record = {
-        record(
-            1'b0,
-            read_cpl_epoch[port],
-            read_cpl_err_type[port*TypeWidth+:TypeWidth],
-            read_cpl_reason[port*ReasonWidth+:ReasonWidth],
-            read_cpl_header[port*HeaderWidth+:HeaderWidth]
-        ),
-        record(1'b0, 1'b0, record_type, record_reason, cpl_header[port*HeaderWidth+:HeaderWidth]),
-        record(
-            ev_posted[port],
-            ev_epoch[port],
-            event_type,
-            ev_reason[port*ReasonWidth+:ReasonWidth],
-            ev_header[port*HeaderWidth+:HeaderWidth]
-        )
-      };
-
-      ipn_event_queue #(
-          .INPUTS(Arrivals),
-          .DEPTH (ArrivalDepth),
-          .WIDTH (RecordWidth)
-      ) u_arrivals (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .push_valid(arrival_valid),
-          .push_data (arrival_record),
-          .push_taken(arrival_taken),
-          .pop       (1'b1),
-          .head_valid(rec_valid[port]),
-          .head_data (rec_data[port*RecordWidth+:RecordWidth]),
-          .fill      (arrival_fill)
-      );
-
-      assign arrival_lost[port*2+:2] = {1'b0, arrival_valid[0] && !arrival_taken[0]} +
-          {1'b0, arrival_valid[1] && !arrival_taken[1]} +
-          {1'b0, arrival_valid[2] && !arrival_taken[2]};
 
       // The fill levels are watched by the checker only
       wire unused_fill = ^{request_fill, arrival_fill};
-
-      // Counters
-      ipn_err_counters u_counters (
-          .clk             (clk),
-          .rst_n           (rst_n),
-          .ev_valid        (ev_valid[port]),
-          .ev_err_type     (event_type),
-          .ev_reason       (ev_reason[port*ReasonWidth+:ReasonWidth]),
-          .ev_posted       (ev_posted[port]),
-          .ev_forwarded    (ev_forwarded[port]),
-          .cpl_valid       (cpl_valid[port]),
-          .cpl_error       (record_error),
-          .cpl_err_type    (record_type),
-          .ev_cpl_valid    (read_cpl_valid[port]),
-          .ev_cpl_err_type (read_cpl_err_type[port*TypeWidth+:TypeWidth]),
-          .ev_timeout_valid(timeout_valid[port]),
-          .ev_abort_valid  (abort_valid[port]),
-          .overflow_drop   (overflow_drop[port]),
-          .reset_discard   (reset_discard[port*StepWidth+:StepWidth]),
-          .bme_discard     (bme_discard[port]),
-          .err_sent        (pop),
-          .counter_clear   (counter_clear[port*`IPN_CNT_COUNT+:`IPN_CNT_COUNT]),
-          .counters        (counters[port*`IPN_CNT_COUNT*`IPN_CNT_W+:`IPN_CNT_COUNT*`IPN_CNT_W]),
-          .drop_count      (drop_counts[port*32+:32])
-      );
     end
   endgenerate
 

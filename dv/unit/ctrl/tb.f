@@ -6,6 +6,7 @@ rtl/ipn_commit_seq.v
 rtl/ipn_ctrl_regs.v
 rtl/ipn_event_queue.v
 rtl/ipn_err_counters.v
+rtl/ipn_err_port.v
 rtl/ipn_err_contain.v
 dv/checkers/ipn_commit_seq_checker.sv
 dv/checkers/ipn_ctrl_regs_checker.sv
