@@ -292,7 +292,16 @@ path. We keep a copy of the head context in registers of its own, and a live bit
 every context, which is set when the piece still waits and still holds the context's tag.
 The live bit is formed when the context is inserted and follows every event that changes
 either: a commit that frees the piece, a flush, a timeout release and a new issue into the
-same ring entry. The commit therefore reads no piece array before it decides.
+same ring entry. The commit therefore reads no piece array before it decides. Its other
+inputs are registers too: the head context's valid, end-beat and check flags and the
+oldest record's malformed bit each have a copy that is loaded from the next state of the
+entry that will be the head, so only the live bit is still picked by the head pointer.
+
+``ipn_cpl_intake`` keeps the context list and the commit, and has three children.
+``ipn_cpl_check`` holds stages 1 and 2 (tag lookup, header decode, piece read, the checks
+and the placement in the buffer), ``ipn_cpl_records`` the parser records in arrival order,
+and ``ipn_cpl_writer`` stage 3, which rotates the beats into the buffer's lanes and writes
+the rows to the even and odd banks.
 
 The tracker keeps its free granules and ring slots as counts that the issue and the
 retirement of each cycle move, and holds the close mark and granules of the piece at the
@@ -301,6 +310,12 @@ marks, which compare it once per piece. The return engine reads its copy from th
 RAM and the timeout walker from the RAM of issued pieces. The splitter compares an ended
 serial with the serial its stage will hold in the next cycle, and the return engine keeps
 the start of its next plan in registers that follow the offer.
+
+Inside ``ipn_tracker`` the flags and fields of the 128 entries, with all their read ports
+and the snapshot of the return engine's piece, sit in ``ipn_piece_table``. The pointers,
+the free counts and the retire decision sit in ``ipn_ring_space``, and the end marks of
+requests in ``ipn_end_marks``. The tracker itself keeps the tag map and connects these to
+intake, the timeout walker, the tag pool and the completion buffer.
 
 Doorbells, scratchpads and MSI-X
 --------------------------------
@@ -420,11 +435,13 @@ completion from its parser, an unexpected or poisoned completion and a timeout f
 read path issued on it, and a bridge-generated CA from the read path returning to it. We
 put them all into the port's 16-deep request queue in that fixed order, so nothing waits
 and requests leave in event order. The queue is a small multi-write FIFO in flops
-(``ipn_event_queue``), and the counters sit in ``ipn_err_counters``. A counter clear
-comes late from the AXI address decode, so it is registered and applied a cycle later.
-In that cycle the counter reads as the increment that arrived with the clear, and the
-register then takes that increment and the next one, so the delay cannot be seen from
-the register map.
+(``ipn_event_queue``), and the counters sit in ``ipn_err_counters``. Everything of one
+port (its request queue, its merge queue toward the audit log and its counters) is in
+``ipn_err_port``, and ``ipn_err_contain`` keeps the containment state and the slow queue.
+A counter clear comes late from the AXI address decode, so it is registered and applied a
+cycle later. In that cycle the counter reads as the increment that arrived with the clear,
+and the register then takes that increment and the next one, so the delay cannot be seen
+from the register map.
 
 Each arriving TLP causes at most one audit record, so a port's records arrive at one per
 cycle on average. Its sources have different latencies, though (the translator is four
