@@ -48,6 +48,7 @@ module ipn_tracker_checker (
     input wire ctx_head_copied,
     input wire ctx_head_valid_copied,
     input wire rec_head_malformed_copied,
+    input wire stale_insert_at_head,
     input wire retire_granules_copied,
     input wire retire_mark_copied,
 
@@ -184,6 +185,10 @@ module ipn_tracker_checker (
   assert property (@(posedge clk) disable iff (!rst_n) ctx_head_valid_copied);
   a_record_head_copy :
   assert property (@(posedge clk) disable iff (!rst_n) rec_waiting |-> rec_head_malformed_copied);
+  // A completion that becomes the head as the one it counted on fails, which the head's
+  // copy of the check takes apart from the other contexts
+  c_stale_insert_at_head :
+  cover property (@(posedge clk) disable iff (!rst_n) stale_insert_at_head);
 
   // The intake's one-hot pointers and record flags follow its binary pointers and counts
   reg [7:0] recorded_ref;
@@ -279,6 +284,7 @@ bind ipn_tracker ipn_tracker_checker u_checker (
             !u_intake.ctx_stale_reg[u_intake.ctx_head_reg])),
     .ctx_head_valid_copied (
         u_intake.head_valid_reg == u_intake.ctx_valid_reg[u_intake.ctx_head_reg]),
+    .stale_insert_at_head  (u_intake.insert_at_head && u_intake.insert_stale),
     .rec_head_malformed_copied (
         u_intake.u_records.head_malformed_reg ==
         u_intake.u_records.fifo_reg[u_intake.u_records.head_reg][0]),
