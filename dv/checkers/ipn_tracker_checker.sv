@@ -46,6 +46,9 @@ module ipn_tracker_checker (
     input wire commit_tag_match,
     input wire ctx_head_valid,
     input wire ctx_head_copied,
+    input wire ctx_head_valid_copied,
+    input wire rec_head_malformed_copied,
+    input wire stale_insert_at_head,
     input wire retire_granules_copied,
     input wire retire_mark_copied,
 
@@ -178,6 +181,14 @@ module ipn_tracker_checker (
   // The intake's copy of the head context matches the context list
   a_head_copy :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_head_valid |-> ctx_head_copied);
+  a_head_valid_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_head_valid_copied);
+  a_record_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_waiting |-> rec_head_malformed_copied);
+  // A completion that becomes the head as the one it counted on fails, which the head's
+  // copy of the check takes apart from the other contexts
+  c_stale_insert_at_head :
+  cover property (@(posedge clk) disable iff (!rst_n) stale_insert_at_head);
 
   // The intake's one-hot pointers and record flags follow its binary pointers and counts
   reg [7:0] recorded_ref;
@@ -227,8 +238,8 @@ bind ipn_tracker ipn_tracker_checker u_checker (
     .alloc_tag             (alloc_tag),
     .alloc_tag_valid       (alloc_tag_valid),
     .alloc_granules        (alloc_granules),
-    .free_granules         (free_granules_reg),
-    .gran_tail             (gran_tail_reg[`IPN_GRANULE_W-1:0]),
+    .free_granules         (u_ring.free_granules_reg),
+    .gran_tail             (u_ring.gran_tail_reg[`IPN_GRANULE_W-1:0]),
     .free_push             (free_valid_reg),
     .free_tag              (free_tag_reg),
     .quarantine_push       (quarantine_valid),
@@ -236,19 +247,19 @@ bind ipn_tracker ipn_tracker_checker u_checker (
     .quarantine_release    (u_tag_pool.release_now),
     .quarantine_release_tag(u_tag_pool.quarantine_head_tag),
     .retire                (retire),
-    .retire_granule        (granule_reg[retire_index]),
-    .retire_granules       (granules_reg[retire_index]),
-    .retire_tag_held       (tag_held_reg[retire_index]),
-    .tail                  (tail_reg),
-    .return_ptr            (return_reg),
-    .retire_ptr            (retire_reg),
+    .retire_granule        (u_table.granule_reg[retire_index]),
+    .retire_granules       (u_table.granules_reg[retire_index]),
+    .retire_tag_held       (u_table.tag_held_reg[retire_index]),
+    .tail                  (u_ring.tail_reg),
+    .return_ptr            (u_ring.return_reg),
+    .retire_ptr            (u_ring.retire_reg),
     .walk_ptr              (walk_ptr),
-    .row_a_valid           (u_intake.row_a_valid),
-    .row_b_valid           (u_intake.row_b_valid),
-    .row_a                 (u_intake.wr_row_reg),
-    .write_granule         (granule_reg[u_intake.wr_piece_reg]),
-    .write_granules        (granules_reg[u_intake.wr_piece_reg]),
-    .write_piece_live      (tag_held_reg[u_intake.wr_piece_reg]),
+    .row_a_valid           (u_intake.u_writer.row_a_valid),
+    .row_b_valid           (u_intake.u_writer.row_b_valid),
+    .row_a                 (u_intake.u_writer.wr_row_reg),
+    .write_granule         (u_table.granule_reg[u_intake.u_writer.wr_piece_reg]),
+    .write_granules        (u_table.granules_reg[u_intake.u_writer.wr_piece_reg]),
+    .write_piece_live      (u_table.tag_held_reg[u_intake.u_writer.wr_piece_reg]),
     .ctx_insert            (u_intake.insert),
     .ctx_tail_busy         (u_intake.ctx_valid_reg[u_intake.ctx_tail_reg]),
     .rec_push              (cpl_valid),
@@ -256,8 +267,8 @@ bind ipn_tracker ipn_tracker_checker u_checker (
     .commit_valid          (commit_valid),
     .commit_pass           (commit_pass),
     .commit_live           (commit_live),
-    .commit_waiting        (waiting_reg[commit_piece]),
-    .commit_tag_match      (tag_reg[commit_piece] == commit_tag),
+    .commit_waiting        (u_table.waiting_reg[commit_piece]),
+    .commit_tag_match      (u_table.tag_reg[commit_piece] == commit_tag),
     .ctx_head_valid        (u_intake.ctx_valid_reg[u_intake.ctx_head_reg]),
     .ctx_head_copied       (
         u_intake.head_piece_reg == u_intake.ctx_piece_reg[u_intake.ctx_head_reg] &&
@@ -267,15 +278,24 @@ bind ipn_tracker ipn_tracker_checker u_checker (
         u_intake.head_status_reg == u_intake.ctx_status_reg[u_intake.ctx_head_reg] &&
         u_intake.head_received_reg == u_intake.ctx_received_reg[u_intake.ctx_head_reg] &&
         u_intake.head_row_lo_reg == u_intake.ctx_row_lo_reg[u_intake.ctx_head_reg] &&
-        u_intake.head_row_hi_reg == u_intake.ctx_row_hi_reg[u_intake.ctx_head_reg]),
-    .retire_granules_copied(retire_granules_reg == granules_reg[retire_index]),
-    .retire_mark_copied    (retire_mark_reg == close_mark_reg[retire_index]),
+        u_intake.head_row_hi_reg == u_intake.ctx_row_hi_reg[u_intake.ctx_head_reg] &&
+        u_intake.head_closed_reg == u_intake.ctx_closed_reg[u_intake.ctx_head_reg] &&
+        u_intake.head_checked_reg == (u_intake.ctx_ok_reg[u_intake.ctx_head_reg] &&
+            !u_intake.ctx_stale_reg[u_intake.ctx_head_reg])),
+    .ctx_head_valid_copied (
+        u_intake.head_valid_reg == u_intake.ctx_valid_reg[u_intake.ctx_head_reg]),
+    .stale_insert_at_head  (u_intake.insert_at_head && u_intake.insert_stale),
+    .rec_head_malformed_copied (
+        u_intake.u_records.head_malformed_reg ==
+        u_intake.u_records.fifo_reg[u_intake.u_records.head_reg][0]),
+    .retire_granules_copied(u_ring.retire_granules_reg == u_table.granules_reg[retire_index]),
+    .retire_mark_copied    (u_ring.retire_mark_reg == u_table.close_mark_reg[retire_index]),
     .ctx_head              (u_intake.ctx_head_reg),
     .head_onehot           (u_intake.head_onehot_reg),
     .commit_piece          (commit_piece),
     .commit_onehot         (commit_onehot),
-    .rec_head              (u_intake.rec_head_reg),
-    .rec_head_onehot       (u_intake.rec_head_onehot_reg),
+    .rec_head              (u_intake.u_records.head_reg),
+    .rec_head_onehot       (u_intake.u_records.head_onehot_reg),
     .ctx_recorded          (u_intake.ctx_recorded_reg),
     .ctx_count             (u_intake.ctx_count_reg),
     .rec_waiting           (u_intake.rec_waiting_reg),
@@ -285,5 +305,5 @@ bind ipn_tracker ipn_tracker_checker u_checker (
     .walk_due              (
         u_timeout.waiting && u_timeout.expired_reg &&
         u_timeout.expired_at_reg == u_timeout.walk_reg),
-    .walk_tag_stable       (quarantine_tag == tag_reg[walk_index])
+    .walk_tag_stable       (quarantine_tag == u_table.tag_reg[walk_index])
 );

@@ -5,8 +5,14 @@ rtl/ipn_splitter.v
 rtl/ipn_tag_fifo.v
 rtl/ipn_tag_pool.v
 rtl/ipn_cbuf.v
+rtl/ipn_cpl_records.v
+rtl/ipn_cpl_check.v
+rtl/ipn_cpl_writer.v
 rtl/ipn_cpl_intake.v
 rtl/ipn_cpl_timeout.v
+rtl/ipn_piece_table.v
+rtl/ipn_end_marks.v
+rtl/ipn_ring_space.v
 rtl/ipn_tracker.v
 rtl/ipn_cpl_return.v
 rtl/ipn_read_path.v
