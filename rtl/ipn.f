@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/ipn_ram_1r1w.v
 rtl/ipn_rx_parser.v
+rtl/ipn_rx_credit_count.v
 rtl/ipn_rx_credit.v
 rtl/ipn_np_hold.v
 rtl/ipn_xlate.v
