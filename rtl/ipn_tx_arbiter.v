@@ -3,7 +3,8 @@
 // MPS), the local completer, read pieces, returned completions and MSI-X writes. Every
 // credit check starts from registered sums and limits, so no input reaches the grant
 // through an adder. Where two sources share a class, the check is made a cycle ahead for
-// each outcome of the current grant and picked by the registered outcome.
+// each outcome of the current grant and picked by the registered outcome. The posted piece
+// is cut and registered as the candidate in ipn_tx_posted_cut.
 
 `include "ipn_defs.vh"
 
@@ -128,14 +129,7 @@ module ipn_tx_arbiter (
   localparam integer PieceWidth = `IPN_RCPL_LEN_W;
   localparam integer LengthWidth = `IPN_LEN_W + 1;
   localparam integer PageWidth = `IPN_ADDR_W - `IPN_PAGE_W;
-  localparam integer PageDwWidth = PageWidth - 2;
   localparam integer SourceDwWidth = `IPN_PQ_ROW_W + `IPN_DW_LANE_W;
-  localparam integer Mps128Shift = 7;
-  localparam integer Mps256Shift = 8;
-  localparam reg [LengthWidth-1:0] MaxLength = 1 << `IPN_LEN_W;
-  localparam reg [PieceWidth-1:0] MaxPayloadDw = `IPN_MAX_PAYLOAD_DW;
-  localparam reg [PieceWidth-1:0] HalfPayloadDw = `IPN_MAX_PAYLOAD_DW / 2;
-  localparam reg [PieceWidth-1:0] OneDw = 1;
   localparam reg [HdrWidth-1:0] OneHeader = 1;
   localparam reg [HdrWidth-1:0] TwoHeaders = 2;
   localparam reg [DataWidth-1:0] OneData = 1;
@@ -186,161 +180,58 @@ module ipn_tx_arbiter (
   end
 
   // Write being split
-  reg write_active_reg;
-  reg write_wait_reg;
-  reg [PageWidth-1:2] write_addr_lo_reg;
-  reg [LengthWidth-1:0] write_left_reg;
-  reg [LengthWidth-1:0] write_offset_reg;
+  reg                      write_active_reg;
+  reg                      write_wait_reg;
+  reg  [    PageWidth-1:2] write_addr_lo_reg;
+  reg  [  LengthWidth-1:0] write_left_reg;
+  reg  [  LengthWidth-1:0] write_offset_reg;
 
-  // Next piece, cut twice
-  // One cutter continues the write being split and the other starts the write at the queue
-  // head. write_active_reg picks between them only at the end, so its fan-out stays off the
-  // compare and the sums. A piece that is not the last one always ends at the MPS boundary,
-  // so the rest of the write is counted from the room alone.
-  localparam integer Cutters = 2;
-  localparam integer CutWrite = 0;
-  localparam integer CutHead = 1;
+  // Next piece, cut and registered as the candidate
+  wire                     posted_cand_discard;
+  wire [   `IPN_HDR_W-1:0] posted_cand_header;
+  wire                     posted_cand_4dw;
+  wire [   PieceWidth-1:0] posted_cand_dws;
+  wire [SourceDwWidth-1:0] posted_cand_src;
+  wire                     posted_cand_last;
+  wire [  CreditWidth-1:0] posted_cand_credits;
+  wire [    PageWidth-1:2] posted_cand_next_addr;
+  wire [  LengthWidth-1:0] posted_cand_next_left;
+  wire [  LengthWidth-1:0] posted_cand_next_offset;
+  wire [     HdrWidth-1:0] posted_cand_ph_sum;
+  wire [    DataWidth-1:0] posted_cand_pd_sum;
 
-  wire [Cutters*PageDwWidth-1:0] cut_addr_lo;
-  wire [Cutters*LengthWidth-1:0] cut_left;
-  wire [Cutters*LengthWidth-1:0] cut_offset;
-  wire [Cutters*`IPN_BE_W-1:0] cut_head_first_be;
-  wire [Cutters*PieceWidth-1:0] cut_dws;
-  wire [Cutters-1:0] cut_last;
-  wire [Cutters*`IPN_BE_W-1:0] cut_first_be;
-  wire [Cutters*`IPN_BE_W-1:0] cut_last_be;
-  wire [Cutters*CreditWidth-1:0] cut_credits;
-  wire [Cutters*DataWidth-1:0] cut_pd_sum;
-  wire [Cutters*PageDwWidth-1:0] cut_next_addr;
-  wire [Cutters*LengthWidth-1:0] cut_next_left;
-  wire [Cutters*LengthWidth-1:0] cut_next_offset;
-  wire [DataWidth-CreditWidth-1:0] pd_high_next;
-
-  assign cut_addr_lo = {head_addr[PageWidth-1:2], write_addr_lo_reg};
-  assign cut_left = {(head_length == 0) ? MaxLength : {1'b0, head_length}, write_left_reg};
-  assign cut_offset = {{LengthWidth{1'b0}}, write_offset_reg};
-  assign cut_head_first_be = {head_first_be, {`IPN_BE_W{1'b1}}};
-  assign pd_high_next = pd_consumed_reg[DataWidth-1:CreditWidth] + 1'b1;
-
-  genvar cut;
-  generate
-    for (cut = 0; cut < Cutters; cut = cut + 1) begin : g_cut
-      wire [  PageWidth-1:2] addr_lo = cut_addr_lo[cut*PageDwWidth+:PageDwWidth];
-      wire [LengthWidth-1:0] left = cut_left[cut*LengthWidth+:LengthWidth];
-      wire [LengthWidth-1:0] offset = cut_offset[cut*LengthWidth+:LengthWidth];
-      wire [  `IPN_BE_W-1:0] head_first = cut_head_first_be[cut*`IPN_BE_W+:`IPN_BE_W];
-      wire [ PieceWidth-1:0] room;
-      wire [  PageWidth-1:2] boundary;
-      wire                   left_first;
-      wire [ PieceWidth-1:0] dws;
-      wire                   last;
-      wire                   single;
-      wire [CreditWidth-1:0] left_credits;
-      wire [CreditWidth-1:0] room_credits;
-      wire [CreditWidth-1:0] credits;
-      wire [  CreditWidth:0] pd_sum_low;
-
-      // MPS 128 for encoding 0, 256 for everything else
-      assign room = (mps_reg == `IPN_MPS_128) ?
-          (HalfPayloadDw - {{(PieceWidth + 2 - Mps128Shift) {1'b0}}, addr_lo[Mps128Shift-1:2]}) :
-          (MaxPayloadDw - {{(PieceWidth + 2 - Mps256Shift) {1'b0}}, addr_lo[Mps256Shift-1:2]});
-      assign boundary = (mps_reg == `IPN_MPS_128) ?
-          {addr_lo[PageWidth-1:Mps128Shift] + 1'b1, {(Mps128Shift - 2) {1'b0}}} :
-          {addr_lo[PageWidth-1:Mps256Shift] + 1'b1, {(Mps256Shift - 2) {1'b0}}};
-      assign left_first = (left[LengthWidth-1:PieceWidth] == 0) && (left[PieceWidth-1:0] < room);
-      assign dws = left_first ? left[PieceWidth-1:0] : room;
-      assign last = (left[LengthWidth-1:PieceWidth] == 0) && (left[PieceWidth-1:0] <= room);
-      assign single = dws == OneDw;
-
-      // A one-DW piece carries its only BE in First DW BE
-      assign cut_first_be[cut*`IPN_BE_W+:`IPN_BE_W] = (cut == CutHead) ? head_first :
-          (last && single) ? head_last_be : {`IPN_BE_W{1'b1}};
-      assign cut_last_be[cut*`IPN_BE_W+:`IPN_BE_W] = single ? {`IPN_BE_W{1'b0}} :
-          last ? head_last_be : {`IPN_BE_W{1'b1}};
-
-      // The credits of both outcomes of the minimum are counted beside the compare, and
-      // only the low bits of the sum are added after it. The upper bits take the shared
-      // precomputed increment.
-      assign left_credits = left[PieceWidth-1:2] + {{(CreditWidth - 1) {1'b0}}, left[1:0] != 2'd0};
-      assign room_credits = room[PieceWidth-1:2] + {{(CreditWidth - 1) {1'b0}}, room[1:0] != 2'd0};
-      assign credits = left_first ? left_credits : room_credits;
-      assign pd_sum_low = {1'b0, pd_consumed_reg[CreditWidth-1:0]} + {1'b0, credits};
-
-      assign cut_dws[cut*PieceWidth+:PieceWidth] = dws;
-      assign cut_last[cut] = last;
-      assign cut_credits[cut*CreditWidth+:CreditWidth] = credits;
-      assign cut_pd_sum[cut*DataWidth+:DataWidth] = {
-        pd_sum_low[CreditWidth] ? pd_high_next : pd_consumed_reg[DataWidth-1:CreditWidth],
-        pd_sum_low[CreditWidth-1:0]
-      };
-      assign cut_next_addr[cut*PageDwWidth+:PageDwWidth] = boundary;
-      assign cut_next_left[cut*LengthWidth+:LengthWidth] = left -
-          {{(LengthWidth - PieceWidth) {1'b0}}, room};
-      assign cut_next_offset[cut*LengthWidth+:LengthWidth] = offset +
-          {{(LengthWidth - PieceWidth) {1'b0}}, room};
-    end
-  endgenerate
-
-  // Piece of the source in force
-  wire [    PageWidth-1:2] split_addr_lo;
-  wire [   PieceWidth-1:0] split_dws;
-  wire                     split_last;
-  wire [    `IPN_BE_W-1:0] split_first_be;
-  wire [    `IPN_BE_W-1:0] split_last_be;
-  wire [  CreditWidth-1:0] split_credits;
-  wire [    DataWidth-1:0] split_pd_sum;
-  wire [    PageWidth-1:2] split_next_addr;
-  wire [  LengthWidth-1:0] split_next_left;
-  wire [  LengthWidth-1:0] split_next_offset;
-  wire [SourceDwWidth-1:0] split_src;
-  wire [  `IPN_ADDR_W-1:0] split_addr;
-  wire                     split_4dw;
-  wire [             31:0] split_dw0;
-  wire [             31:0] split_dw1;
-  wire [   `IPN_HDR_W-1:0] split_header;
-
-  assign split_addr_lo = write_active_reg ? write_addr_lo_reg : head_addr[PageWidth-1:2];
-  assign split_dws = write_active_reg ? cut_dws[CutWrite*PieceWidth+:PieceWidth] :
-      cut_dws[CutHead*PieceWidth+:PieceWidth];
-  assign split_last = write_active_reg ? cut_last[CutWrite] : cut_last[CutHead];
-  assign split_first_be = write_active_reg ? cut_first_be[CutWrite*`IPN_BE_W+:`IPN_BE_W] :
-      cut_first_be[CutHead*`IPN_BE_W+:`IPN_BE_W];
-  assign split_last_be = write_active_reg ? cut_last_be[CutWrite*`IPN_BE_W+:`IPN_BE_W] :
-      cut_last_be[CutHead*`IPN_BE_W+:`IPN_BE_W];
-  assign split_credits = write_active_reg ? cut_credits[CutWrite*CreditWidth+:CreditWidth] :
-      cut_credits[CutHead*CreditWidth+:CreditWidth];
-  assign split_pd_sum = write_active_reg ? cut_pd_sum[CutWrite*DataWidth+:DataWidth] :
-      cut_pd_sum[CutHead*DataWidth+:DataWidth];
-  assign split_next_addr = write_active_reg ? cut_next_addr[CutWrite*PageDwWidth+:PageDwWidth] :
-      cut_next_addr[CutHead*PageDwWidth+:PageDwWidth];
-  assign split_next_left = write_active_reg ? cut_next_left[CutWrite*LengthWidth+:LengthWidth] :
-      cut_next_left[CutHead*LengthWidth+:LengthWidth];
-  assign split_next_offset = write_active_reg ?
-      cut_next_offset[CutWrite*LengthWidth+:LengthWidth] :
-      cut_next_offset[CutHead*LengthWidth+:LengthWidth];
-  assign split_src = {head_row, {`IPN_DW_LANE_W{1'b0}}} + (write_active_reg ?
-      {{(SourceDwWidth - LengthWidth) {1'b0}}, write_offset_reg} : {SourceDwWidth{1'b0}});
-
-  assign split_addr = {head_addr[`IPN_ADDR_W-1:PageWidth], split_addr_lo[PageWidth-1:2], 2'b00};
-  assign split_4dw = head_addr[`IPN_ADDR_W-1:32] != 0;
-
-  assign split_dw0 = {
-    split_4dw ? `IPN_FMT_4DW_DATA : `IPN_FMT_3DW_DATA,
-    `IPN_TYPE_MEM,
-    1'b0,
-    head_tc,
-    1'b0,
-    head_attr[2],
-    3'b000,
-    1'b0,
-    head_attr[1:0],
-    2'b00,
-    {{(`IPN_LEN_W - PieceWidth) {1'b0}}, split_dws}
-  };
-  assign split_dw1 = {own_id, 8'h00, split_last_be, split_first_be};
-  assign split_header = split_4dw ?
-      {split_addr[31:0], split_addr[63:32], split_dw1, split_dw0} :
-      {{(`IPN_HDR_W - 96) {1'b0}}, split_addr[31:0], split_dw1, split_dw0};
+  ipn_tx_posted_cut u_posted_cut (
+      .clk              (clk),
+      .head_addr        (head_addr),
+      .head_length      (head_length),
+      .head_first_be    (head_first_be),
+      .head_last_be     (head_last_be),
+      .head_tc          (head_tc),
+      .head_attr        (head_attr),
+      .head_row         (head_row),
+      .write_active     (write_active_reg),
+      .write_addr_lo    (write_addr_lo_reg),
+      .write_left       (write_left_reg),
+      .write_offset     (write_offset_reg),
+      .mps              (mps_reg),
+      .ph_consumed      (ph_consumed_reg),
+      .pd_consumed      (pd_consumed_reg),
+      .cfg_bus          (cfg_bus),
+      .cfg_device       (cfg_device),
+      .cfg_bus_master_en(cfg_bus_master_en),
+      .cand_discard     (posted_cand_discard),
+      .cand_header      (posted_cand_header),
+      .cand_4dw         (posted_cand_4dw),
+      .cand_dws         (posted_cand_dws),
+      .cand_src         (posted_cand_src),
+      .cand_last        (posted_cand_last),
+      .cand_credits     (posted_cand_credits),
+      .cand_next_addr   (posted_cand_next_addr),
+      .cand_next_left   (posted_cand_next_left),
+      .cand_next_offset (posted_cand_next_offset),
+      .cand_ph_sum      (posted_cand_ph_sum),
+      .cand_pd_sum      (posted_cand_pd_sum)
+  );
 
   // Local completion
   wire [ `IPN_SEQ_W-1:0] stamp_distance;
@@ -377,20 +268,8 @@ module ipn_tx_arbiter (
   assign cpl_dw2 = {cpl_requester_id, cpl_tag, 1'b0, cpl_lower_addr};
   assign cpl_credits = {{(CreditWidth - 1) {1'b0}}, cpl_length != 2'd0};
 
-  // Candidate registers
+  // Candidate flags
   reg                          posted_cand_reg;
-  reg                          posted_cand_discard_reg;
-  reg  [       `IPN_HDR_W-1:0] posted_cand_header_reg;
-  reg                          posted_cand_4dw_reg;
-  reg  [       PieceWidth-1:0] posted_cand_dws_reg;
-  reg  [    SourceDwWidth-1:0] posted_cand_src_reg;
-  reg                          posted_cand_last_reg;
-  reg  [      CreditWidth-1:0] posted_cand_credits_reg;
-  reg  [        PageWidth-1:2] posted_cand_next_addr_reg;
-  reg  [      LengthWidth-1:0] posted_cand_next_left_reg;
-  reg  [      LengthWidth-1:0] posted_cand_next_offset_reg;
-  reg  [         HdrWidth-1:0] posted_cand_ph_sum_reg;
-  reg  [        DataWidth-1:0] posted_cand_pd_sum_reg;
   reg                          cpl_cand_reg;
 
   // Issue
@@ -465,9 +344,9 @@ module ipn_tx_arbiter (
     end else begin
       posted_checked_reg <= posted_cand_reg && mps_steady_reg;
       posted_ok_reg <= (infinite_reg[`IPN_CRED_PH] || credit_ok_hdr(
-          limit_ph_reg, posted_cand_ph_sum_reg
+          limit_ph_reg, posted_cand_ph_sum
       )) && (infinite_reg[`IPN_CRED_PD] || credit_ok_data(
-          limit_pd_reg, posted_cand_pd_sum_reg
+          limit_pd_reg, posted_cand_pd_sum
       ));
     end
   end
@@ -727,7 +606,7 @@ module ipn_tx_arbiter (
 
   // Requests
   assign request[SourcePosted] = posted_cand_reg && posted_checked_reg && posted_ok_reg &&
-      !posted_cand_discard_reg && head_valid && !flush;
+      !posted_cand_discard && head_valid && !flush;
   assign request[SourceCpl] = cpl_cand_reg && cpl_valid && cpl_credit_ok;
   assign request[SourcePiece] = piece_valid && piece_credit_ok && bus_master_reg;
   assign request[SourceReturn] = return_checked_reg && return_credit_ok;
@@ -760,7 +639,7 @@ module ipn_tx_arbiter (
   assign pd_after_refund = pd_consumed_reg +
       {{(DataWidth - CreditWidth - 2) {pd_adjust[CreditWidth+1]}}, pd_adjust};
   assign pd_after_issue = pd_after_refund +
-      {{(DataWidth - CreditWidth) {1'b0}}, posted_cand_credits_reg};
+      {{(DataWidth - CreditWidth) {1'b0}}, posted_cand_credits};
   assign issue = cmd_valid && cmd_ready;
   assign posted_issue = issue && grant[SourcePosted];
   assign cpl_issue = issue && grant[SourceCpl];
@@ -772,27 +651,27 @@ module ipn_tx_arbiter (
 
   // With Bus Master Enable clear the rest of the write goes, once the builder has
   // finished reading the rows of its earlier pieces.
-  assign discard_issue = posted_cand_reg && posted_cand_discard_reg && head_valid && !flush &&
+  assign discard_issue = posted_cand_reg && posted_cand_discard && head_valid && !flush &&
       builder_idle;
   assign discard_req = discard_issue;
 
   // Command of the granted source
   assign cmd_posted = grant[SourcePosted];
-  assign cmd_header = ({`IPN_HDR_W{grant[SourcePosted]}} & posted_cand_header_reg) |
+  assign cmd_header = ({`IPN_HDR_W{grant[SourcePosted]}} & posted_cand_header) |
       ({`IPN_HDR_W{grant[SourceCpl]}} & {{(`IPN_HDR_W - 96) {1'b0}}, cpl_dw2, cpl_dw1, cpl_dw0}) |
       ({`IPN_HDR_W{grant[SourcePiece]}} & read_header) |
       ({`IPN_HDR_W{grant[SourceReturn]}} & return_header) |
       ({`IPN_HDR_W{grant[SourceMsix]}} & msix_header);
-  assign cmd_header_4dw = (grant[SourcePosted] && posted_cand_4dw_reg) ||
+  assign cmd_header_4dw = (grant[SourcePosted] && posted_cand_4dw) ||
       (grant[SourcePiece] && read_4dw) || (grant[SourceMsix] && msix_4dw);
-  assign cmd_length = ({PieceWidth{grant[SourcePosted]}} & posted_cand_dws_reg) |
+  assign cmd_length = ({PieceWidth{grant[SourcePosted]}} & posted_cand_dws) |
       ({PieceWidth{grant[SourceCpl]}} & {{(PieceWidth - 2) {1'b0}}, cpl_length}) |
       ({PieceWidth{grant[SourceReturn]}} & return_length) |
       {{(PieceWidth - 1) {1'b0}}, grant[SourceMsix]};
-  assign cmd_src_dw = posted_cand_src_reg;
+  assign cmd_src_dw = posted_cand_src;
   assign cmd_data = grant[SourceMsix] ? {32'd0, msix_data_reg} : cpl_data;
-  assign cmd_last_piece = grant[SourcePosted] && posted_cand_last_reg;
-  assign cmd_data_credits = ({CreditWidth{grant[SourcePosted]}} & posted_cand_credits_reg) |
+  assign cmd_last_piece = grant[SourcePosted] && posted_cand_last;
+  assign cmd_data_credits = ({CreditWidth{grant[SourcePosted]}} & posted_cand_credits) |
       ({CreditWidth{grant[SourceCpl]}} & cpl_credits) |
       ({CreditWidth{grant[SourceReturn]}} & return_need) |
       {{(CreditWidth - 1) {1'b0}}, grant[SourceMsix]};
@@ -823,21 +702,6 @@ module ipn_tx_arbiter (
     end
   end
 
-  always @(posedge clk) begin
-    posted_cand_discard_reg     <= !cfg_bus_master_en;
-    posted_cand_header_reg      <= split_header;
-    posted_cand_4dw_reg         <= split_4dw;
-    posted_cand_dws_reg         <= split_dws;
-    posted_cand_src_reg         <= split_src;
-    posted_cand_last_reg        <= split_last;
-    posted_cand_credits_reg     <= split_credits;
-    posted_cand_next_addr_reg   <= split_next_addr;
-    posted_cand_next_left_reg   <= split_next_left;
-    posted_cand_next_offset_reg <= split_next_offset;
-    posted_cand_ph_sum_reg      <= ph_consumed_reg + OneHeader;
-    posted_cand_pd_sum_reg      <= split_pd_sum;
-  end
-
   // Split state, grant pointer and consumed credits
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -857,11 +721,11 @@ module ipn_tx_arbiter (
         write_active_reg <= 1'b0;
         write_wait_reg   <= 1'b0;
       end else if (posted_issue) begin
-        write_active_reg  <= !posted_cand_last_reg;
-        write_wait_reg    <= posted_cand_last_reg;
-        write_addr_lo_reg <= posted_cand_next_addr_reg;
-        write_left_reg    <= posted_cand_next_left_reg;
-        write_offset_reg  <= posted_cand_next_offset_reg;
+        write_active_reg  <= !posted_cand_last;
+        write_wait_reg    <= posted_cand_last;
+        write_addr_lo_reg <= posted_cand_next_addr;
+        write_left_reg    <= posted_cand_next_left;
+        write_offset_reg  <= posted_cand_next_offset;
       end else if (discard_issue) begin
         write_active_reg <= 1'b0;
       end else if (head_retire) begin
