@@ -10,6 +10,7 @@ rtl/ipn_local_cpl.v
 rtl/ipn_tx_header.v
 rtl/ipn_tx_return_queue.v
 rtl/ipn_tx_posted_cut.v
+rtl/ipn_tx_cpl_credit.v
 rtl/ipn_tx_arbiter.v
 rtl/ipn_tx_builder.v
 rtl/ipn_seg_tables.v

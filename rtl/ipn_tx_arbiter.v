@@ -4,7 +4,8 @@
 // credit check starts from registered sums and limits, so no input reaches the grant
 // through an adder. Where two sources share a class, the check is made a cycle ahead for
 // each outcome of the current grant and picked by the registered outcome. The posted piece
-// is cut and registered as the candidate in ipn_tx_posted_cut.
+// is cut and registered as the candidate in ipn_tx_posted_cut, and the completion credits
+// are kept in ipn_tx_cpl_credit.
 
 `include "ipn_defs.vh"
 
@@ -160,8 +161,6 @@ module ipn_tx_arbiter (
   reg [HdrWidth-1:0] ph_consumed_reg;
   reg [DataWidth-1:0] pd_consumed_reg;
   reg [HdrWidth-1:0] nph_consumed_reg;
-  reg [HdrWidth-1:0] cplh_consumed_reg;
-  reg [DataWidth-1:0] cpld_consumed_reg;
 
   // MPS, registered where it enters
   // A piece samples MPS when it becomes the candidate, and the flag tells whether the
@@ -294,9 +293,7 @@ module ipn_tx_arbiter (
   wire                         discard_issue;
 
   // Outcome of the last cycle, which picks the precomputed credit checks
-  reg                          cpl_issue_reg;
   reg                          piece_issue_reg;
-  reg                          return_issue_reg;
   reg                          msix_issue_reg;
 
   // Partner limits
@@ -426,77 +423,31 @@ module ipn_tx_arbiter (
   );
 
   // Completion credits
-  // The local completer and the returned completions share CPLH and CPLD. Each check is
-  // made a cycle ahead for every outcome of this cycle's grant: nothing issued, the local
-  // completion issued, or the returned head issued (then the entry behind it is checked).
-  wire [           HdrWidth-1:0] cplh_sum_one;
-  wire [           HdrWidth-1:0] cplh_sum_two;
-  wire [          DataWidth-1:0] cpld_sum_local;
-  wire [          DataWidth-1:0] cpld_sum_return;
-  wire [          DataWidth-1:0] cpld_sum_both;
-  wire [          DataWidth-1:0] cpld_sum_returns;
-  wire [`IPN_RCPL_DATA_CRED_W:0] local_return_need;
-  wire [`IPN_RCPL_DATA_CRED_W:0] returns_need;
-  reg                            cplh_ok_one_reg;
-  reg                            cplh_ok_two_reg;
-  reg                            cpld_ok_local_reg;
-  reg                            cpld_ok_return_reg;
-  reg                            cpld_ok_both_reg;
-  reg                            cpld_ok_returns_reg;
-  reg                            return_checked_reg;
+  reg return_checked_reg;
 
-  assign local_return_need = {1'b0, return_need} + {{`IPN_RCPL_DATA_CRED_W{1'b0}}, cpl_credits[0]};
-  assign returns_need = {1'b0, return_need} + {1'b0, return_next_need};
-  assign cplh_sum_one = cplh_consumed_reg + OneHeader;
-  assign cplh_sum_two = cplh_consumed_reg + TwoHeaders;
-  assign cpld_sum_local = cpld_consumed_reg + {{(DataWidth - CreditWidth) {1'b0}}, cpl_credits};
-  assign cpld_sum_return = cpld_consumed_reg + {
-    {(DataWidth - `IPN_RCPL_DATA_CRED_W) {1'b0}}, return_need
-  };
-  assign cpld_sum_both = cpld_consumed_reg + {
-    {(DataWidth - `IPN_RCPL_DATA_CRED_W - 1) {1'b0}}, local_return_need
-  };
-  assign cpld_sum_returns = cpld_consumed_reg + {
-    {(DataWidth - `IPN_RCPL_DATA_CRED_W - 1) {1'b0}}, returns_need
-  };
+  ipn_tx_cpl_credit u_cpl_credit (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .limit_cplh      (limit_cplh_reg),
+      .limit_cpld      (limit_cpld_reg),
+      .infinite_cplh   (infinite_reg[`IPN_CRED_CPLH]),
+      .infinite_cpld   (infinite_reg[`IPN_CRED_CPLD]),
+      .cpl_credits     (cpl_credits),
+      .return_need     (return_need),
+      .return_next_need(return_next_need),
+      .cpl_issue       (cpl_issue),
+      .return_issue    (return_issue),
+      .cpl_credit_ok   (cpl_credit_ok),
+      .return_credit_ok(return_credit_ok)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cplh_ok_one_reg     <= 1'b0;
-      cplh_ok_two_reg     <= 1'b0;
-      cpld_ok_local_reg   <= 1'b0;
-      cpld_ok_return_reg  <= 1'b0;
-      cpld_ok_both_reg    <= 1'b0;
-      cpld_ok_returns_reg <= 1'b0;
-      return_checked_reg  <= 1'b0;
+      return_checked_reg <= 1'b0;
     end else begin
-      cplh_ok_one_reg <= infinite_reg[`IPN_CRED_CPLH] || credit_ok_hdr(
-          limit_cplh_reg, cplh_sum_one
-      );
-      cplh_ok_two_reg <= infinite_reg[`IPN_CRED_CPLH] || credit_ok_hdr(
-          limit_cplh_reg, cplh_sum_two
-      );
-      cpld_ok_local_reg <= infinite_reg[`IPN_CRED_CPLD] || credit_ok_data(
-          limit_cpld_reg, cpld_sum_local
-      );
-      cpld_ok_return_reg <= infinite_reg[`IPN_CRED_CPLD] || credit_ok_data(
-          limit_cpld_reg, cpld_sum_return
-      );
-      cpld_ok_both_reg <= infinite_reg[`IPN_CRED_CPLD] || credit_ok_data(
-          limit_cpld_reg, cpld_sum_both
-      );
-      cpld_ok_returns_reg <= infinite_reg[`IPN_CRED_CPLD] || credit_ok_data(
-          limit_cpld_reg, cpld_sum_returns
-      );
       return_checked_reg <= return_issue ? return_next_valid : return_head_valid;
     end
   end
-
-  assign cpl_credit_ok = return_issue_reg ? (cplh_ok_two_reg && cpld_ok_both_reg) :
-      (cplh_ok_one_reg && cpld_ok_local_reg);
-  assign return_credit_ok = return_issue_reg ? (cplh_ok_two_reg && cpld_ok_returns_reg) :
-      cpl_issue_reg ? (cplh_ok_two_reg && cpld_ok_both_reg) :
-      (cplh_ok_one_reg && cpld_ok_return_reg);
 
   // Read pieces
   // Only pieces take NPH, one each. No request of ours carries data, so NPD consumed
@@ -685,16 +636,12 @@ module ipn_tx_arbiter (
   // reach the consumed counters late.
   always @(posedge clk) begin
     if (!rst_n) begin
-      posted_cand_reg  <= 1'b0;
-      cpl_cand_reg     <= 1'b0;
-      cpl_issue_reg    <= 1'b0;
-      piece_issue_reg  <= 1'b0;
-      return_issue_reg <= 1'b0;
-      msix_issue_reg   <= 1'b0;
+      posted_cand_reg <= 1'b0;
+      cpl_cand_reg    <= 1'b0;
+      piece_issue_reg <= 1'b0;
+      msix_issue_reg  <= 1'b0;
     end else begin
-      cpl_issue_reg <= cpl_issue;
       piece_issue_reg <= piece_issue;
-      return_issue_reg <= return_issue;
       msix_issue_reg <= msix_issue;
       posted_cand_reg <= head_valid && !flush && !write_wait_reg && !posted_issue &&
           !discard_issue && !head_retire && !msix_issue && !msix_issue_reg;
@@ -714,8 +661,6 @@ module ipn_tx_arbiter (
       ph_consumed_reg   <= 0;
       pd_consumed_reg   <= 0;
       nph_consumed_reg  <= 0;
-      cplh_consumed_reg <= 0;
-      cpld_consumed_reg <= 0;
     end else begin
       if (flush) begin
         write_active_reg <= 1'b0;
@@ -740,14 +685,6 @@ module ipn_tx_arbiter (
       pd_consumed_reg <= posted_issue ? pd_after_issue : pd_after_refund;
       if (piece_issue) begin
         nph_consumed_reg <= nph_consumed_reg + OneHeader;
-      end
-      if (cpl_issue || return_issue) begin
-        cplh_consumed_reg <= cplh_sum_one;
-      end
-      if (cpl_issue) begin
-        cpld_consumed_reg <= cpld_sum_local;
-      end else if (return_issue) begin
-        cpld_consumed_reg <= cpld_sum_return;
       end
     end
   end

@@ -4,6 +4,7 @@ rtl/ipn_posted_queue.v
 rtl/ipn_tx_header.v
 rtl/ipn_tx_return_queue.v
 rtl/ipn_tx_posted_cut.v
+rtl/ipn_tx_cpl_credit.v
 rtl/ipn_tx_arbiter.v
 rtl/ipn_tx_builder.v
 -f dv/macros/macros.f
