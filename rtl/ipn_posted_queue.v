@@ -79,6 +79,9 @@ module ipn_posted_queue (
   localparam integer RecordWidth = `IPN_ADDR_W + `IPN_LEN_W + FieldsWidth;
   localparam integer Prefetch = 4;
   localparam integer PrefetchLimit = 3;
+  localparam integer PrefetchPtrWidth = $clog2(Prefetch);
+  localparam integer PrefetchCountWidth = PrefetchPtrWidth + 1;
+  localparam reg [PrefetchPtrWidth-1:0] PrefetchStep = 1;
   localparam integer RowsAll = `IPN_PQ_ROWS;
   localparam integer CreditSumWidth = `IPN_DATA_CRED_W;
   localparam integer RowsPad = `IPN_PQ_ROW_W + 1 - `IPN_MAX_ROWS_W;
@@ -172,9 +175,9 @@ module ipn_posted_queue (
   reg  [    `IPN_PREC_KIND_W-1:0] fifo_kind_reg     [0:Prefetch-1];
   reg  [     `IPN_MAX_ROWS_W-1:0] fifo_rows_reg     [0:Prefetch-1];
   reg  [`IPN_TLP_DATA_CRED_W-1:0] fifo_credits_reg  [0:Prefetch-1];
-  reg  [                     1:0] fifo_wr_ptr_reg;
-  reg  [                     1:0] fifo_rd_ptr_reg;
-  reg  [                     2:0] fifo_count_reg;
+  reg  [    PrefetchPtrWidth-1:0] fifo_wr_ptr_reg;
+  reg  [    PrefetchPtrWidth-1:0] fifo_rd_ptr_reg;
+  reg  [  PrefetchCountWidth-1:0] fifo_count_reg;
 
   reg  [          `IPN_SEQ_W-1:0] head_seq_reg;
   reg  [       `IPN_PQ_ROW_W-1:0] head_row_reg;
@@ -189,9 +192,10 @@ module ipn_posted_queue (
 
   assign fetch_entry = fetch_seq_reg[EntryWidth-1:0];
   assign fetch_fire = (fetch_seq_reg != arrival_count_reg) && entry_written_reg[fetch_entry] &&
-      (({1'b0, fifo_count_reg} + {3'd0, fetch_pending_reg}) < PrefetchLimit[3:0]) && !dropping;
+      (({1'b0, fifo_count_reg} + {{PrefetchCountWidth{1'b0}}, fetch_pending_reg}) <
+      PrefetchLimit[PrefetchCountWidth:0]) && !dropping;
 
-  assign head_present = fifo_count_reg != 3'd0;
+  assign head_present = fifo_count_reg != 0;
   assign head_rec = head_rec_reg;
   assign head_kind = head_kind_reg;
 
@@ -252,7 +256,7 @@ module ipn_posted_queue (
   wire [CreditSumWidth-1:0] held_credits;
   wire [CreditSumWidth-1:0] held_with_alloc;
 
-  assign dropped_count = entries_used_reg + {6'd0, alloc_fire};
+  assign dropped_count = entries_used_reg + {{EntryWidth{1'b0}}, alloc_fire};
   assign retire_rows = head_rows_reg;
   assign retire_credits = head_credits_reg;
 
@@ -301,7 +305,8 @@ module ipn_posted_queue (
       queued_credits_next = 0;
     end else begin
       retire_count_next = retire_count_reg + {{(`IPN_SEQ_W - 1) {1'b0}}, retire_fire};
-      entries_used_next = entries_used_reg + {6'd0, alloc_fire} - {6'd0, retire_fire};
+      entries_used_next = entries_used_reg + {{EntryWidth{1'b0}}, alloc_fire} -
+          {{EntryWidth{1'b0}}, retire_fire};
       rows_free_next = rows_free_reg - (alloc_fire ? {{RowsPad{1'b0}}, alloc_rows} : 0) +
           (retire_late_reg ? {{RowsPad{1'b0}}, retire_late_rows_reg} : 0);
       queued_credits_next = held_credits;
@@ -376,12 +381,13 @@ module ipn_posted_queue (
         pending_row_reg <= fetch_row_reg;
       end
       if (fetch_pending_reg) begin
-        fifo_wr_ptr_reg <= fifo_wr_ptr_reg + 2'd1;
+        fifo_wr_ptr_reg <= fifo_wr_ptr_reg + PrefetchStep;
       end
       if (retire_fire) begin
-        fifo_rd_ptr_reg <= fifo_rd_ptr_reg + 2'd1;
+        fifo_rd_ptr_reg <= fifo_rd_ptr_reg + PrefetchStep;
       end
-      fifo_count_reg <= fifo_count_reg + {2'd0, fetch_pending_reg} - {2'd0, retire_fire};
+      fifo_count_reg <= fifo_count_reg + {{PrefetchPtrWidth{1'b0}}, fetch_pending_reg} -
+          {{PrefetchPtrWidth{1'b0}}, retire_fire};
     end
   end
 
@@ -401,7 +407,7 @@ module ipn_posted_queue (
   // The head entry is held in registers of its own, so the egress split starts from flops
   // rather than from the FIFO's read mux. A retirement loads the entry behind the head, and
   // a FIFO that empties takes the entry written in the same cycle.
-  wire [1:0] fifo_behind_ptr = fifo_rd_ptr_reg + 2'd1;
+  wire [PrefetchPtrWidth-1:0] fifo_behind_ptr = fifo_rd_ptr_reg + PrefetchStep;
   wire fifo_emptying = (fifo_count_reg == 0) || ((fifo_count_reg == 1) && retire_fire);
   wire [EntryWidth-1:0] pending_entry = pending_seq_reg[EntryWidth-1:0];
 
@@ -449,24 +455,31 @@ module ipn_posted_queue (
   // Sendable records
   // Forward records and doorbell markers that have been written and not yet retired. Skip
   // records do not count, and entries still waiting for their record count only once it
-  // arrives, so a stream of refused writes cannot hold the one-way entry.
+  // arrives, so a stream of refused writes cannot hold the one-way entry. The register takes
+  // a retirement a cycle late, because the retirement hangs on TX ready, and the count
+  // subtracts the one still on its way.
   reg  [       EntryWidth:0] sendable_count_reg;
+  reg                        sendable_retired_reg;
   wire                       sendable_written;
   wire                       sendable_retired;
+  wire [       EntryWidth:0] sendable_count;
 
   assign sendable_written = rec_fire && (rec_wr_kind != `IPN_PREC_SKIP);
   assign sendable_retired = retire_fire && (head_kind != `IPN_PREC_SKIP);
+  assign sendable_count   = sendable_count_reg - {{EntryWidth{1'b0}}, sendable_retired_reg};
 
   always @(posedge clk) begin
     if (!rst_n || dropping) begin
-      sendable_count_reg <= 0;
+      sendable_count_reg   <= 0;
+      sendable_retired_reg <= 1'b0;
     end else begin
       sendable_count_reg <= sendable_count_reg + {{EntryWidth{1'b0}}, sendable_written} -
-          {{EntryWidth{1'b0}}, sendable_retired};
+          {{EntryWidth{1'b0}}, sendable_retired_reg};
+      sendable_retired_reg <= sendable_retired;
     end
   end
 
-  assign send_empty = sendable_count_reg == 0;
+  assign send_empty = sendable_count_reg == {{EntryWidth{1'b0}}, sendable_retired_reg};
 
   // Discarded writes and rings
   // Those already written are the sendable count. A record that arrives while the queue
@@ -479,7 +492,7 @@ module ipn_posted_queue (
 
   assign late_record = rec_wr_valid && (dropping || rec_offset[`IPN_SEQ_W-1]) &&
       (rec_wr_kind != `IPN_PREC_SKIP);
-  assign discarded_count = (dropping ? sendable_count_reg : {(EntryWidth + 1) {1'b0}}) +
+  assign discarded_count = (dropping ? sendable_count : {(EntryWidth + 1) {1'b0}}) +
       {{EntryWidth{1'b0}}, late_record};
 
   always @(posedge clk) begin
