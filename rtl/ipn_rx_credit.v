@@ -94,7 +94,6 @@ module ipn_rx_credit (
   // interval, and an interval of 0 fires every cycle as 1 does. The counts take the fire
   // without oneway_sender, which they apply last.
   reg  [IntervalW-1:0] interval_count_reg;
-  reg                  sender_reg;
   wire                 pacer_run;
   wire                 pacer_due;
   wire                 pacer_fire;
@@ -110,14 +109,6 @@ module ipn_rx_credit (
       interval_count_reg <= IntervalOne;
     end else begin
       interval_count_reg <= interval_count_reg + IntervalOne;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sender_reg <= 1'b0;
-    end else begin
-      sender_reg <= oneway_sender;
     end
   end
 
@@ -139,7 +130,6 @@ module ipn_rx_credit (
       .clk            (clk),
       .rst_n          (rst_n),
       .oneway_sender  (oneway_sender),
-      .sender_before  (sender_reg),
       .pacer_due      (pacer_due),
       .pacer_credits  (pacer_header_credits),
       .received       (received_headers),
@@ -157,7 +147,6 @@ module ipn_rx_credit (
       .clk            (clk),
       .rst_n          (rst_n),
       .oneway_sender  (oneway_sender),
-      .sender_before  (sender_reg),
       .pacer_due      (pacer_due),
       .pacer_credits  (pacer_data_credits),
       .received       (received_data),

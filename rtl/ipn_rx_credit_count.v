@@ -1,8 +1,8 @@
 // Posted credit count of one class (headers or data) in the receive credits.
 // It keeps the credits the partner is owed, the part of them not held by queued records, and
-// what is left to return after one-way mode ends, and it registers the release. Every outcome
-// is summed from registers and inputs first, and oneway_sender only picks one at the end,
-// because it comes late from the live epoch.
+// what is left to return after one-way mode ends, and it registers the release. The outcomes
+// in the mode and out of it are formed from registers and inputs, and oneway_sender only
+// picks one at the end, because it comes late from the live epoch.
 
 module ipn_rx_credit_count #(
     parameter integer WIDTH = 12,
@@ -12,7 +12,6 @@ module ipn_rx_credit_count #(
     input wire rst_n,
 
     input wire                     oneway_sender,
-    input wire                     sender_before,
     input wire                     pacer_due,
     input wire [RELEASE_WIDTH-1:0] pacer_credits,
     input wire [        WIDTH-1:0] received,
@@ -29,9 +28,12 @@ module ipn_rx_credit_count #(
 
   // Owed counts what the partner sent and has not had back. Unqueued is owed less the
   // credits of this port's records still in the queue, which the exit returns at once.
+  // The exit source is what the exit release starts from in this cycle. It takes the
+  // unqueued count in every cycle of the mode, so the first cycle out needs no select on
+  // the late oneway_sender before its adder.
   reg  [        WIDTH-1:0] owed_reg;
   reg  [        WIDTH-1:0] unqueued_reg;
-  reg  [        WIDTH-1:0] exit_reg;
+  reg  [        WIDTH-1:0] exit_source_reg;
   reg  [RELEASE_WIDTH-1:0] release_reg;
 
   wire [        WIDTH-1:0] pacer;
@@ -63,98 +65,59 @@ module ipn_rx_credit_count #(
     end
   end
 
-  // Exit outcomes
-  // The first cycle out of the mode starts from the unqueued count, later cycles from what
-  // is left. Each cycle adds the queue's release and sends as much as the release field
-  // holds. The count is signed: a flip before the queue was covered leaves it negative, and
-  // the queue's releases are then withheld until the pacer's excess is made up. Both starts
-  // are summed, and sender_before picks one, so the pick never waits for the adder.
-  localparam integer Starts = 2;
-  localparam integer StartLeft = 0;
-  localparam integer StartUnqueued = 1;
+  // Exit outcome
+  // Each cycle out of the mode adds the queue's release to the count the exit starts from and
+  // sends as much as the release field holds. The count is signed: a flip before the queue
+  // was covered leaves it negative, and the queue's releases are then withheld until the
+  // pacer's excess is made up.
+  wire [          WIDTH:0] exit_sum;
+  wire                     exit_short;
+  wire                     exit_full;
+  reg  [        WIDTH-1:0] exit_owed_next;
+  reg  [        WIDTH-1:0] exit_unqueued_next;
+  reg  [        WIDTH-1:0] exit_source_next;
+  reg  [RELEASE_WIDTH-1:0] exit_release_next;
 
-  wire [Starts*WIDTH-1:0] start_count;
-  wire [Starts*WIDTH-1:0] start_owed_next;
-  wire [Starts*WIDTH-1:0] start_unqueued_next;
-  wire [Starts*WIDTH-1:0] start_exit_next;
-  wire [Starts*RELEASE_WIDTH-1:0] start_release_next;
+  assign exit_sum   = {exit_source_reg[WIDTH-1], exit_source_reg} + {1'b0, queue};
+  assign exit_short = exit_sum[WIDTH];
+  assign exit_full  = ~exit_short & (|exit_sum[WIDTH-1:RELEASE_WIDTH]);
 
-  assign start_count = {unqueued_reg, exit_reg};
-
-  genvar start;
-  generate
-    for (start = 0; start < Starts; start = start + 1) begin : g_start
-      wire [        WIDTH-1:0] source = start_count[start*WIDTH+:WIDTH];
-      wire [          WIDTH:0] sum;
-      wire                     short;
-      wire                     full;
-      reg  [        WIDTH-1:0] owed_next;
-      reg  [        WIDTH-1:0] unqueued_next;
-      reg  [        WIDTH-1:0] exit_next;
-      reg  [RELEASE_WIDTH-1:0] release_next;
-
-      assign sum   = {source[WIDTH-1], source} + {1'b0, queue};
-      assign short = sum[WIDTH];
-      assign full  = ~short & (|sum[WIDTH-1:RELEASE_WIDTH]);
-
-      always @(*) begin
-        if (short) begin
-          owed_next = owed_reg + received;
-          unqueued_next = unqueued_reg + missed + queue;
-          exit_next = source + queue;
-          release_next = {RELEASE_WIDTH{1'b0}};
-        end else if (full) begin
-          owed_next = owed_reg + received - ReleaseMax;
-          unqueued_next = unqueued_reg + missed + queue - ReleaseMax;
-          exit_next = source + queue - ReleaseMax;
-          release_next = {RELEASE_WIDTH{1'b1}};
-        end else begin
-          owed_next = owed_reg + received - queue - source;
-          unqueued_next = unqueued_reg + missed - source;
-          exit_next = {WIDTH{1'b0}};
-          release_next = sum[RELEASE_WIDTH-1:0];
-        end
-      end
-
-      assign start_owed_next[start*WIDTH+:WIDTH] = owed_next;
-      assign start_unqueued_next[start*WIDTH+:WIDTH] = unqueued_next;
-      assign start_exit_next[start*WIDTH+:WIDTH] = exit_next;
-      assign start_release_next[start*RELEASE_WIDTH+:RELEASE_WIDTH] = release_next;
+  always @(*) begin
+    if (exit_short) begin
+      exit_owed_next = owed_reg + received;
+      exit_unqueued_next = unqueued_reg + missed + queue;
+      exit_source_next = exit_source_reg + queue;
+      exit_release_next = {RELEASE_WIDTH{1'b0}};
+    end else if (exit_full) begin
+      exit_owed_next = owed_reg + received - ReleaseMax;
+      exit_unqueued_next = unqueued_reg + missed + queue - ReleaseMax;
+      exit_source_next = exit_source_reg + queue - ReleaseMax;
+      exit_release_next = {RELEASE_WIDTH{1'b1}};
+    end else begin
+      exit_owed_next = owed_reg + received - queue - exit_source_reg;
+      exit_unqueued_next = unqueued_reg + missed - exit_source_reg;
+      exit_source_next = {WIDTH{1'b0}};
+      exit_release_next = exit_sum[RELEASE_WIDTH-1:0];
     end
-  endgenerate
-
-  wire [        WIDTH-1:0] exit_owed_next;
-  wire [        WIDTH-1:0] exit_unqueued_next;
-  wire [        WIDTH-1:0] exit_exit_next;
-  wire [RELEASE_WIDTH-1:0] exit_release_next;
-
-  assign exit_owed_next = sender_before ? start_owed_next[StartUnqueued*WIDTH+:WIDTH] :
-      start_owed_next[StartLeft*WIDTH+:WIDTH];
-  assign exit_unqueued_next = sender_before ? start_unqueued_next[StartUnqueued*WIDTH+:WIDTH] :
-      start_unqueued_next[StartLeft*WIDTH+:WIDTH];
-  assign exit_exit_next = sender_before ? start_exit_next[StartUnqueued*WIDTH+:WIDTH] :
-      start_exit_next[StartLeft*WIDTH+:WIDTH];
-  assign exit_release_next = sender_before ?
-      start_release_next[StartUnqueued*RELEASE_WIDTH+:RELEASE_WIDTH] :
-      start_release_next[StartLeft*RELEASE_WIDTH+:RELEASE_WIDTH];
+  end
 
   // Counts and release
   always @(posedge clk) begin
     if (!rst_n) begin
-      owed_reg     <= {WIDTH{1'b0}};
-      unqueued_reg <= {WIDTH{1'b0}};
-      exit_reg     <= {WIDTH{1'b0}};
-      release_reg  <= {RELEASE_WIDTH{1'b0}};
+      owed_reg        <= {WIDTH{1'b0}};
+      unqueued_reg    <= {WIDTH{1'b0}};
+      exit_source_reg <= {WIDTH{1'b0}};
+      release_reg     <= {RELEASE_WIDTH{1'b0}};
     end else if (oneway_sender) begin
-      owed_reg     <= sender_owed_next;
-      unqueued_reg <= sender_unqueued_next;
-      exit_reg     <= {WIDTH{1'b0}};
-      release_reg  <= sender_release_next;
+      owed_reg        <= sender_owed_next;
+      unqueued_reg    <= sender_unqueued_next;
+      exit_source_reg <= sender_unqueued_next;
+      release_reg     <= sender_release_next;
     end else begin
-      owed_reg     <= exit_owed_next;
-      unqueued_reg <= exit_unqueued_next;
-      exit_reg     <= exit_exit_next;
-      release_reg  <= exit_release_next;
+      owed_reg        <= exit_owed_next;
+      unqueued_reg    <= exit_unqueued_next;
+      exit_source_reg <= exit_source_next;
+      release_reg     <= exit_release_next;
     end
   end
 
