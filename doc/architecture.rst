@@ -97,6 +97,12 @@ The retire counter is therefore exact, and it is what the stamps are compared ag
 Written records are read ahead into a four-entry FIFO whose head is held in registers of
 its own, so the egress split of the head write starts from flops.
 
+For the one-way entry the queue also counts the records it could still send (forward
+records and doorbell markers, ``send_empty`` when none is left). A retirement hangs on TX
+ready, so it reaches that count a cycle late from a register, and ``send_empty``
+compares the count with the retirement still on its way. The flag is therefore exact in
+every cycle.
+
 Every forwarded non-posted request and forwarded completion carries a stamp: the arrival
 count of the posted queue of its own ingress port when it arrived. Egress lets it go only
 when the retire count has reached the stamp, so nothing passes a posted write that
@@ -157,6 +163,12 @@ single-beat writes. The piece is cut twice, once for the write being split and o
 the write at the queue head, and ``write_active_reg`` picks between the two results at
 the end. A piece that is not the last one ends at the MPS boundary, so the rest of the
 write follows from the room alone.
+
+The arbiter is split into three modules. ``ipn_tx_posted_cut`` cuts the next posted piece,
+forms its header and credit sums and holds the candidate registers. ``ipn_tx_cpl_credit``
+keeps the CPLH and CPLD consumed counters with their checks for every outcome of the
+grant. ``ipn_tx_arbiter`` itself keeps the write being split, the posted, non-posted and
+MSI-X credits, the return queue and the grant.
 
 A piece is taken in the cycle it is granted, because the tracker starts its timer at
 issue. Returned completions and MSI-X writes are accepted into small queues in front of
@@ -384,7 +396,12 @@ The pacer sits in the sender's ``ipn_rx_credit``. It keeps the credits the sende
 (everything received less everything released) and, for the exit, how many of them belong
 to records still in the queue. While the mode is live the queue's own releases of the
 sender's records only lower the queued count, and the output carries the pacer's grants
-alone.
+alone. The counts of each class (headers and data) sit in an ``ipn_rx_credit_count`` of
+their own, and the parent keeps the pacer's interval and the non-posted releases.
+``oneway_sender`` is decoded from the live epoch and reaches the counts late, so each
+count forms its outcome in the mode and out of it from registers, and the mode bit only
+picks one of them. For the same reason the count the exit release starts from is kept in
+a register, loaded with the unqueued count in every cycle of the mode.
 
 Entry runs as extra steps of the commit sequencer. After the usual drain it waits for both
 read paths to report empty, which covers orphans and completions still being returned.
