@@ -1,5 +1,5 @@
 # M063: reset value of alloc_late_reg in the posted queue
-# control M028 ipn_posted_queue.entries_used_next
+# control M062 ipn_posted_queue.retire_late_reg
 
 [gold]
 read_verilog -Igold/rtl gold/rtl/ipn_*.v
