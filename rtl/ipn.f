@@ -2,6 +2,7 @@
 rtl/ipn_ram_1r1w.v
 rtl/ipn_rx_records.v
 rtl/ipn_rx_parser.v
+rtl/ipn_rx_credit_count.v
 rtl/ipn_rx_credit.v
 rtl/ipn_np_hold.v
 rtl/ipn_xlate_lut.v
@@ -12,6 +13,8 @@ rtl/ipn_posted_queue.v
 rtl/ipn_local_cpl.v
 rtl/ipn_tx_header.v
 rtl/ipn_tx_return_queue.v
+rtl/ipn_tx_posted_cut.v
+rtl/ipn_tx_cpl_credit.v
 rtl/ipn_tx_arbiter.v
 rtl/ipn_tx_builder.v
 rtl/ipn_seg_tables.v

@@ -1,0 +1,128 @@
+// Posted credit count of one class (headers or data) in the receive credits.
+// It keeps the credits the partner is owed, the part of them not held by queued records, and
+// what is left to return after one-way mode ends, and it registers the release. The outcomes
+// in the mode and out of it are formed from registers and inputs, and oneway_sender only
+// picks one at the end, because it comes late from the live epoch.
+
+module ipn_rx_credit_count #(
+    parameter integer WIDTH = 12,
+    parameter integer RELEASE_WIDTH = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                     oneway_sender,
+    input wire                     pacer_due,
+    input wire [RELEASE_WIDTH-1:0] pacer_credits,
+    input wire [        WIDTH-1:0] received,
+    input wire [        WIDTH-1:0] missed,
+    input wire [        WIDTH-1:0] queue,
+
+    output wire [        WIDTH-1:0] owed,
+    output wire                     exit_blocked,
+    output wire [RELEASE_WIDTH-1:0] release_credits
+);
+
+  // Largest release one cycle carries, widened to the counts
+  localparam reg [WIDTH-1:0] ReleaseMax = {{(WIDTH - RELEASE_WIDTH) {1'b0}}, {RELEASE_WIDTH{1'b1}}};
+
+  // Owed counts what the partner sent and has not had back. Unqueued is owed less the
+  // credits of this port's records still in the queue, which the exit returns at once.
+  // The exit source is what the exit release starts from in this cycle. It takes the
+  // unqueued count in every cycle of the mode, so the first cycle out needs no select on
+  // the late oneway_sender before its adder.
+  reg  [        WIDTH-1:0] owed_reg;
+  reg  [        WIDTH-1:0] unqueued_reg;
+  reg  [        WIDTH-1:0] exit_source_reg;
+  reg  [RELEASE_WIDTH-1:0] release_reg;
+
+  wire [        WIDTH-1:0] pacer;
+
+  assign pacer = {{(WIDTH - RELEASE_WIDTH) {1'b0}}, pacer_credits};
+
+  // Sender outcome
+  // The pacer grants what it holds, or all that is owed if that is less.
+  reg  [        WIDTH-1:0] sender_owed_next;
+  reg  [        WIDTH-1:0] sender_unqueued_next;
+  reg  [RELEASE_WIDTH-1:0] sender_release_next;
+  wire                     covered;
+
+  assign covered = owed_reg >= pacer;
+
+  always @(*) begin
+    if (!pacer_due) begin
+      sender_owed_next = owed_reg + received;
+      sender_unqueued_next = unqueued_reg + missed + queue;
+      sender_release_next = {RELEASE_WIDTH{1'b0}};
+    end else if (covered) begin
+      sender_owed_next = owed_reg + received - pacer;
+      sender_unqueued_next = unqueued_reg + missed + queue - pacer;
+      sender_release_next = pacer_credits;
+    end else begin
+      sender_owed_next = received;
+      sender_unqueued_next = unqueued_reg + missed + queue - owed_reg;
+      sender_release_next = owed_reg[RELEASE_WIDTH-1:0];
+    end
+  end
+
+  // Exit outcome
+  // Each cycle out of the mode adds the queue's release to the count the exit starts from and
+  // sends as much as the release field holds. The count is signed: a flip before the queue
+  // was covered leaves it negative, and the queue's releases are then withheld until the
+  // pacer's excess is made up.
+  wire [          WIDTH:0] exit_sum;
+  wire                     exit_short;
+  wire                     exit_full;
+  reg  [        WIDTH-1:0] exit_owed_next;
+  reg  [        WIDTH-1:0] exit_unqueued_next;
+  reg  [        WIDTH-1:0] exit_source_next;
+  reg  [RELEASE_WIDTH-1:0] exit_release_next;
+
+  assign exit_sum   = {exit_source_reg[WIDTH-1], exit_source_reg} + {1'b0, queue};
+  assign exit_short = exit_sum[WIDTH];
+  assign exit_full  = ~exit_short & (|exit_sum[WIDTH-1:RELEASE_WIDTH]);
+
+  always @(*) begin
+    if (exit_short) begin
+      exit_owed_next = owed_reg + received;
+      exit_unqueued_next = unqueued_reg + missed + queue;
+      exit_source_next = exit_source_reg + queue;
+      exit_release_next = {RELEASE_WIDTH{1'b0}};
+    end else if (exit_full) begin
+      exit_owed_next = owed_reg + received - ReleaseMax;
+      exit_unqueued_next = unqueued_reg + missed + queue - ReleaseMax;
+      exit_source_next = exit_source_reg + queue - ReleaseMax;
+      exit_release_next = {RELEASE_WIDTH{1'b1}};
+    end else begin
+      exit_owed_next = owed_reg + received - queue - exit_source_reg;
+      exit_unqueued_next = unqueued_reg + missed - exit_source_reg;
+      exit_source_next = {WIDTH{1'b0}};
+      exit_release_next = exit_sum[RELEASE_WIDTH-1:0];
+    end
+  end
+
+  // Counts and release
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_reg        <= {WIDTH{1'b0}};
+      unqueued_reg    <= {WIDTH{1'b0}};
+      exit_source_reg <= {WIDTH{1'b0}};
+      release_reg     <= {RELEASE_WIDTH{1'b0}};
+    end else if (oneway_sender) begin
+      owed_reg        <= sender_owed_next;
+      unqueued_reg    <= sender_unqueued_next;
+      exit_source_reg <= sender_unqueued_next;
+      release_reg     <= sender_release_next;
+    end else begin
+      owed_reg        <= exit_owed_next;
+      unqueued_reg    <= exit_unqueued_next;
+      exit_source_reg <= exit_source_next;
+      release_reg     <= exit_release_next;
+    end
+  end
+
+  assign owed            = owed_reg;
+  assign exit_blocked    = unqueued_reg[WIDTH-1];
+  assign release_credits = release_reg;
+
+endmodule
