@@ -32,5 +32,5 @@ export MACRO_PLACE_HALO = 2 2
 # The resets are timed from clock tree synthesis on, once placement has buffered them
 export PRE_CTS_TCL = $(PNR_ROOT)/pnr/reset_timing.tcl
 
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 5
 export SETUP_SLACK_MARGIN = 0
