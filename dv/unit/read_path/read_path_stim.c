@@ -35,6 +35,7 @@ typedef struct {
   int relaxed;         /* percent of reads with Relaxed Ordering */
   int retire_stalls;   /* posted retirement stalls */
   int record_lag;      /* most cycles from an end beat to its record, 1 when left out */
+  int stale_lead;      /* percent of split pieces led by a malformed first completion */
 } profile_t;
 
 static const profile_t profiles[] = {
@@ -60,6 +61,7 @@ static const profile_t profiles[] = {
     {"backpressure", 400, 30, 0, 30, -1, -1, 0, 40, 300, 2, 1, 1, 1, 0, 0, 0, 2, 30, 5, 400, 16, 0, 0, 0, 0, 0, 0, 0, 20, 2},
     {"fast",        1500, 90, 1, 30, -1, -1, 0, 50, 20, 2, 1, 1, 1, 0, 0, 0, 2, 100, 100, 400, 16, 0, 0, 0, 0, 0, 0, 0, 20, 0},
     {"stamps",      500, 20, 1, 30, 0, 0, 0, 20, 100, 0, 0, 0, 0, 0, 0, 0, 0, 90, 90, 200, 16, 0, 0, 0, 0, 0, 0, 0, 30, 20},
+    {"stale",       300, 20, 0, 30, 2, 1, 0, 30, 200, 0, 0, 0, 0, 0, 0, 0, 0, 80, 60, 200, 16, 0, 0, 0, 0, 0, 0, 0, 20, 0, 0, 50},
 };
 
 typedef struct {
@@ -70,6 +72,7 @@ typedef struct {
   long long due;
   long long piece;  /* issue serial of the piece, -1 for a stray TLP */
   int yreset_gen;
+  int stale_lead;   /* malformed first completion with the second one right behind it */
 } tlp_t;
 
 static const profile_t *prof;
@@ -93,6 +96,8 @@ static record_t records[RECORDS];
 static int record_head, record_count;
 static int current_stamp;
 static long long stacked_starts;  /* start beats behind two or more records of their piece */
+static long long last_end = -1000;
+static long long stale_leads;
 
 /* Counts and state */
 static long long abs_fwd_arrival, abs_fwd_retire, abs_ret_arrival, abs_ret_retire;
@@ -194,6 +199,10 @@ static void plan_piece(long long cycle, uint64_t addr, int dws, int first_be, in
   int draw = range(0, 99);
   int silent = 0, status = ST_SC, partial = 0, late = 0, tie = 0, poison_at = -1;
   int split64 = chance(prof->split64);
+  int stale_lead = chance(prof->stale_lead);
+  int have_lead = 0;
+  long long lead_due = 0;
+  tlp_t lead;
   tlp_t t;
 
   if (draw < prof->silent) silent = 1;
@@ -263,6 +272,24 @@ static void plan_piece(long long cycle, uint64_t addr, int dws, int first_be, in
         }
         queue_tlp(&bad);
       }
+      /* A malformed copy of the first completion goes ahead with the second one right
+         behind it, and the good completions follow later */
+      if (stale_lead && index == 0 && stop < end_byte) {
+        lead = t;
+        lead.malformed = 1;
+        lead.stale_lead = 1;
+        lead.ndw = lead.ndw > 4 ? lead.ndw - 1 : lead.ndw;
+        lead_due = t.due;
+        have_lead = 1;
+        t.due += range(20, 60);
+      } else if (have_lead && index == 1) {
+        tlp_t second = t;
+        lead.due = lead_due;
+        second.due = lead_due;
+        queue_tlp(&lead);
+        queue_tlp(&second);
+        stale_leads++;
+      }
       queue_tlp(&t);
       if (chance(prof->bad / 2)) {
         tlp_t dup = t;
@@ -318,6 +345,11 @@ static void drive_link(long long cycle, int *in, int *beat, int *header) {
       queue_tlp(&t);
     }
   }
+  /* The lead completion starts on an idle link with no record pending, so it is the only
+     completion in intake when its record fails it */
+  if (!current_active && link_count > 0 && link_q[0].due <= cycle && link_q[0].stale_lead &&
+      (record_count > 0 || cycle - last_end < 4))
+    return;
   if (!current_active && link_count > 0 && link_q[0].due <= cycle) {
     current = link_q[0];
     memmove(link_q, link_q + 1, sizeof(tlp_t) * (size_t)(link_count - 1));
@@ -351,6 +383,9 @@ static void drive_link(long long cycle, int *in, int *beat, int *header) {
       record_t *r = &records[(record_head + record_count) % RECORDS];
       valid = lanes >= 16 ? ~0ull : ((1ull << (4 * lanes)) - 1);
       r->due = cycle + (prof->record_lag > 1 ? range(1, prof->record_lag) : 1);
+      /* The second completion's start beat is then in stage 2 when the lead's record
+         fails the lead */
+      if (current.stale_lead) r->due = cycle + 2;
       if (record_count > 0 && r->due <= records[(record_head + record_count - 1) % RECORDS].due)
         r->due = records[(record_head + record_count - 1) % RECORDS].due + 1;
       r->piece = current.piece;
@@ -365,6 +400,7 @@ static void drive_link(long long cycle, int *in, int *beat, int *header) {
         stim_errors++;
       }
       current_active = 0;
+      last_end = cycle;
     }
     in[IN_BEAT_BV_LO] = (int)(uint32_t)valid;
     in[IN_BEAT_BV_HI] = (int)(uint32_t)(valid >> 32);
@@ -715,6 +751,7 @@ static const need_t needs[] = {
     {"reset_x", COUNT_ORPHAN_CPLS, "completions of orphans"},
     {"containment", COUNT_ABORTS, "aborts"},
     {"containment", COUNT_UNEXPECTED, "completions in containment"},
+    {"stale", COUNT_UNEXPECTED, "completions behind a malformed one"},
     {"bme", COUNT_STATUS_CA, "CA outcomes"},
 };
 
@@ -730,6 +767,13 @@ int stim_finish(void) {
   if (prof->record_lag > 1 && stacked_starts == 0) {
     printf("ERROR no completion started behind two pending records of its piece\n");
     stim_errors++;
+  }
+  if (prof->stale_lead) {
+    printf("%lld pieces led by a malformed completion\n", stale_leads);
+    if (stale_leads == 0) {
+      printf("ERROR no piece was led by a malformed completion\n");
+      stim_errors++;
+    }
   }
   if (reads_pushed < prof->reads) {
     printf("ERROR only %d of %d reads pushed\n", reads_pushed, prof->reads);

@@ -381,6 +381,14 @@ module tb;
     end
   endtask
 
+  // A completion inserted at the head as the one it counted on fails, seen through the
+  // tracker's bound checker
+  longint stale_inserts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_tracker.u_checker.stale_insert_at_head) stale_inserts++;
+  end
+
   // Inputs at the falling edge, outputs of the same cycle just after
   initial begin
     string test;
@@ -404,6 +412,12 @@ module tb;
     end
 
     errors = rp_finish(out_vec);
+    $display("%0d completions inserted at the head as the one they counted on failed",
+             stale_inserts);
+    if (test == "stale" && stale_inserts == 0) begin
+      $display("ERROR no completion was inserted at the head as the one it counted on failed");
+      errors++;
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
