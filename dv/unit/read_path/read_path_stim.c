@@ -199,7 +199,7 @@ static void plan_piece(long long cycle, uint64_t addr, int dws, int first_be, in
   int draw = range(0, 99);
   int silent = 0, status = ST_SC, partial = 0, late = 0, tie = 0, poison_at = -1;
   int split64 = chance(prof->split64);
-  int stale_lead = chance(prof->stale_lead);
+  int stale_lead = prof->stale_lead && chance(prof->stale_lead);
   int have_lead = 0;
   long long lead_due = 0;
   tlp_t lead;
