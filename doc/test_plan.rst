@@ -149,6 +149,32 @@ options are parameters. Their tests use the file lists ``dv/tb/tb_no_read.f``,
 the model with ``+lut=0`` or ``+doorbell=0``. ``top_no_lut_*`` and ``top_no_doorbell_*``
 run the random mix and the BAR0 test on those builds.
 
+Read path unit tests
+~~~~~~~~~~~~~~~~~~~~
+
+The unit testbench of ``dv/unit/read_path`` drives one direction of the read path
+(``ipn_read_path``) with a C stimulus that plays the requester on X and the completer on
+Y, and checks every output cycle by cycle against its own C model. Each ``read_path_*``
+test picks a traffic profile with ``+test=``. Only the profile below is described here so
+far. It aims at a single cycle of the completion intake.
+
+=====================  ==============================================================
+Test                   What it drives
+=====================  ==============================================================
+``read_path_stale``    Half of the pieces that come back as two or more completions
+                       are led by a malformed copy of their first completion, started
+                       on an idle link with no record pending. The second completion
+                       follows right behind it, and the lead's record comes two cycles
+                       after its end beat. The second completion then reaches stage 2
+                       in the cycle its lead fails, and is inserted at the head of the
+                       context list although it counted on the lead's bytes. The model
+                       drops the lead with its record, so it expects the second
+                       completion to fail on its byte count and be reported as
+                       unexpected, and the good completions that follow to complete
+                       the piece. The testbench counts these insertions through the
+                       tracker checker, and the test fails if there were none
+=====================  ==============================================================
+
 Lookup-table window tests
 -------------------------
 
