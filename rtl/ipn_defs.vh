@@ -18,7 +18,9 @@
 `define IPN_ADDR_W 64
 `define IPN_LEN_W 10
 `define IPN_RID_W 16
+`ifndef IPN_TAG_W
 `define IPN_TAG_W 8
+`endif
 `define IPN_TC_W 3
 `define IPN_ATTR_W 3
 `define IPN_BE_W 4
