@@ -1,0 +1,370 @@
+// Posted queue proofs: order, record integrity, flush accounting and head progress
+
+`include "ipn_defs.vh"
+
+module ipn_pq_harness #(
+    // 1: the egress takes every forwarded head at once and no port is reset
+    parameter integer PROGRESS = 0,
+    // Cycles from a written oldest record to its retirement, with an egress that is always ready
+    parameter integer HEAD_BOUND = 2,
+    // 0 leaves out the helper invariants, which only the induction needs
+    parameter integer INVARIANTS = 1
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire ingress_rst_n,
+    input wire egress_rst_n,
+
+    input wire                            alloc_valid,
+    input wire [     `IPN_MAX_ROWS_W-1:0] alloc_rows,
+    input wire [`IPN_TLP_DATA_CRED_W-1:0] alloc_data_credits,
+
+    input wire                        rec_wr_valid,
+    input wire [`IPN_PREC_KIND_W-1:0] rec_wr_kind,
+    input wire [     `IPN_ADDR_W-1:0] rec_wr_addr,
+    input wire [      `IPN_LEN_W-1:0] rec_wr_length,
+    input wire [       `IPN_BE_W-1:0] rec_wr_first_be,
+    input wire [       `IPN_BE_W-1:0] rec_wr_last_be,
+    input wire [       `IPN_TC_W-1:0] rec_wr_tc,
+    input wire [     `IPN_ATTR_W-1:0] rec_wr_attr,
+
+    input wire head_retire_in,
+    input wire head_discard_in,
+    input wire [`IPN_SEQ_W-1:0] watch_seq_in
+);
+
+  localparam integer Entries = `IPN_PQ_ENTRIES;
+  localparam integer EntryW = `IPN_PQ_ENTRY_W;
+  localparam integer SeqW = `IPN_SEQ_W;
+  localparam integer RecW = `IPN_ADDR_W + `IPN_LEN_W + 2 * `IPN_BE_W + `IPN_TC_W + `IPN_ATTR_W;
+  // Records decided but not yet written, at most. The translator's pipeline holds fewer.
+  localparam integer MaxUnwritten = 16;
+
+  // Reset: held in the first cycle only
+  reg started_reg = 1'b0;
+  always @(posedge clk) started_reg <= 1'b1;
+  always @* assume (rst_n == started_reg);
+
+  // Symbolic arrival number whose record is followed, taken once and kept
+  reg [SeqW-1:0] watch_seq;
+  always @(posedge clk) begin
+    if (!started_reg) begin
+      watch_seq <= watch_seq_in;
+    end
+  end
+
+  wire dropping = ~ingress_rst_n | ~egress_rst_n | dut.egress_reset_seen_reg;
+
+  // Allocation and records
+  // The translator writes records in arrival order, one per allocation. A port in reset
+  // allocates and writes nothing, and its unwritten records never come.
+  wire           alloc_ok;
+  wire [SeqW-1:0] alloc_seq;
+  wire           alloc_fire = alloc_valid & alloc_ok;
+  reg  [SeqW-1:0] arrived_reg;
+  reg  [SeqW-1:0] written_reg;
+  reg  [SeqW-1:0] late_left_reg;
+  wire [SeqW-1:0] unwritten = arrived_reg - written_reg;
+  wire           record_late = (late_left_reg != 0);
+  wire [SeqW-1:0] rec_wr_seq = written_reg;
+
+  always @* begin
+    if (!ingress_rst_n) begin
+      assume (!alloc_valid && !rec_wr_valid);
+    end
+    if (rec_wr_valid) begin
+      assume (unwritten != 0);
+    end
+    assume (unwritten <= MaxUnwritten);
+    if (alloc_valid && (unwritten == MaxUnwritten)) begin
+      assume (rec_wr_valid);
+    end
+    assume (alloc_rows != 0);
+    if (PROGRESS != 0) begin
+      assume (ingress_rst_n && egress_rst_n);
+    end
+  end
+
+  // Egress: takes only a forwarded head, and a discard is a retirement
+  wire head_valid;
+  wire head_retire = (PROGRESS != 0) ? head_valid : head_retire_in & head_valid;
+  wire head_discard = head_discard_in & head_retire;
+
+  // Ghost state
+  reg  [SeqW-1:0] retire_expect_reg;
+  reg  [Entries-1:0] sendable_reg;
+  reg  [RecW-1:0] watch_rec_reg;
+  reg  [`IPN_PREC_KIND_W-1:0] watch_kind_reg;
+  reg  watch_written_reg;
+
+  wire [SeqW-1:0] head_seq;
+  wire [`IPN_ADDR_W-1:0] head_addr;
+  wire [`IPN_LEN_W-1:0] head_length;
+  wire [`IPN_BE_W-1:0] head_first_be;
+  wire [`IPN_BE_W-1:0] head_last_be;
+  wire [`IPN_TC_W-1:0] head_tc;
+  wire [`IPN_ATTR_W-1:0] head_attr;
+  wire discard_valid;
+  wire [6:0] discard_count;
+  wire send_empty;
+
+  wire retire_fire = dut.retire_fire;
+  wire [`IPN_PREC_KIND_W-1:0] head_kind = dut.head_kind_reg;
+  wire [RecW-1:0] head_rec = {head_addr, head_length, head_first_be, head_last_be, head_tc,
+                              head_attr};
+  wire [RecW-1:0] rec_data = {rec_wr_addr, rec_wr_length, rec_wr_first_be, rec_wr_last_be,
+                              rec_wr_tc, rec_wr_attr};
+  wire rec_stored = rec_wr_valid && !record_late && !dropping;
+  wire [SeqW-1:0] arrived_next = arrived_reg + {{(SeqW - 1) {1'b0}}, alloc_fire};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrived_reg       <= 0;
+      written_reg       <= 0;
+      late_left_reg     <= 0;
+      retire_expect_reg <= 0;
+      sendable_reg      <= 0;
+      watch_written_reg <= 1'b0;
+    end else begin
+      arrived_reg <= arrived_next;
+      if (!ingress_rst_n) begin
+        written_reg   <= arrived_reg;
+        late_left_reg <= 0;
+      end else begin
+        written_reg <= written_reg + {{(SeqW - 1) {1'b0}}, rec_wr_valid};
+        if (dropping) begin
+          // Every allocated record not yet written now belongs to a flushed entry
+          late_left_reg <= arrived_next - written_reg - {{(SeqW - 1) {1'b0}}, rec_wr_valid};
+        end else begin
+          late_left_reg <= late_left_reg - {{(SeqW - 1) {1'b0}}, rec_wr_valid & record_late};
+        end
+      end
+
+      if (dropping) begin
+        retire_expect_reg <= arrived_next;
+        sendable_reg      <= 0;
+        watch_written_reg <= 1'b0;
+      end else begin
+        retire_expect_reg <= retire_expect_reg + {{(SeqW - 1) {1'b0}}, retire_fire};
+        if (retire_fire) begin
+          sendable_reg[head_seq[EntryW-1:0]] <= 1'b0;
+          if (head_seq == watch_seq) begin
+            watch_written_reg <= 1'b0;
+          end
+        end
+        if (rec_stored && (rec_wr_kind != `IPN_PREC_SKIP)) begin
+          sendable_reg[rec_wr_seq[EntryW-1:0]] <= 1'b1;
+        end
+        if (rec_stored && (rec_wr_seq == watch_seq)) begin
+          watch_written_reg <= 1'b1;
+          watch_rec_reg     <= rec_data;
+          watch_kind_reg    <= rec_wr_kind;
+        end
+      end
+    end
+  end
+
+  // Discards expected one cycle later: the sendable records of a flush and every late
+  // write or ring
+  integer bit_index;
+  reg [EntryW:0] sendable_ones;
+  always @* begin
+    sendable_ones = 0;
+    for (bit_index = 0; bit_index < Entries; bit_index = bit_index + 1) begin
+      sendable_ones = sendable_ones + {{EntryW{1'b0}}, sendable_reg[bit_index]};
+    end
+  end
+
+  reg [EntryW:0] discard_expect_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      discard_expect_reg <= 0;
+    end else begin
+      discard_expect_reg <= (dropping ? sendable_ones : 0) +
+          {{EntryW{1'b0}}, rec_wr_valid && (record_late || dropping) &&
+           (rec_wr_kind != `IPN_PREC_SKIP)};
+    end
+  end
+
+  // Progress: cycles the oldest record has waited since it was written
+  reg [3:0] head_wait_reg;
+  wire oldest_written = (retire_expect_reg != arrived_reg) &&
+      ((written_reg - retire_expect_reg) <= (arrived_reg - retire_expect_reg)) &&
+      (written_reg != retire_expect_reg);
+  always @(posedge clk) begin
+    if (!rst_n || !oldest_written || retire_fire) begin
+      head_wait_reg <= 0;
+    end else if (head_wait_reg != 4'hF) begin
+      head_wait_reg <= head_wait_reg + 4'd1;
+    end
+  end
+
+  // Invariants that tie the queue to the ghost state, so that induction closes
+  localparam integer Prefetch = 4;
+  wire [SeqW-1:0] queue_retire = dut.retire_count_reg;
+  wire [EntryW:0] used = dut.entries_used_reg;
+  wire [SeqW-1:0] written_ahead = written_reg - retire_expect_reg;
+  wire [SeqW-1:0] fetched = dut.fetch_seq_reg - queue_retire;
+  wire [2:0] fifo_count = dut.fifo_count_reg;
+  wire [1:0] fifo_rd = dut.fifo_rd_ptr_reg;
+  wire [SeqW-1:0] watch_offset = watch_seq - retire_expect_reg;
+  wire watch_live_written = (late_left_reg == 0) && ({1'b0, watch_offset} < {1'b0, written_ahead}) &&
+      (watch_offset < {{(SeqW - EntryW - 1) {1'b0}}, used});
+
+  integer k;
+  reg [SeqW-1:0] seq;
+  reg [1:0] slot;
+  reg entries_ok;
+  reg fifo_ok;
+
+  always @* begin
+    entries_ok = 1'b1;
+    for (k = 0; k < Entries; k = k + 1) begin
+      seq = retire_expect_reg + k[SeqW-1:0];
+      if (k < used) begin
+        if (dut.entry_written_reg[seq[EntryW-1:0]] !=
+            ((late_left_reg == 0) && (k[SeqW-1:0] < written_ahead))) begin
+          entries_ok = 1'b0;
+        end
+        if (sendable_reg[seq[EntryW-1:0]] != (dut.entry_written_reg[seq[EntryW-1:0]] &&
+            (dut.entry_kind_reg[seq[EntryW-1:0]] != `IPN_PREC_SKIP))) begin
+          entries_ok = 1'b0;
+        end
+      end else if (sendable_reg[seq[EntryW-1:0]]) begin
+        entries_ok = 1'b0;
+      end
+    end
+
+    fifo_ok = 1'b1;
+    for (k = 0; k < Prefetch; k = k + 1) begin
+      slot = fifo_rd + k[1:0];
+      seq = retire_expect_reg + k[SeqW-1:0];
+      if (k < fifo_count) begin
+        if ((dut.fifo_seq_reg[slot] != seq) ||
+            (dut.fifo_kind_reg[slot] != dut.entry_kind_reg[seq[EntryW-1:0]])) begin
+          fifo_ok = 1'b0;
+        end
+        if ((seq == watch_seq) && (dut.fifo_rec_reg[slot] != watch_rec_reg)) begin
+          fifo_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  wire counts_ok = (dut.arrival_count_reg == arrived_reg) && (queue_retire == retire_expect_reg) &&
+      (used == arrived_reg - retire_expect_reg) && (used <= Entries);
+  wire written_ok = (late_left_reg != 0) ?
+      ((written_reg + late_left_reg == retire_expect_reg) && (late_left_reg <= MaxUnwritten)) :
+      (written_ahead <= {{(SeqW - EntryW - 1) {1'b0}}, used});
+  wire fetch_ok = (fetched == {5'd0, fifo_count} + {7'd0, dut.fetch_pending_reg}) &&
+      (late_left_reg != 0 ? fetched == 0 : fetched <= written_ahead) &&
+      (!dut.fetch_pending_reg || (dut.pending_seq_reg == dut.fetch_seq_reg - 8'd1)) &&
+      (!dut.fetch_pending_reg || (dut.pending_seq_reg != watch_seq) ||
+       (dut.u_header_ram.g_flops.rd_data_reg == watch_rec_reg)) &&
+      (fifo_count <= 3'd3) && (dut.fifo_wr_ptr_reg == fifo_rd + fifo_count[1:0]);
+  wire watch_ok = (watch_written_reg == watch_live_written) &&
+      (!watch_written_reg ||
+       ((dut.entry_kind_reg[watch_seq[EntryW-1:0]] == watch_kind_reg) &&
+        (dut.u_header_ram.g_flops.storage[watch_seq[EntryW-1:0]] == watch_rec_reg)));
+  wire head_ok = (fifo_count == 0) ||
+      ((dut.head_seq_reg == dut.fifo_seq_reg[fifo_rd]) &&
+       (dut.head_kind_reg == dut.fifo_kind_reg[fifo_rd]) &&
+       (dut.head_rec_reg == dut.fifo_rec_reg[fifo_rd]));
+  wire sendable_ok = (dut.sendable_count_reg == sendable_ones);
+
+  // Properties
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (INVARIANTS != 0) begin
+        assert (counts_ok);
+        assert (written_ok);
+        assert (fetch_ok);
+        assert (watch_ok);
+        assert (head_ok);
+        assert (sendable_ok);
+        assert (entries_ok);
+        assert (fifo_ok);
+      end
+
+      // Order: records leave one by one in arrival order, each once, and only once written
+      if (retire_fire) begin
+        a_order_next : assert (head_seq == retire_expect_reg);
+        a_order_allocated : assert (retire_expect_reg != arrived_reg);
+        a_order_written : assert (written_reg != retire_expect_reg);
+      end
+
+      // Integrity: the record followed leaves with the kind and fields written for it
+      if (retire_fire && (head_seq == watch_seq)) begin
+        a_intact_written : assert (watch_written_reg);
+        a_intact_kind : assert (head_kind == watch_kind_reg);
+        a_intact_record : assert (head_kind != `IPN_PREC_FORWARD || head_rec == watch_rec_reg);
+      end
+      if (head_valid && (head_seq == watch_seq)) begin
+        a_intact_head : assert (head_rec == watch_rec_reg);
+      end
+
+      // Flush: every written write or ring is sent or counted as discarded, once
+      a_flush_discard_valid : assert (discard_valid == (discard_expect_reg != 0));
+      a_flush_discard_count :
+      assert (!discard_valid || (discard_count == {{(6 - EntryW) {1'b0}}, discard_expect_reg}));
+      a_flush_send_empty : assert (send_empty == (sendable_reg == 0));
+
+      // Progress
+      if (PROGRESS != 0) begin
+        a_head_progress : assert (head_wait_reg <= HEAD_BOUND);
+      end
+    end
+  end
+
+  ipn_posted_queue dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ingress_rst_n       (ingress_rst_n),
+      .egress_rst_n        (egress_rst_n),
+      .alloc_valid         (alloc_valid),
+      .alloc_rows          (alloc_rows),
+      .alloc_data_credits  (alloc_data_credits),
+      .alloc_ok            (alloc_ok),
+      .alloc_seq           (alloc_seq),
+      .alloc_row           (),
+      .arrival_count       (),
+      .pay_wr_valid        (1'b0),
+      .pay_wr_row          ({`IPN_PQ_ROW_W{1'b0}}),
+      .pay_wr_data         ({`IPN_DATA_W{1'b0}}),
+      .rec_wr_valid        (rec_wr_valid),
+      .rec_wr_seq          (rec_wr_seq),
+      .rec_wr_kind         (rec_wr_kind),
+      .rec_wr_addr         (rec_wr_addr),
+      .rec_wr_length       (rec_wr_length),
+      .rec_wr_first_be     (rec_wr_first_be),
+      .rec_wr_last_be      (rec_wr_last_be),
+      .rec_wr_tc           (rec_wr_tc),
+      .rec_wr_attr         (rec_wr_attr),
+      .head_valid          (head_valid),
+      .head_seq            (head_seq),
+      .head_addr           (head_addr),
+      .head_length         (head_length),
+      .head_first_be       (head_first_be),
+      .head_last_be        (head_last_be),
+      .head_tc             (head_tc),
+      .head_attr           (head_attr),
+      .head_row            (),
+      .head_retire         (head_retire),
+      .head_discard        (head_discard),
+      .flush               (),
+      .pay_rd_en           (1'b0),
+      .pay_rd_row          ({`IPN_PQ_ROW_W{1'b0}}),
+      .pay_rd_data         (),
+      .retire_count        (),
+      .release_valid       (),
+      .release_ph          (),
+      .release_pd          (),
+      .discard_valid       (discard_valid),
+      .discard_count       (discard_count),
+      .discard_cause_egress(),
+      .doorbell_valid      (),
+      .doorbell_bits       (),
+      .send_empty          (send_empty)
+  );
+
+endmodule
