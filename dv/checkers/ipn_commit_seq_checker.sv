@@ -24,7 +24,10 @@ module ipn_commit_seq_checker (
     input wire                    secure_exit_ready,
     input wire                    host_posted_filter,
     input wire                    secure_posted_filter,
-    input wire                    pacer_stop
+    input wire                    pacer_stop,
+    input wire [             2:0] state,
+    input wire [`IPN_WINDOWS-1:0] host_win_busy,
+    input wire [`IPN_WINDOWS-1:0] secure_win_busy
 );
 
   // Cycles the filter must have been in force, the sampling cycle included, when the
@@ -191,6 +194,35 @@ module ipn_commit_seq_checker (
     $error("a_filter_never_refused");
   end
 
+  // Progress: once a commit has passed its check and every drain has ended, it flips
+  // within FlipBound cycles more. The unit proof gives the same bound.
+  localparam int FlipBound = 36;
+  localparam logic [2:0] StateCheck = 3'd1;
+
+  wire drains_ended = (host_win_busy == '0) && (secure_win_busy == '0) && reads_empty &&
+      to_host_send_empty && to_secure_send_empty && host_exit_ready && secure_exit_ready;
+  wire checked = busy && (state != StateCheck);
+  logic [6:0] flip_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !checked || !drains_ended || done_event) flip_wait <= '0;
+    else if (flip_wait != '1) flip_wait <= flip_wait + 7'd1;
+  end
+
+  a_flip_bound:
+  assert property (@(posedge clk) disable iff (!rst_n) flip_wait <= FlipBound)
+  else begin
+    failures++;
+    $error("a_flip_bound");
+  end
+
+  a_checked_not_refused:
+  assert property (@(posedge clk) disable iff (!rst_n) checked |-> !refused_event)
+  else begin
+    failures++;
+    $error("a_checked_not_refused");
+  end
+
   c_entry:
   cover property (@(posedge clk) disable iff (!rst_n) done_event && entering && !leaving);
   c_exit:
@@ -224,5 +256,8 @@ bind ipn_commit_seq ipn_commit_seq_checker u_checker (
     .secure_exit_ready   (secure_exit_ready),
     .host_posted_filter  (host_posted_filter),
     .secure_posted_filter(secure_posted_filter),
-    .pacer_stop          (pacer_stop)
+    .pacer_stop          (pacer_stop),
+    .state               (state_reg),
+    .host_win_busy       (host_win_busy),
+    .secure_win_busy     (secure_win_busy)
 );

@@ -38,8 +38,16 @@ module ipn_posted_queue_checker (
     input wire                              discard_valid,
     input wire [                       6:0] discard_count,
     input wire                              head_matches,
-    input wire                              send_empty
+    input wire                              send_empty,
+    input wire                              alloc_fire,
+    input wire [`IPN_ADDR_W+`IPN_LEN_W+2*`IPN_BE_W+`IPN_TC_W+`IPN_ATTR_W-1:0] rec_data,
+    input wire [`IPN_ADDR_W+`IPN_LEN_W+2*`IPN_BE_W+`IPN_TC_W+`IPN_ATTR_W-1:0] head_rec
 );
+
+  localparam int RecordW = `IPN_ADDR_W + `IPN_LEN_W + 2 * `IPN_BE_W + `IPN_TC_W + `IPN_ATTR_W;
+  // Cycles the oldest written record may wait at an egress that is always ready. The unit
+  // proof gives the same bound.
+  localparam int HeadBound = 2;
 
   // Occupancy bounds and consistency
   a_entries_bound :
@@ -122,12 +130,10 @@ module ipn_posted_queue_checker (
   reg  [      Seqs-1:0] flushed_ref;
   reg  [      Seqs-1:0] flush_unwritten;
   reg  [`IPN_SEQ_W-1:0] flush_seq;
-  wire                  alloc_fire;
   wire [      Seqs-1:0] alloc_bit;
   wire [      Seqs-1:0] record_bit;
   wire                  record_flushed;
 
-  assign alloc_fire = alloc_valid && alloc_ok;
   assign alloc_bit = alloc_fire ? ({{(Seqs - 1) {1'b0}}, 1'b1} << arrival_count) : 0;
   assign record_bit = rec_wr_valid ? ({{(Seqs - 1) {1'b0}}, 1'b1} << rec_wr_seq) : 0;
   assign record_flushed = rec_wr_valid && (dropping || flushed_ref[rec_wr_seq]);
@@ -175,6 +181,50 @@ module ipn_posted_queue_checker (
       (discard_valid == (discard_expected != 0)) &&
       (!discard_valid || (discard_count == discard_expected)));
 
+  // Order: records leave one at a time in arrival order, and a flush drops every record
+  // allocated up to and in its cycle
+  logic [`IPN_SEQ_W-1:0] retire_expect;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) retire_expect <= '0;
+    else if (dropping) retire_expect <= arrival_count + alloc_fire;
+    else if (retire_fire) retire_expect <= retire_expect + 1'b1;
+  end
+
+  a_retire_in_order:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_fire |-> (head_seq == retire_expect) && entry_written[head_seq[`IPN_PQ_ENTRY_W-1:0]]);
+
+  // Integrity: a record leaves with the kind and fields it was written with
+  logic [RecordW-1:0] record_ref[`IPN_PQ_ENTRIES];
+  logic [`IPN_PREC_KIND_W-1:0] kind_ref[`IPN_PQ_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    if (rec_fire) begin
+      record_ref[rec_wr_seq[`IPN_PQ_ENTRY_W-1:0]] <= rec_data;
+      kind_ref[rec_wr_seq[`IPN_PQ_ENTRY_W-1:0]]   <= rec_wr_kind;
+    end
+  end
+
+  a_record_intact:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_fire |-> (head_kind == kind_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]]) &&
+      ((head_kind != `IPN_PREC_FORWARD) || (head_rec == record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]])));
+
+  // Progress: the oldest record, once written, leaves within the bound while the egress
+  // takes every forwarded head
+  wire oldest_written = (entries_used != 0) && entry_written[retire_count[`IPN_PQ_ENTRY_W-1:0]];
+  logic [3:0] head_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || dropping || !oldest_written || retire_fire || (head_valid && !head_retire))
+      head_wait <= '0;
+    else if (head_wait != '1) head_wait <= head_wait + 4'd1;
+  end
+
+  a_head_progress:
+  assert property (@(posedge clk) disable iff (!rst_n) head_wait <= HeadBound);
+
 endmodule
 
 bind ipn_posted_queue ipn_posted_queue_checker u_checker (
@@ -217,5 +267,8 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
         == {fifo_seq_reg[fifo_rd_ptr_reg], fifo_row_reg[fifo_rd_ptr_reg],
             fifo_rec_reg[fifo_rd_ptr_reg], fifo_kind_reg[fifo_rd_ptr_reg],
             fifo_rows_reg[fifo_rd_ptr_reg], fifo_credits_reg[fifo_rd_ptr_reg]}),
-    .send_empty   (send_empty)
+    .send_empty   (send_empty),
+    .alloc_fire   (alloc_fire),
+    .rec_data     (rec_data),
+    .head_rec     (head_rec_reg)
 );

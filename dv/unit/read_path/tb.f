@@ -14,6 +14,8 @@ rtl/ipn_read_path.v
 dv/checkers/ipn_np_queue_checker.sv
 dv/checkers/ipn_splitter_checker.sv
 dv/checkers/ipn_tracker_checker.sv
+dv/checkers/ipn_tag_pool_checker.sv
+dv/checkers/ipn_cpl_timeout_checker.sv
 dv/checkers/ipn_cpl_return_checker.sv
 dv/checkers/ipn_read_path_checker.sv
 dv/unit/read_path/tb.sv

@@ -12,6 +12,8 @@ rtl/ipn_splitter.v
 rtl/ipn_read_path.v
 -f dv/macros/macros.f
 dv/checkers/ipn_tracker_checker.sv
+dv/checkers/ipn_tag_pool_checker.sv
+dv/checkers/ipn_cpl_timeout_checker.sv
 dv/checkers/ipn_cpl_return_checker.sv
 dv/checkers/ipn_read_path_checker.sv
 dv/unit/read_path_smoke/tb.sv
