@@ -123,7 +123,30 @@ perf-throughput perf-latency perf-reconfig perf-read: perf-%:
 	python3 dv/run_tests.py --jobs 1 --logs $(BUILD_DIR)/perf --only top_perf_$*
 	python3 dv/perf_check.py $(BUILD_DIR)/perf/top_perf_$*/sim.log $*
 
-# Isolation proof of one-way mode, outside CI
+# Unit proofs at small sizes, and the faults planted to show that each property can fail.
+# An undecided, interrupted or timed-out proof fails the target.
+FORMAL_JOBS ?= 3
+FORMAL_UNIT_TIMEOUT ?= 900
+FORMAL_ONLY ?=
+
+.PHONY: formal formal-proofs formal-mutants
+formal: formal-proofs formal-mutants
+
+formal-proofs:
+	@$(call need_files,dv/formal/run_proofs.py dv/formal/proofs.tsv)
+	@$(call need,python3)
+	@$(call need,sby)
+	nice python3 dv/formal/run_proofs.py --jobs $(FORMAL_JOBS) --timeout $(FORMAL_UNIT_TIMEOUT) \
+	  --only "$(FORMAL_ONLY)" --out $(BUILD_DIR)/formal/units
+
+formal-mutants:
+	@$(call need_files,dv/formal/run_proofs.py dv/formal/proofs.tsv dv/formal/mutants.tsv)
+	@$(call need,python3)
+	@$(call need,sby)
+	nice python3 dv/formal/run_proofs.py --mutants dv/formal/mutants.tsv --jobs $(FORMAL_JOBS) \
+	  --timeout $(FORMAL_UNIT_TIMEOUT) --only "$(FORMAL_ONLY)" --out $(BUILD_DIR)/formal/mutants
+
+# Isolation proof of one-way mode on two copies of the bridge, bounded, outside CI
 # The sizes are reduced so that two copies of the bridge fit a bounded proof. The
 # posted queue keeps 128 rows, because the egress split needs its row address to hold
 # a whole TLP length in DWs.
@@ -138,11 +161,11 @@ FORMAL_PARAMS ?=
 FORMAL_ENGINE ?= smtbmc bitwuzla
 FORMAL_REACH_ENGINE ?= btor btormc
 FORMAL_NAME ?= iso
-FORMAL_JOBS ?= 2
+FORMAL_ISO_JOBS ?= 2
 FORMAL_TIMEOUT ?= 1800
 
-.PHONY: formal
-formal:
+.PHONY: formal-iso
+formal-iso:
 	@$(call need_files,dv/formal/run_iso.py dv/formal/iso_trace.py dv/formal/ipn_iso.sby \
 	  dv/formal/ipn_iso_harness.sv)
 	@$(call need,python3)
@@ -150,4 +173,4 @@ formal:
 	nice python3 dv/formal/run_iso.py --senders $(FORMAL_SENDERS) --depth $(FORMAL_DEPTH) \
 	  --reach-depth $(FORMAL_REACH_DEPTH) --sizes "$(FORMAL_SIZES)" --params "$(FORMAL_PARAMS)" \
 	  --engine "$(FORMAL_ENGINE)" --reach-engine "$(FORMAL_REACH_ENGINE)" --name $(FORMAL_NAME) \
-	  --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) --out $(BUILD_DIR)/formal
+	  --jobs $(FORMAL_ISO_JOBS) --timeout $(FORMAL_TIMEOUT) --out $(BUILD_DIR)/formal
