@@ -396,9 +396,12 @@ input instead. Every one of them is dropped by rule 7 after the flip anyway, and
 would have needed a FIFO of up to 96 full requests per port beside the non-posted hold,
 so we decide them at once. The receiver also gets its credits back sooner.
 
-The formal proof runs two copies of the design that share the sender's inputs, the
-management port and the global reset, lets the receiving port's inputs differ after the
-flip, and compares every output of the sending port.
+The formal proof of the bridge (``make formal-iso``) runs two copies of the design that
+share the sender's inputs, the management port and the global reset, lets the receiving
+port's inputs differ after the flip, and compares every output of the sending port. It
+is bounded. A second proof (``make formal``) takes two copies of the receive credits
+alone and shows, without a bound, that the sender's releases are equal in both while the
+mode is live.
 
 Leaving one-way mode stops the pacer when the commit is requested and flips only when the
 sender's queue can absorb every credit the pacer has granted (``exit_ready``: the owed

@@ -50,7 +50,7 @@ README.
      - Rule 2 drops the receiver's BAR0 writes that reach the sender, before BAR0 decode.
      - Top-level ``top_oneway_dr3_*`` (the receiver writes every scratchpad and rings
        every doorbell bit; the sender's scratchpads, ``DB_STATUS`` and MSI-X show
-       nothing). ``make isolation`` (receiver BAR0 variant) and ``make formal``.
+       nothing). ``make isolation`` (receiver BAR0 variant) and ``make formal-iso``.
    * - DR4
      - Leaving one-way mode while the pacer has granted credits that the queue cannot
        hold. The partner spends them after the flip and writes are dropped in two-way
@@ -73,7 +73,7 @@ README.
      - ``top_local_cpl_*`` (UR and CA completions leave without waiting for posted
        writes), ``top_oneway_dr5_*`` (the receiver's credits withheld, the sender's reads
        answered CA at once). ``make isolation`` (credits withheld variant) and
-       ``make formal``.
+       ``make formal-iso``.
    * - DR6
      - The host writes data that is queued for lack of S credits, then a scratchpad
        flag. The secure side reads the flag at once and then reads stale data.
@@ -157,7 +157,7 @@ README.
        room. Only forwarded writes and doorbell rings can be overflow drops.
      - Top-level ``top_oneway_withheld_*`` (the receiver's credits withheld, the sender's
        BAR0 writes take effect and its errors are reported). Translator unit test
-       (sender overflow cases). ``make isolation`` and ``make formal``.
+       (sender overflow cases). ``make isolation`` and ``make formal-iso``.
    * - R3
      - An overflow-dropped write got an arrival number but no record, so it never
        retired, and a later stamped completion waited for ever.

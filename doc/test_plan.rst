@@ -355,8 +355,9 @@ shadow changes with error ready held low, a random mix, and a slow receiver). Ev
 identical up to cycle 5000, by which time the mode must be live, and ``dv/iso/compare.py``
 compares every output of the sender's port in each cycle from 5000 to 27000 against the
 idle run. A remap commit that stays in the mode runs in the middle. Any difference fails.
-``make formal`` proves the same property on two copies of the design (see the README for
-its sizes and depth).
+``make formal-iso`` proves the same property on two copies of the design, bounded (see the
+README for its sizes and depth). ``make formal``, which CI runs, proves the unit
+properties of ``dv/formal/README.rst`` and the sender's receive credits on two copies.
 
 Planned tests
 -------------
