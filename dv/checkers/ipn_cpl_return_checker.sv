@@ -24,7 +24,13 @@ module ipn_cpl_return_checker (
     input wire                             close_valid,
     input wire                             head_sync,
     input wire                             head_present,
-    input wire                             plan_start_copied
+    input wire                             plan_start_copied,
+    input wire                             offer_new,
+    input wire                             offer_data,
+    input wire [         `IPN_SEQ_W-1:0]   head_stamp,
+    input wire [        `IPN_ATTR_W-1:0]   head_attr,
+    input wire [         `IPN_SEQ_W-1:0]   ret_retire_count,
+    input wire [         `IPN_SEQ_W-1:0]   ret_arrival_count
 );
 
   localparam integer FieldsW = `IPN_CPL_STATUS_W + `IPN_BCNT_W + `IPN_LADDR_W + `IPN_RID_W +
@@ -85,6 +91,33 @@ module ipn_cpl_return_checker (
   a_plan_start :
   assert property (@(posedge clk) disable iff (!rst_n || !req_rst_n) plan_start_copied);
 
+  // A completion without Relaxed Ordering is offered only once every posted write its
+  // stamp counts has left the queue toward the requester. Once they have left they stay
+  // gone, so the check is kept from the cycle it first holds.
+  function automatic logic writes_left(input logic [`IPN_SEQ_W-1:0] stamp);
+    logic [`IPN_SEQ_W-1:0] ahead;
+    ahead = stamp - ret_retire_count;
+    return (ahead == 0) || (ahead > ret_arrival_count - ret_retire_count);
+  endfunction
+
+  logic                  offer_stamped;
+  logic [`IPN_SEQ_W-1:0] offer_stamp;
+  logic                  offer_clear;
+
+  always_ff @(posedge clk) begin
+    if (offer_new) begin
+      offer_stamped <= offer_data && !head_attr[`IPN_ATTR_RO];
+      offer_stamp   <= head_stamp;
+      offer_clear   <= writes_left(head_stamp);
+    end else if (writes_left(offer_stamp)) begin
+      offer_clear <= 1'b1;
+    end
+  end
+
+  a_cpl_behind_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcpl_valid && offer_stamped |-> offer_clear || writes_left(offer_stamp));
+
 endmodule
 
 bind ipn_cpl_return ipn_cpl_return_checker u_checker (
@@ -111,5 +144,11 @@ bind ipn_cpl_return ipn_cpl_return_checker u_checker (
     .head_present     (head_present),
     .plan_start_copied(
         plan_position_reg == (offer_reg ? offer_position_reg : position_reg) &&
-        plan_consumed_reg == (offer_reg ? offer_consumed_reg : consumed_reg))
+        plan_consumed_reg == (offer_reg ? offer_consumed_reg : consumed_reg)),
+    .offer_new        (offer_new),
+    .offer_data       (offer_data),
+    .head_stamp       (head_stamp),
+    .head_attr        (head_attr),
+    .ret_retire_count (ret_retire_count),
+    .ret_arrival_count(ret_arrival_count)
 );
