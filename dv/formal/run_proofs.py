@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Run the unit proofs of proofs.tsv with SymbiYosys, or the planted faults of mutants.tsv.
-
-A proof passes only when SymbiYosys reports PASS. A failure, an undecided induction, an
-error, a missing engine or a time-out fails the run. A mutant is killed only when the
-bounded check of its proof finds a counterexample.
-"""
+"""Run the unit proofs of proofs.tsv, or the planted faults of mutants.tsv, with SymbiYosys."""
 
 import argparse
 import csv
@@ -78,7 +73,10 @@ def kind(proof):
 
 
 def run_sby(proof, rtl, job, timeout):
-    """Returns (status, seconds): PASS, FAIL, UNKNOWN, ERROR or TIMEOUT."""
+    """Returns (status, seconds): PASS, FAIL, UNKNOWN, ERROR or TIMEOUT.
+
+    Only PASS passes a proof. An undecided induction (UNKNOWN), an error or a time-out fails.
+    """
     sby = write_job(proof, rtl, job)
     log = job.with_suffix(".log")
     start = time.monotonic()
