@@ -22,7 +22,7 @@ HEADER = """\
 SKIPPED = re.compile(
     r"(input|output|inout|wire|reg|integer|genvar|parameter|localparam|module|endmodule|"
     r"function|endfunction|task|endtask|generate|endgenerate|begin|end|else|default|case|"
-    r"endcase|always|initial)\b|`|//|/\*|\*|\(|\)")
+    r"endcase|always|initial|for)\b|`|//|/\*|\*|\(|\)")
 DECLARATION = re.compile(r"(input|output|inout|wire|reg|integer)\b")
 CONTROL_NAMES = re.compile(
     r"valid|ready|state|busy|full|empty|count|ptr|credit|grant|req|ack|hold|stall|drop|"
@@ -156,16 +156,22 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", required=True)
     parser.add_argument("--count", type=int, default=30)
-    parser.add_argument("--files", default="rtl/ipn_*.v")
+    parser.add_argument("--files", nargs="+", default=["rtl/ipn_*.v"],
+                        help="RTL files or patterns to draw from")
+    parser.add_argument("--each-file", action="store_true",
+                        help="give every file one row before any file gets a second")
     parser.add_argument("--tests", default="dv/tests/tests.list")
     parser.add_argument("--default-test", default="-",
                         help="test for units whose name no test carries")
     parser.add_argument("--table", default=TABLE)
     args = parser.parse_args()
 
-    sources = sorted(glob.glob(args.files))
-    if not sources:
-        sys.exit(f"no files match {args.files}")
+    sources = []
+    for pattern in args.files:
+        matched = sorted(glob.glob(pattern))
+        if not matched:
+            sys.exit(f"no files match {pattern}")
+        sources += [source for source in matched if source not in sources]
     tests = []
     if os.path.exists(args.tests):
         with open(args.tests) as handle:
@@ -183,10 +189,19 @@ def main():
     used = {name: 0 for name, _, _ in OPERATORS}
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     added = []
-    for entry in shuffled(entries, args.seed):
+    draw_order = shuffled(entries, args.seed)
+
+    # With --each-file the shuffled list is walked twice: the first walk takes a line only
+    # from a file that has no row yet, the second fills the count.
+    walks = [draw_order, draw_order] if args.each_file else [draw_order]
+    drawn = set()
+    for walk, entry in [(index, entry) for index, walk in enumerate(walks) for entry in walk]:
         if not any(quota.values()):
             break
         source, number = entry.rsplit(":", 1)
+        if entry in drawn or (args.each_file and walk == 0
+                              and any(row[1] == source for row in added)):
+            continue
         text = texts[source][int(number) - 1]
         choices = []
         for order, (name, kind, mutate) in enumerate(OPERATORS):
@@ -199,6 +214,7 @@ def main():
         _, _, name, kind, mutated = min(choices)
         used[name] += 1
         quota[kind] -= 1
+        drawn.add(entry)
         test = pick_test(tests, source) or args.default_test
         added.append([f"M{next_id:03d}", source, number, text.strip(), mutated.strip(), kind,
                       test, "planned", f"draw seed {args.seed}, {name}"])
@@ -211,6 +227,9 @@ def main():
         for row in added:
             table.write("\t".join(row) + "\n")
     print(f"{len(added)} rows added to {args.table} from {len(entries)} candidate lines")
+    missing = [source for source in sources if not any(row[1] == source for row in added)]
+    if args.each_file and missing:
+        print("warning: no row drawn in " + " ".join(missing))
     if any(quota.values()):
         print(f"warning: short of the count by {quota['control']} control and {quota['data']} data rows")
 
