@@ -379,6 +379,7 @@ module tb;
   int cover_full = 0;
   int cover_drop = 0;
   int cover_two_stored = 0;
+  int cover_two_for_one = 0;
   int cover_pop_empty = 0;
   int cover_pop_with_two = 0;
   int cover_slow_waits = 0;
@@ -486,6 +487,7 @@ module tb;
     dropped_model += lost_pending;
     if (dropped_model > 16'hFFFF) dropped_model = 16'hFFFF;
     if (stored == 2) cover_two_stored++;
+    if (offered.size() == 2 && space == 1) cover_two_for_one++;
     if (log_model.size() == LogEntries) cover_full++;
     irq_next[`IPN_IRQ_LOG_NOT_EMPTY] = stored != 0;
     irq_next[`IPN_IRQ_LOG_DROPPED] = (stored != offered.size()) || (lost_pending != 0);
@@ -956,6 +958,36 @@ module tb;
     wait_drained();
   endtask
 
+  // The log is filled from one port to one slot short, one record at a time, and then both
+  // ports offer a record in the same cycle, so only the first of the two fits
+  task automatic test_fill_odd();
+    for (int round = 0; round < 3; round++) begin
+      pop_all();
+      for (int guard = 0; log_model.size() < LogEntries - 1 && guard < 2 * LogEntries; guard++) begin
+        step();
+        err_ready[0] = 1;
+        err_ready[1] = 1;
+        ev_valid[0] = 1;
+        ev_err_type[0] = `IPN_ERR_UNSUPPORTED;
+        ev_reason[0] = `IPN_REASON_OUTSIDE_WINDOW;
+        wait_drained();
+      end
+      expect_equal("log one short of full", log_model.size(), LogEntries - 1);
+      step();
+      err_ready[0] = 1;
+      err_ready[1] = 1;
+      for (int p = 0; p < 2; p++) begin
+        ev_valid[p] = 1;
+        ev_err_type[p] = `IPN_ERR_UNSUPPORTED;
+        ev_reason[p] = `IPN_REASON_OUTSIDE_WINDOW;
+      end
+      wait_drained();
+      expect_equal("log full after the pair", log_model.size(), LogEntries);
+    end
+    pop_all();
+    wait_drained();
+  endtask
+
   // Random events of every kind, with random pops, exits and ready
   task automatic test_random();
     contain_mask = 32'h0000_0000;
@@ -1156,6 +1188,7 @@ module tb;
     if (test_name == "random" || test_name == "all") test_random();
     if (test_name == "overrun" || test_name == "all") test_overrun();
     if (test_name == "saturate" || test_name == "all") test_saturation();
+    if (test_name == "fill_odd" || test_name == "all") test_fill_odd();
 
     // Cases each test must have reached
     if (test_name == "fill" || test_name == "all") begin
@@ -1183,6 +1216,9 @@ module tb;
     end
     if (test_name == "overrun" || test_name == "all") begin
       if (cover_lost == 0) fail("no record lost on the way");
+    end
+    if (test_name == "fill_odd" || test_name == "all") begin
+      if (cover_two_for_one == 0) fail("never two records for the last slot");
     end
 
     if (errors == 0 && checks > 1000) $display("TEST PASSED (%0d checks)", checks);
