@@ -396,4 +396,11 @@ Test                     What it checks
                          were written since the last live commit, busy reads of affected
                          windows keep the commit from going live, and busy reads of other
                          windows do not
+``unit_cbuf``            Random row writes to both banks of the completion buffer and
+                         random reads, against an array of rows. The read data must show the
+                         row of the last read in every cycle until the next read, also while
+                         the row input points at the other bank
+``unit_audit_fill_odd``  The audit log is filled from one port to one slot short, and then
+                         both ports offer a record in the same cycle, so exactly one is
+                         stored and one is counted as dropped
 =======================  =================================================================
