@@ -82,6 +82,8 @@ def proof_options(text):
 
 def holding_partitions(folder, names):
     """Partitions whose netlist holds a wire of one of the names."""
+    # A name inside a generate scope is written with escaped brackets in the .eqy file
+    names = [name.replace("\\", "") for name in names]
     found = []
     for path in sorted(glob.glob(os.path.join(folder, "work", "partitions", "*.il"))):
         text = open(path).read()
