@@ -76,7 +76,7 @@ def run_mutant(row, tests, baseline):
         return "SURVIVED", f"{row['test']} passed in {seconds:.0f} s"
     if status == "timeout":
         return "timeout", reason
-    return "killed", reason
+    return "killed", f"{reason} after {seconds:.0f} s"
 
 
 def main():
