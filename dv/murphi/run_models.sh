@@ -1,7 +1,9 @@
 #!/bin/sh
 # Check the Murphi protocol models with rumur
 #
-# With no argument both models run with the rules as specified and must pass.
+# With no argument both models run with the rules as specified and must pass. The cycle
+# model runs once for each shape of its second request, to keep each run short, and the
+# run with the long shape keeps TX ready.
 # An option selects one weaker rule instead; that run is expected to fail.
 #   --weak-drain        one-way entry counts a read drained when its data arrived
 #   --weak-overflow     an overflow drop still takes an arrival number
@@ -9,7 +11,7 @@
 #   --retire-orphans    pieces of an ended read retire at once
 #   --no-quarantine     a timed-out tag goes straight back to the pool
 #   --rcb-64            the return engine ends completions on 64-byte boundaries
-#   --no-pointer-clamp  the timeout pointer may fall behind the ring head
+#   --no-walk-busy      a timeout may take a piece whose completion is in intake
 
 set -u
 
@@ -23,20 +25,29 @@ mkdir -p "$build" || exit 1
 command -v rumur >/dev/null 2>&1 || { echo "rumur not found" >&2; exit 1; }
 command -v timeout >/dev/null 2>&1 || { echo "timeout not found" >&2; exit 1; }
 
-# name model flag options
+# name model settings options, where each setting is a constant set true or NAME=VALUE
 run_model() {
     name=$1
     model=$2
-    flag=$3
+    settings=$3
     options=$4
     source="$build/$name.m"
 
-    if [ -n "$flag" ]; then
-        sed "s/^  $flag: false;/  $flag: true;/" "$source_dir/$model" > "$source"
-        grep -q "^  $flag: true;" "$source" || { echo "$name: no constant $flag" >&2; return 1; }
-    else
-        cp "$source_dir/$model" "$source"
-    fi
+    cp "$source_dir/$model" "$source"
+    for setting in $settings; do
+        case "$setting" in
+            *=*)
+                constant=${setting%%=*}
+                value=${setting#*=}
+                ;;
+            *)
+                constant=$setting
+                value=true
+                ;;
+        esac
+        sed -i "s/^  $constant: [A-Za-z0-9_]*;/  $constant: $value;/" "$source"
+        grep -q "^  $constant: $value;" "$source" || { echo "$name: no constant $constant" >&2; return 1; }
+    done
 
     rumur --quiet --threads "$threads" $options --output "$build/$name.c" "$source" \
         || { echo "$name: rumur failed" >&2; return 1; }
@@ -71,8 +82,9 @@ case "${1:-}" in
     "")
         failed=0
         run_model order ipn_order.m "" "$order" || failed=1
-        run_model pipe_intake_first ipn_tracker_pipe.m "" "$pipe" || failed=1
-        run_model pipe_timeout_first ipn_tracker_pipe.m TIMEOUT_FIRST "$pipe" || failed=1
+        run_model pipe_short ipn_tracker_pipe.m SECOND_SHAPE=0 "$pipe" || failed=1
+        run_model pipe_aligned ipn_tracker_pipe.m SECOND_SHAPE=1 "$pipe" || failed=1
+        run_model pipe_long ipn_tracker_pipe.m "SECOND_SHAPE=2 TX_ALWAYS_READY" "$pipe" || failed=1
         exit $failed
         ;;
     --weak-drain) run_model order_weak_drain ipn_order.m WEAK_DRAIN "$order" ;;
@@ -81,10 +93,10 @@ case "${1:-}" in
     --retire-orphans) run_model order_retire_orphans ipn_order.m RETIRE_ORPHANS "$order" ;;
     --no-quarantine) run_model pipe_no_quarantine ipn_tracker_pipe.m NO_QUARANTINE "$pipe" ;;
     --rcb-64) run_model pipe_rcb_64 ipn_tracker_pipe.m RCB_64 "$pipe" ;;
-    --no-pointer-clamp) run_model pipe_no_pointer_clamp ipn_tracker_pipe.m NO_POINTER_CLAMP "$pipe" ;;
+    --no-walk-busy) run_model pipe_no_walk_busy ipn_tracker_pipe.m NO_WALK_BUSY "$pipe" ;;
     *)
         echo "usage: $0 [--weak-drain | --weak-overflow | --hold-posted | --retire-orphans |" >&2
-        echo "           --no-quarantine | --rcb-64 | --no-pointer-clamp]" >&2
+        echo "           --no-quarantine | --rcb-64 | --no-walk-busy]" >&2
         exit 2
         ;;
 esac
