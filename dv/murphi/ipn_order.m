@@ -32,7 +32,7 @@ type
   tag_state_t: enum { T_FREE, T_BUSY, T_QUARANTINE };
   read_state_t: enum { R_NONE, R_LINK, R_HELD, R_LOCAL, R_FORWARDED, R_DONE };
   write_state_t: enum { W_NONE, W_LINK, W_QUEUED, W_DELIVERED, W_DROPPED };
-  bar_state_t: enum { B_NONE, B_LINK, B_PENDING, B_DONE };
+  bar_state_t: enum { B_NONE, B_LINK, B_HELD, B_PENDING, B_DONE };
   commit_t: enum { C_IDLE, C_DRAIN, C_POSTED_DRAIN, C_DONE };
   commit_kind_t: enum { MAP_CHANGE, ONE_WAY_ENTRY };
 
@@ -305,10 +305,16 @@ ruleset p: port_t do
       if bar_state != B_LINK | bar_port != p then
         error "register read arrives that no partner issued";
       endif;
-      bar_state := B_PENDING;
-      bar_stamped := !(one_way & p = sender);
-      if bar_stamped then
+      -- a non-posted request waits behind one of its port that the commit holds
+      if read_state = R_HELD & requester = p then
+        bar_state := B_HELD;
         bar_stamp := arrivals[other(p)];
+      else
+        bar_state := B_PENDING;
+        bar_stamped := !(one_way & p = sender);
+        if bar_stamped then
+          bar_stamp := arrivals[other(p)];
+        endif;
       endif;
       bar_after_write := (write_state = W_QUEUED | write_state = W_DELIVERED)
                          & write_source = other(p);
@@ -558,6 +564,14 @@ begin
   endif;
   if read_state = R_HELD then
     translate_read();
+  endif;
+  -- the held register read re-enters behind the read, with the stamp it arrived with
+  if bar_state = B_HELD then
+    bar_state := B_PENDING;
+    bar_stamped := !(one_way & bar_port = sender);
+    if !bar_stamped then
+      undefine bar_stamp;
+    endif;
   endif;
 end;
 
