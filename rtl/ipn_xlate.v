@@ -125,6 +125,9 @@ module ipn_xlate #(
   localparam integer RingDw = {18'd0, `IPN_BAR0_DB_RING} >> 2;
   localparam integer ScratchFirstDw = {18'd0, `IPN_BAR0_SCRATCH} >> 2;
   localparam integer ScratchLastDw = ScratchFirstDw + `IPN_SCRATCHPADS - 1;
+  localparam integer OffsetDwWidth = `IPN_BAR0_OFFSET_W - 2;
+  localparam integer RingReachWidth = $clog2(RingDw + 1);
+  localparam integer ScratchReachWidth = $clog2(ScratchLastDw + 1);
 
   localparam integer Ranges = `IPN_SECURE_RANGES;
 
@@ -185,27 +188,43 @@ module ipn_xlate #(
   assign entry_vendor1 = (req_kind == `IPN_KIND_MSG_VENDOR1);
 
   // BAR0 size rule and the DWs a write touches
-  wire        entry_bar0;
-  wire        entry_bar0_size_ok;
-  wire [11:0] entry_first_dw;
-  wire [12:0] entry_last_dw;
-  wire [10:0] entry_dw_count;
-  wire        entry_touches_ring;
-  wire        entry_touches_scratch;
-  wire        entry_reaches_peer;
-  wire        entry_ring;
+  wire                       entry_bar0;
+  wire                       entry_bar0_size_ok;
+  wire [  OffsetDwWidth-1:0] entry_first_dw;
+  wire                       entry_ring_long;
+  wire [   RingReachWidth:0] entry_ring_end;
+  wire                       entry_scratch_long;
+  wire [ScratchReachWidth:0] entry_scratch_end;
+  wire                       entry_touches_ring;
+  wire                       entry_touches_scratch;
+  wire                       entry_reaches_peer;
+  wire                       entry_ring;
 
   assign entry_bar0 = req_bar_hit[`IPN_BAR_HIT_BAR0];
   assign entry_bar0_size_ok = (req_length == 10'd1) || ((req_length == 10'd2) && !req_addr[2]);
   assign entry_first_dw = req_addr[`IPN_BAR0_OFFSET_W-1:2];
-  assign entry_dw_count = (req_length == 10'd0) ? 11'd1024 : {1'b0, req_length};
-  assign entry_last_dw = {1'b0, entry_first_dw} + {2'b00, entry_dw_count} - 13'd1;
-  assign entry_touches_ring = (entry_first_dw <= RingDw[11:0]) && (entry_last_dw >= RingDw[12:0]);
-  assign entry_touches_scratch = (entry_first_dw <= ScratchLastDw[11:0]) &&
-      (entry_last_dw >= ScratchFirstDw[12:0]);
+
+  // A write touches a DW range when it starts at or below the range's last DW and ends past
+  // its first. We add only the low bits of the first DW and the length, because the full
+  // last-DW sum and its compares were the slowest path behind the parser's record select.
+  // A start at or below the last DW fits these bits, and a write of more DWs than they
+  // count (a length of 0 is 1024) passes the range anyway.
+  assign entry_ring_long = (req_length == 10'd0) || (req_length[`IPN_LEN_W-1:RingReachWidth] != 0);
+  assign entry_ring_end = {1'b0, entry_first_dw[RingReachWidth-1:0]} +
+      {1'b0, req_length[RingReachWidth-1:0]};
+  assign entry_touches_ring = (entry_first_dw <= RingDw[OffsetDwWidth-1:0]) &&
+      (entry_ring_long || (entry_ring_end > RingDw[RingReachWidth:0]));
+
+  assign entry_scratch_long = (req_length == 10'd0) ||
+      (req_length[`IPN_LEN_W-1:ScratchReachWidth] != 0);
+  assign entry_scratch_end = {1'b0, entry_first_dw[ScratchReachWidth-1:0]} +
+      {1'b0, req_length[ScratchReachWidth-1:0]};
+  assign entry_touches_scratch = (entry_first_dw <= ScratchLastDw[OffsetDwWidth-1:0]) &&
+      (entry_scratch_long || (entry_scratch_end > ScratchFirstDw[ScratchReachWidth:0]));
+
   assign entry_reaches_peer = req_posted && (entry_touches_ring || entry_touches_scratch);
   // A write that enables no byte of DB_RING rings nothing, so it makes no marker
-  assign entry_ring = req_posted && (entry_first_dw == RingDw[11:0]) &&
+  assign entry_ring = req_posted && (entry_first_dw == RingDw[OffsetDwWidth-1:0]) &&
       (req_first_be != {`IPN_BE_W{1'b0}});
 
   // live bank of the window and mode
