@@ -9,6 +9,7 @@ rtl/ipn_xlate_lut.v
 rtl/ipn_xlate_ranges.v
 rtl/ipn_xlate_decide.v
 rtl/ipn_xlate.v
+rtl/ipn_overflow_groups.v
 rtl/ipn_posted_queue.v
 rtl/ipn_local_cpl.v
 rtl/ipn_tx_header.v

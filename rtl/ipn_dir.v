@@ -13,6 +13,7 @@ module ipn_dir #(
 
     // ingress: posted queue entry and payload
     input  wire                            ingress_alloc_valid,
+    input  wire                            ingress_alloc_sender,
     input  wire [     `IPN_MAX_ROWS_W-1:0] ingress_alloc_rows,
     input  wire [`IPN_TLP_DATA_CRED_W-1:0] ingress_alloc_data_credits,
     output wire                            ingress_alloc_ok,
@@ -179,6 +180,7 @@ module ipn_dir #(
       .ingress_rst_n       (ingress_rst_n),
       .egress_rst_n        (egress_rst_n),
       .alloc_valid         (ingress_alloc_valid),
+      .alloc_sender        (ingress_alloc_sender),
       .alloc_rows          (ingress_alloc_rows),
       .alloc_data_credits  (ingress_alloc_data_credits),
       .alloc_ok            (ingress_alloc_ok),

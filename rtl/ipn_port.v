@@ -128,6 +128,7 @@ module ipn_port #(
 
     // outbound direction: posted queue entry and payload
     output wire                            outbound_alloc_valid,
+    output wire                            outbound_alloc_sender,
     output wire [     `IPN_MAX_ROWS_W-1:0] outbound_alloc_rows,
     output wire [`IPN_TLP_DATA_CRED_W-1:0] outbound_alloc_data_credits,
     input  wire                            outbound_alloc_ok,
@@ -257,7 +258,7 @@ module ipn_port #(
   wire [          `IPN_SEQ_W-1:0] req_stamp;
   wire                            rx_posted_valid;
   wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits;
-  wire                            rx_posted_has_entry;
+  wire                            rx_posted_queued;
 
   // Translator decisions
   wire                            reg_wr_valid;
@@ -368,6 +369,7 @@ module ipn_port #(
       .cfg_mps               (cfg_mps),
       .oneway_sender         (oneway_sender),
       .alloc_valid           (outbound_alloc_valid),
+      .alloc_sender          (outbound_alloc_sender),
       .alloc_rows            (outbound_alloc_rows),
       .alloc_data_credits    (outbound_alloc_data_credits),
       .alloc_ok              (outbound_alloc_ok),
@@ -412,7 +414,7 @@ module ipn_port #(
       .cpl_beat_byte_valid   (cpl_beat_byte_valid),
       .rx_posted_valid       (rx_posted_valid),
       .rx_posted_data_credits(rx_posted_data_credits),
-      .rx_posted_has_entry   (rx_posted_has_entry)
+      .rx_posted_queued      (rx_posted_queued)
   );
 
   wire                            held_valid;
@@ -632,7 +634,7 @@ module ipn_port #(
       .read_release_valid     (outbound_np_release_valid),
       .rx_posted_valid        (rx_posted_valid),
       .rx_posted_data_credits (rx_posted_data_credits),
-      .rx_posted_has_entry    (rx_posted_has_entry),
+      .rx_posted_queued       (rx_posted_queued),
       .oneway_sender          (oneway_sender),
       .pacer_stop             (pacer_stop),
       .pacer_header_credits   (pacer_credits[7:0]),

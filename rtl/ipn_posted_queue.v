@@ -4,7 +4,8 @@
 // A prefetch stage reads written records ahead into a small FIFO, so skip and doorbell
 // markers retire one per cycle and forwarded writes reach the egress without a bubble.
 // A reset of either port drops every queued record at once, and returns their credits
-// when the records came from the port that stays up.
+// when the records came from the port that stays up. A receiver overflow has no entry, and
+// its credits wait in ipn_overflow_groups until the records ahead of it have retired.
 
 `include "ipn_defs.vh"
 
@@ -15,6 +16,7 @@ module ipn_posted_queue (
     input wire egress_rst_n,
 
     input  wire                            alloc_valid,
+    input  wire                            alloc_sender,
     input  wire [     `IPN_MAX_ROWS_W-1:0] alloc_rows,
     input  wire [`IPN_TLP_DATA_CRED_W-1:0] alloc_data_credits,
     output wire                            alloc_ok,
@@ -86,6 +88,7 @@ module ipn_posted_queue (
   localparam integer CreditSumWidth = `IPN_DATA_CRED_W;
   localparam integer RowsPad = `IPN_PQ_ROW_W + 1 - `IPN_MAX_ROWS_W;
   localparam integer CreditPad = CreditSumWidth - `IPN_TLP_DATA_CRED_W;
+  localparam reg [`IPN_REL_HDR_W-1:0] OneReleaseHeader = 1;
 
   // Record layout in the header RAM
   localparam integer RecAttrLsb = 0;
@@ -437,6 +440,46 @@ module ipn_posted_queue (
     end
   end
 
+  // Receiver overflows
+  // The sender's TLPs without room stay out of the groups, as only the pacer returns the
+  // sender's credits.
+  wire overflow_fire;
+  reg  overflow_late_reg;
+
+  assign overflow_fire = alloc_valid & ~alloc_ok & ~alloc_sender;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      overflow_late_reg <= 1'b0;
+    end else begin
+      overflow_late_reg <= overflow_fire;
+    end
+  end
+
+  wire                       overflow_due;
+  wire [ `IPN_REL_HDR_W-1:0] due_headers;
+  wire [`IPN_REL_DATA_W-1:0] due_data;
+
+  ipn_overflow_groups u_overflow_groups (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .dropping        (dropping),
+      .overflow_valid  (overflow_late_reg),
+      .overflow_credits(alloc_late_credits_reg),
+      .queued_records  (entries_used_reg),
+      .retire          (retire_fire),
+      .due             (overflow_due),
+      .due_headers     (due_headers),
+      .due_data        (due_data)
+  );
+
+  // The overflow share, with and without the record retiring beside it
+  wire [ `IPN_REL_HDR_W-1:0] due_headers_with_record;
+  wire [`IPN_REL_DATA_W-1:0] due_data_with_record;
+
+  assign due_headers_with_record = due_headers + OneReleaseHeader;
+
   // Credit releases, discard reports and doorbells
   reg                        release_valid_reg;
   reg  [ `IPN_REL_HDR_W-1:0] release_ph_reg;
@@ -506,6 +549,7 @@ module ipn_posted_queue (
   assign dropped_any = dropped_count != 0;
   assign retire_release = {{(`IPN_REL_DATA_W - `IPN_TLP_DATA_CRED_W) {1'b0}}, retire_credits};
   assign dropped_headers = {{(`IPN_REL_HDR_W - EntryWidth - 1) {1'b0}}, dropped_count};
+  assign due_data_with_record = due_data + retire_release;
 
   // The sum cannot pass 1024 while the partner keeps to its credits. Saturate anyway so a
   // misbehaving partner cannot wrap the lump release into a small number.
@@ -533,9 +577,9 @@ module ipn_posted_queue (
       discard_cause_egress_reg <= ingress_rst_n;
       doorbell_valid_reg       <= 1'b0;
     end else begin
-      release_valid_reg        <= retire_fire;
-      release_ph_reg           <= {{(`IPN_REL_HDR_W - 1) {1'b0}}, retire_fire};
-      release_pd_reg           <= retire_fire ? retire_release : 0;
+      release_valid_reg        <= retire_fire || overflow_due;
+      release_ph_reg           <= retire_fire ? due_headers_with_record : due_headers;
+      release_pd_reg           <= retire_fire ? due_data_with_record : due_data;
       discard_valid_reg        <= late_record;
       discard_count_reg        <= discarded_count;
       discard_cause_egress_reg <= flush_cause_egress_reg;

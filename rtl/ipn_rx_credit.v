@@ -1,9 +1,10 @@
 // Receive-credit releases and initial credits of one port.
-// Posted credits normally go back as the posted queue retires the port's records. While the
-// port is the sender of live one-way mode, a pacer releases them instead from a count of the
-// credits the partner is owed, and the queue's releases are absorbed into that count. When
-// the mode ends we return everything owed except what the queued records still hold. Each
-// class keeps its posted counts in an ipn_rx_credit_count of its own.
+// Posted credits normally go back as the posted queue retires the port's records, and a
+// receiver overflow goes back through the queue as well, behind the records before it.
+// While the port is the sender of live one-way mode, a pacer releases them instead from a
+// count of the credits the partner is owed, and the queue's releases are absorbed into that
+// count. When the mode ends we return everything owed except what the queue still holds.
+// Each class keeps its posted counts in an ipn_rx_credit_count of its own.
 
 `include "ipn_defs.vh"
 
@@ -19,7 +20,7 @@ module ipn_rx_credit (
     input wire                            read_release_valid,
     input wire                            rx_posted_valid,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
-    input wire                            rx_posted_has_entry,
+    input wire                            rx_posted_queued,
 
     // one-way pacer
     input  wire                       oneway_sender,
@@ -53,7 +54,7 @@ module ipn_rx_credit (
   // Posted arrivals, registered because the parser's decode and the queue's room decision
   // both come late in their cycle
   reg                arrival_valid_reg;
-  reg                arrival_entry_reg;
+  reg                arrival_queued_reg;
   reg [TlpDataW-1:0] arrival_credits_reg;
 
   always @(posedge clk) begin
@@ -65,11 +66,13 @@ module ipn_rx_credit (
   end
 
   always @(posedge clk) begin
-    arrival_entry_reg   <= rx_posted_has_entry;
+    arrival_queued_reg  <= rx_posted_queued;
     arrival_credits_reg <= rx_posted_data_credits;
   end
 
   // Posted inputs of this cycle
+  // Missed credits are those of a one-way sender's TLP without room, which the queue never
+  // holds.
   wire             missed;
   wire [ HdrW-1:0] received_headers;
   wire [DataW-1:0] received_data;
@@ -78,7 +81,7 @@ module ipn_rx_credit (
   wire [ HdrW-1:0] queue_headers;
   wire [DataW-1:0] queue_data;
 
-  assign missed = arrival_valid_reg & ~arrival_entry_reg;
+  assign missed = arrival_valid_reg & ~arrival_queued_reg;
   assign received_headers = {{(HdrW - 1) {1'b0}}, arrival_valid_reg};
   assign received_data = arrival_valid_reg ?
       {{(DataW - TlpDataW) {1'b0}}, arrival_credits_reg} : {DataW{1'b0}};

@@ -1,5 +1,5 @@
 // Posted credit count of one class (headers or data) in the receive credits.
-// It keeps the credits the partner is owed, the part of them not held by queued records, and
+// It keeps the credits the partner is owed, the part of them the queue does not hold, and
 // what is left to return after one-way mode ends, and it registers the release. The outcomes
 // in the mode and out of it are formed from registers and inputs, and oneway_sender only
 // picks one at the end, because it comes late from the live epoch.
@@ -27,7 +27,8 @@ module ipn_rx_credit_count #(
   localparam reg [WIDTH-1:0] ReleaseMax = {{(WIDTH - RELEASE_WIDTH) {1'b0}}, {RELEASE_WIDTH{1'b1}}};
 
   // Owed counts what the partner sent and has not had back. Unqueued is owed less the
-  // credits of this port's records still in the queue, which the exit returns at once.
+  // credits the queue still holds for this port (its records and receiver overflows), and
+  // the exit returns it at once.
   // The exit source is what the exit release starts from in this cycle. It takes the
   // unqueued count in every cycle of the mode, so the first cycle out needs no select on
   // the late oneway_sender before its adder.

@@ -24,6 +24,7 @@ module ipn_rx_parser (
     input  wire                      oneway_sender,
 
     output wire                            alloc_valid,
+    output wire                            alloc_sender,
     output wire [     `IPN_MAX_ROWS_W-1:0] alloc_rows,
     output wire [`IPN_TLP_DATA_CRED_W-1:0] alloc_data_credits,
     input  wire                            alloc_ok,
@@ -73,7 +74,7 @@ module ipn_rx_parser (
 
     output wire                            rx_posted_valid,
     output wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
-    output wire                            rx_posted_has_entry
+    output wire                            rx_posted_queued
 );
 
   localparam integer CarryWidth = `IPN_DATA_W - 3 * 32;
@@ -263,7 +264,12 @@ module ipn_rx_parser (
   assign alloc_data_credits = new_credits;
   assign rx_posted_valid = alloc_valid;
   assign rx_posted_data_credits = new_credits;
-  assign rx_posted_has_entry = new_entry;
+
+  // Any other TLP without room is a receiver overflow, whose credits the queue holds and
+  // releases behind the earlier records, as it would the record of a dropped TLP. Only the
+  // sender's come back from the pacer alone.
+  assign alloc_sender = oneway_sender;
+  assign rx_posted_queued = new_posted & ~new_sender_full;
 
   // Immediate payload
   wire [15:0] lane_valid;

@@ -420,6 +420,7 @@ module ipn_top #(
   wire [                    `IPN_WINDOWS-1:0] win_busy             [0:Ports-1];
   wire                                        reads_empty          [0:Ports-1];
   wire                                        alloc_valid          [0:Ports-1];
+  wire                                        alloc_sender         [0:Ports-1];
   wire [                 `IPN_MAX_ROWS_W-1:0] alloc_rows           [0:Ports-1];
   wire [            `IPN_TLP_DATA_CRED_W-1:0] alloc_data_credits   [0:Ports-1];
   wire                                        alloc_ok             [0:Ports-1];
@@ -631,6 +632,7 @@ module ipn_top #(
           .scratch_wr_be                (scratch_wr_be[side]),
           .scratch_rd_data              (scratch_rd_data),
           .outbound_alloc_valid         (alloc_valid[side]),
+          .outbound_alloc_sender        (alloc_sender[side]),
           .outbound_alloc_rows          (alloc_rows[side]),
           .outbound_alloc_data_credits  (alloc_data_credits[side]),
           .outbound_alloc_ok            (alloc_ok[side]),
@@ -722,6 +724,7 @@ module ipn_top #(
           .ingress_rst_n               (port_rst_n[side]),
           .egress_rst_n                (port_rst_n[Far]),
           .ingress_alloc_valid         (alloc_valid[side]),
+          .ingress_alloc_sender        (alloc_sender[side]),
           .ingress_alloc_rows          (alloc_rows[side]),
           .ingress_alloc_data_credits  (alloc_data_credits[side]),
           .ingress_alloc_ok            (alloc_ok[side]),

@@ -35,6 +35,17 @@ module ipn_posted_queue_checker (
     input wire                              head_discard,
     input wire                              release_valid,
     input wire [        `IPN_REL_HDR_W-1:0] release_ph,
+    input wire [       `IPN_REL_DATA_W-1:0] release_pd,
+    input wire [  `IPN_TLP_DATA_CRED_W-1:0] head_credits,
+    input wire                              flush,
+    input wire                              overflow_late,
+    input wire [  `IPN_TLP_DATA_CRED_W-1:0] overflow_credits,
+    input wire [       `IPN_HDR_CRED_W-1:0] overflow_headers_held,
+    input wire [      `IPN_DATA_CRED_W-1:0] overflow_data_held,
+    input wire                              front_valid,
+    input wire [        `IPN_PQ_ENTRY_W:0] front_ahead,
+    input wire                              back_valid,
+    input wire [        `IPN_PQ_ENTRY_W:0] back_ahead,
     input wire                              discard_valid,
     input wire [                       6:0] discard_count,
     input wire                              head_matches,
@@ -54,7 +65,10 @@ module ipn_posted_queue_checker (
       alloc_ok |-> (entries_used < `IPN_PQ_ENTRIES) && (rows_free >= alloc_rows));
   a_release_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_valid |-> (release_ph != 0) && (release_ph <= `IPN_PQ_ENTRIES + 1));
+      release_valid |-> (release_ph != 0) || (release_pd != 0));
+  a_lump_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(dropping) |-> release_ph <= `IPN_PQ_ENTRIES + 1);
 
   // Every record is written once into a live, unwritten entry
   a_record_written_once :
@@ -175,47 +189,170 @@ module ipn_posted_queue_checker (
       (discard_valid == (discard_expected != 0)) &&
       (!discard_valid || (discard_count == discard_expected)));
 
+  // Receiver overflows
+  // Each overflow is owed 1 PH and its data credits once every record allocated before it
+  // has left, by retirement or by a drop. Records are counted since reset, so an overflow is
+  // eligible once the records that left reach the records allocated before it. Overflows
+  // leave in arrival order, so comparing sums is enough. A reset of the ingress port clears
+  // them all.
+  longint        arrived_total;
+  longint        left_total;
+  longint        owed_headers_total;
+  longint        owed_data_total;
+  longint        eligible_headers_total;
+  longint        eligible_data_total;
+  longint        released_headers_total;
+  longint        released_data_total;
+  longint        owed_mark      [$];
+  longint        owed_data      [$];
+  logic          decided_valid;
+  logic          decided_lump;
+  logic          decided_retire;
+  longint        decided_retire_credits;
+  logic          decided_settled;
+  longint        group_headers;
+  longint        group_data;
+  logic          settled;
+
+  always_comb begin
+    group_headers = 0;
+    group_data    = 0;
+    if (decided_valid && !decided_lump && release_valid) begin
+      group_headers = longint'(release_ph) - (decided_retire ? 1 : 0);
+      group_data    = longint'(release_pd) - (decided_retire ? decided_retire_credits : 0);
+    end
+  end
+
+  assign settled = (eligible_headers_total == owed_headers_total) &&
+      (released_headers_total + group_headers < owed_headers_total);
+
+  always @(posedge clk) begin
+    longint eligible_headers;
+    longint eligible_data;
+    if (!rst_n || flush) begin
+      arrived_total          <= 0;
+      left_total             <= 0;
+      owed_headers_total     <= 0;
+      owed_data_total        <= 0;
+      eligible_headers_total <= 0;
+      eligible_data_total    <= 0;
+      released_headers_total <= 0;
+      released_data_total    <= 0;
+      owed_mark.delete();
+      owed_data.delete();
+    end else begin
+      arrived_total <= arrived_total + ((alloc_valid && alloc_ok) ? 1 : 0);
+      left_total <= left_total + (dropping ? longint'(entries_used) +
+          ((alloc_valid && alloc_ok) ? 1 : 0) : (retire_fire ? 1 : 0));
+      released_headers_total <= released_headers_total + group_headers;
+      released_data_total <= released_data_total + group_data;
+
+      // Overflows that became eligible with the records that left before this cycle
+      eligible_headers = eligible_headers_total;
+      eligible_data = eligible_data_total;
+      while (owed_mark.size() != 0 && owed_mark[0] <= left_total) begin
+        eligible_headers += 1;
+        eligible_data += owed_data[0];
+        void'(owed_mark.pop_front());
+        void'(owed_data.pop_front());
+      end
+      eligible_headers_total <= eligible_headers;
+      eligible_data_total <= eligible_data;
+
+      if (overflow_late) begin
+        owed_mark.push_back(arrived_total);
+        owed_data.push_back(longint'(overflow_credits));
+        owed_headers_total <= owed_headers_total + 1;
+        owed_data_total <= owed_data_total + longint'(overflow_credits);
+      end
+    end
+    decided_valid          <= rst_n && !flush;
+    decided_lump           <= dropping;
+    decided_retire         <= retire_fire;
+    decided_retire_credits <= longint'(head_credits);
+    decided_settled        <= rst_n && !flush && !dropping && settled;
+  end
+
+  // A release never takes back more of a retiring record than it holds
+  a_overflow_release_sign :
+  assert property (@(posedge clk) disable iff (!rst_n) group_headers >= 0 && group_data >= 0);
+
+  // Overflow credits leave only behind every record allocated before them
+  a_overflow_behind_records :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      released_headers_total + group_headers <= eligible_headers_total &&
+      released_data_total + group_data <= eligible_data_total);
+
+  // The groups hold exactly what is owed and not yet released
+  a_overflow_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      longint'(overflow_headers_held) ==
+      owed_headers_total - released_headers_total - group_headers &&
+      longint'(overflow_data_held) == owed_data_total - released_data_total - group_data);
+
+  // Once every overflow is eligible, some of them leave in each cycle until none is left
+  a_overflow_progress :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      decided_settled |-> group_headers > 0 || group_data > 0);
+
+  // The front group is the older, and no group waits for more records than the queue holds
+  a_overflow_groups :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!back_valid || front_valid) && (!front_valid || front_ahead <= entries_used) &&
+      (!back_valid || (back_ahead <= entries_used && front_ahead <= back_ahead)));
+
 endmodule
 
 bind ipn_posted_queue ipn_posted_queue_checker u_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .dropping     (dropping),
-    .arrival_count(arrival_count_reg),
-    .retire_count (retire_count_reg),
-    .entries_used (entries_used_reg),
-    .rows_free    (rows_free_reg),
-    .alloc_valid  (alloc_valid),
-    .alloc_ok     (alloc_ok),
-    .alloc_rows   (alloc_rows),
-    .rec_wr_valid (rec_wr_valid),
-    .rec_fire     (rec_fire),
-    .rec_wr_seq   (rec_wr_seq),
-    .rec_wr_kind  (rec_wr_kind),
-    .entry_written(entry_written_reg),
-    .fetch_fire   (fetch_fire),
-    .fetch_entry  (fetch_entry),
-    .fifo_count   (fifo_count_reg),
-    .fetch_pending(fetch_pending_reg),
-    .pay_wr_valid (pay_wr_valid),
-    .pay_wr_row   (pay_wr_row),
-    .pay_rd_en    (pay_rd_en),
-    .pay_rd_row   (pay_rd_row),
-    .head_valid   (head_valid),
-    .head_present (head_present),
-    .head_seq     (head_seq_reg),
-    .head_kind    (head_kind_reg),
-    .retire_fire  (retire_fire),
-    .head_retire  (head_retire),
-    .head_discard (head_discard),
-    .release_valid(release_valid),
-    .release_ph   (release_ph),
-    .discard_valid(discard_valid),
-    .discard_count(discard_count),
-    .head_matches (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .dropping             (dropping),
+    .arrival_count        (arrival_count_reg),
+    .retire_count         (retire_count_reg),
+    .entries_used         (entries_used_reg),
+    .rows_free            (rows_free_reg),
+    .alloc_valid          (alloc_valid),
+    .alloc_ok             (alloc_ok),
+    .alloc_rows           (alloc_rows),
+    .rec_wr_valid         (rec_wr_valid),
+    .rec_fire             (rec_fire),
+    .rec_wr_seq           (rec_wr_seq),
+    .rec_wr_kind          (rec_wr_kind),
+    .entry_written        (entry_written_reg),
+    .fetch_fire           (fetch_fire),
+    .fetch_entry          (fetch_entry),
+    .fifo_count           (fifo_count_reg),
+    .fetch_pending        (fetch_pending_reg),
+    .pay_wr_valid         (pay_wr_valid),
+    .pay_wr_row           (pay_wr_row),
+    .pay_rd_en            (pay_rd_en),
+    .pay_rd_row           (pay_rd_row),
+    .head_valid           (head_valid),
+    .head_present         (head_present),
+    .head_seq             (head_seq_reg),
+    .head_kind            (head_kind_reg),
+    .retire_fire          (retire_fire),
+    .head_retire          (head_retire),
+    .head_discard         (head_discard),
+    .release_valid        (release_valid),
+    .release_ph           (release_ph),
+    .release_pd           (release_pd),
+    .head_credits         (head_credits_reg),
+    .flush                (flush),
+    .overflow_late        (overflow_late_reg),
+    .overflow_credits     (alloc_late_credits_reg),
+    .overflow_headers_held(u_overflow_groups.front_headers_reg + u_overflow_groups.back_headers_reg),
+    .overflow_data_held   (u_overflow_groups.front_data_reg + u_overflow_groups.back_data_reg),
+    .front_valid          (u_overflow_groups.front_valid_reg),
+    .front_ahead          (u_overflow_groups.front_ahead_reg),
+    .back_valid           (u_overflow_groups.back_valid_reg),
+    .back_ahead           (u_overflow_groups.back_ahead_reg),
+    .discard_valid        (discard_valid),
+    .discard_count        (discard_count),
+    .head_matches         (
         {head_seq_reg, head_row_reg, head_rec_reg, head_kind_reg, head_rows_reg, head_credits_reg}
         == {fifo_seq_reg[fifo_rd_ptr_reg], fifo_row_reg[fifo_rd_ptr_reg],
             fifo_rec_reg[fifo_rd_ptr_reg], fifo_kind_reg[fifo_rd_ptr_reg],
             fifo_rows_reg[fifo_rd_ptr_reg], fifo_credits_reg[fifo_rd_ptr_reg]}),
-    .send_empty   (send_empty)
+    .send_empty           (send_empty)
 );

@@ -13,7 +13,7 @@ module ipn_rx_credit_checker (
     input wire                             read_release_valid,
     input wire                             rx_posted_valid,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
-    input wire                             rx_posted_has_entry,
+    input wire                             rx_posted_queued,
     input wire                             oneway_sender,
     input wire                             pacer_stop,
     input wire [       `IPN_REL_HDR_W-1:0] pacer_header_credits,
@@ -58,8 +58,8 @@ module ipn_rx_credit_checker (
   always_comb begin
     received_headers = rx_posted_valid ? 1 : 0;
     received_data = rx_posted_valid ? longint'(rx_posted_data_credits) : 0;
-    entry_headers = (rx_posted_valid && rx_posted_has_entry) ? 1 : 0;
-    entry_data = (rx_posted_valid && rx_posted_has_entry) ? longint'(rx_posted_data_credits) : 0;
+    entry_headers = (rx_posted_valid && rx_posted_queued) ? 1 : 0;
+    entry_data = (rx_posted_valid && rx_posted_queued) ? longint'(rx_posted_data_credits) : 0;
     queue_headers = posted_release_valid ? longint'(posted_release_ph) : 0;
     queue_data = posted_release_valid ? longint'(posted_release_pd) : 0;
   end
@@ -325,7 +325,7 @@ bind ipn_rx_credit ipn_rx_credit_checker u_checker (
     .read_release_valid     (read_release_valid),
     .rx_posted_valid        (arrival_valid_reg),
     .rx_posted_data_credits (arrival_credits_reg),
-    .rx_posted_has_entry    (arrival_entry_reg),
+    .rx_posted_queued       (arrival_queued_reg),
     .oneway_sender          (oneway_sender),
     .pacer_stop             (pacer_stop),
     .pacer_header_credits   (pacer_header_credits),

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/ipn_ram_1r1w.v
+rtl/ipn_overflow_groups.v
 rtl/ipn_posted_queue.v
 rtl/ipn_tx_header.v
 rtl/ipn_tx_return_queue.v

@@ -259,12 +259,16 @@ module tb;
   wire                             tx_poison;
   wire                             bme_discard;
 
+  // Refused allocations are taken as those of a one-way sender, so they leave no credits
+  // in the queue. The overflow groups are checked by the queue's checker in the top-level
+  // tests.
   ipn_posted_queue u_queue (
       .clk                 (clk),
       .rst_n               (rst_n),
       .ingress_rst_n       (ingress_rst_n),
       .egress_rst_n        (egress_rst_n),
       .alloc_valid         (alloc_valid),
+      .alloc_sender        (1'b1),
       .alloc_rows          (alloc_rows),
       .alloc_data_credits  (alloc_data_credits),
       .alloc_ok            (alloc_ok),

@@ -29,7 +29,7 @@ module tb;
   logic                            read_release_valid = 1'b0;
   logic                            rx_posted_valid = 1'b0;
   logic [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits = '0;
-  logic                            rx_posted_has_entry = 1'b0;
+  logic                            rx_posted_queued = 1'b0;
   logic                            oneway_sender = 1'b0;
   logic                            pacer_stop = 1'b0;
   logic [      `IPN_REL_HDR_W-1:0] pacer_header_credits = 8'd4;
@@ -58,7 +58,7 @@ module tb;
       .read_release_valid     (read_release_valid),
       .rx_posted_valid        (rx_posted_valid),
       .rx_posted_data_credits (rx_posted_data_credits),
-      .rx_posted_has_entry    (rx_posted_has_entry),
+      .rx_posted_queued       (rx_posted_queued),
       .oneway_sender          (oneway_sender),
       .pacer_stop             (pacer_stop),
       .pacer_header_credits   (pacer_header_credits),
@@ -132,7 +132,7 @@ module tb;
   int     resets_sender;
   int     resets_exit;
   bit     arrival_valid;
-  bit     arrival_entry;
+  bit     arrival_queued;
   int     arrival_credits;
 
   function automatic void model_reset();
@@ -220,7 +220,7 @@ module tb;
         end else begin
           for (int c = 0; c < 2; c++) lump[c] = exit_left[c];
         end
-        if (rx_posted_valid && !rx_posted_has_entry && lump[Headers] + queue_release[Headers] < 0)
+        if (rx_posted_valid && !rx_posted_queued && lump[Headers] + queue_release[Headers] < 0)
           misses_exit_short++;
         for (int c = 0; c < 2; c++) begin
           due[c] = clamped(queue_release[c] + lump[c], FieldMax[c]);
@@ -230,17 +230,17 @@ module tb;
       due_nph = (np_release_valid ? 1 : 0) + (read_release_valid ? 1 : 0);
       due_npd = np_release_valid ? longint'(np_release_data_credits) : 0;
 
-      if (arrival_valid && !arrival_entry) begin
+      if (arrival_valid && !arrival_queued) begin
         if (oneway_sender) misses_sender++;
         else misses_two_way++;
       end
       for (int c = 0; c < 2; c++) begin
         owed[c] += received[c];
         queued[c] -= queue_release[c];
-        if (arrival_valid && arrival_entry) queued[c] += received[c];
+        if (arrival_valid && arrival_queued) queued[c] += received[c];
       end
       arrival_valid = rx_posted_valid;
-      arrival_entry = rx_posted_has_entry;
+      arrival_queued = rx_posted_queued;
       arrival_credits = rx_posted_data_credits;
       was_sender  = oneway_sender;
       was_running = oneway_sender && !pacer_stop;
@@ -309,7 +309,7 @@ module tb;
     // a posted TLP within the partner's credits, and its entry if the queue has room
     rx_posted_valid <= 1'b0;
     rx_posted_data_credits <= 9'($urandom);
-    rx_posted_has_entry <= 1'($urandom);
+    rx_posted_queued <= 1'($urandom);
     if (rst_n && chance(send_percent)) begin
       int credits;
       credits = pick_credits();
@@ -322,7 +322,7 @@ module tb;
         partner_used[Data] += credits;
         rx_posted_valid <= 1'b1;
         rx_posted_data_credits <= 9'(credits);
-        rx_posted_has_entry <= room;
+        rx_posted_queued <= room;
         if (room) begin
           queue_credits.push_back(credits);
           queue_data += credits;

@@ -127,6 +127,7 @@ module tb;
   reg  [     `IPN_MPS_W-1:0] cfg_mps = `IPN_MPS_256;
 
   wire                            alloc_valid;
+  wire                            alloc_sender;
   wire [    `IPN_MAX_ROWS_W-1:0] alloc_rows;
   wire [`IPN_TLP_DATA_CRED_W-1:0] alloc_data_credits;
   wire                            alloc_ok;
@@ -170,7 +171,7 @@ module tb;
   wire [          `IPN_BV_W-1:0] cpl_beat_byte_valid;
   wire                            rx_posted_valid;
   wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits;
-  wire                            rx_posted_has_entry;
+  wire                            rx_posted_queued;
 
   ipn_rx_parser dut (
       .clk                   (clk),
@@ -186,6 +187,7 @@ module tb;
       .cfg_mps               (cfg_mps),
       .oneway_sender         (oneway_sender),
       .alloc_valid           (alloc_valid),
+      .alloc_sender          (alloc_sender),
       .alloc_rows            (alloc_rows),
       .alloc_data_credits    (alloc_data_credits),
       .alloc_ok              (alloc_ok),
@@ -229,7 +231,7 @@ module tb;
       .cpl_beat_byte_valid   (cpl_beat_byte_valid),
       .rx_posted_valid       (rx_posted_valid),
       .rx_posted_data_credits(rx_posted_data_credits),
-      .rx_posted_has_entry   (rx_posted_has_entry)
+      .rx_posted_queued      (rx_posted_queued)
   );
 
   // Credit unit, fed with the releases of the records the testbench retires
@@ -260,7 +262,7 @@ module tb;
       .read_release_valid     (1'b0),
       .rx_posted_valid        (rx_posted_valid),
       .rx_posted_data_credits (rx_posted_data_credits),
-      .rx_posted_has_entry    (rx_posted_has_entry),
+      .rx_posted_queued       (rx_posted_queued),
       .oneway_sender          (1'b0),
       .pacer_stop             (1'b0),
       .pacer_header_credits   (8'd0),
@@ -354,7 +356,9 @@ module tb;
       credits_due = credits_delayed;
       posted_release_valid <= 1'b0;
       np_release_valid <= 1'b0;
-      if (req_valid && req_posted && req_has_entry) begin
+      // Records with an entry and receiver overflows come back from the queue, a one-way
+      // sender's TLP without room from the pacer alone
+      if (req_valid && req_posted && (req_has_entry || !req_sender_full)) begin
         posted_release_valid <= 1'b1;
         posted_release_ph <= 8'd1;
         posted_release_pd <= {3'd0, req_data_credits};
@@ -392,6 +396,9 @@ module tb;
           error("allocation request differs from the model");
         if (!rx_posted_valid) error("alloc_valid without rx_posted_valid");
         sender_full_expected.push_back(!alloc_ok && oneway_sender);
+        if (alloc_sender != oneway_sender) error("alloc_sender differs from the one-way role");
+        if (rx_posted_queued != (alloc_ok || !oneway_sender))
+          error("rx_posted_queued set for a one-way sender's TLP without room, or clear otherwise");
         if (alloc_ok) begin
           for (int k = 0; k < alloc_rows; k++) begin
             if (row_owned[(row_pointer_reg+k)%256]) error("row allocated twice");
