@@ -143,6 +143,23 @@ Only a TLP that obtained an entry gets an arrival number. A TLP that found no ro
 (a receiver overflow in two-way mode, an overflow drop in one-way mode) has no record
 that could ever retire, so if it took a number every later stamp would wait for ever.
 
+A receiver overflow still gets its credits back through the queue. The parser passes the
+port's one-way role with the allocation, and every TLP without room that does not come
+from the one-way sender joins an overflow group, which the queue keeps in a module of its
+own (``ipn_overflow_groups``). A group starts with the number of records queued ahead of
+it, counts it down as they retire and is released through the same release register as
+the records once nothing is left ahead. Its credits therefore leave after every earlier
+record of the direction, as a dropped TLP's record would. An overflow that finds no group
+waiting forms the front group, and later ones gather in the back group, which moves up
+when the front one has gone, so a partner that keeps overrunning cannot hold back credits
+that are already due. A group shares the release fields with a record retiring in the same cycle and leaves
+room for it, so a very large group goes out over several cycles. For example, if the
+partner overruns by three writes while 64 records are queued, the first write forms the
+front group and the other two the back group, both waiting for those 64 records. The
+front group is released in the cycle after the last of them has retired and the back
+group one cycle later. The one-way sender's TLPs without room never join a group, because
+the pacer alone returns the sender's credits.
+
 Egress
 ------
 
@@ -442,8 +459,10 @@ port frees. Concretely:
   sender has drained, so nothing from Y is left queued toward X after the flip.
 
 The pacer sits in the sender's ``ipn_rx_credit``. It keeps the credits the sender is owed
-(everything received less everything released) and, for the exit, how many of them belong
-to records still in the queue. While the mode is live the queue's own releases of the
+(everything received less everything released) and, for the exit, how many of them the
+queue still holds in records or overflow groups. The parser marks every posted arrival
+whose credits the queue will release (``rx_posted_queued``), which is all of them except
+the sender's own TLPs without room. While the mode is live the queue's own releases of the
 sender's records only lower the queued count, and the output carries the pacer's grants
 alone. The counts of each class (headers and data) sit in an ``ipn_rx_credit_count`` of
 their own, and the parent keeps the pacer's interval and the non-posted releases.
@@ -469,8 +488,9 @@ flip, and compares every output of the sending port.
 Leaving one-way mode stops the pacer when the commit is requested and flips only when the
 sender's queue can absorb every credit the pacer has granted (``exit_ready``: the owed
 credits cover the queued ones). At the flip the bridge
-returns all credits it has received but not released, except those of records still
-queued, so the sender gets its full credit back.
+returns all credits it has received but not released, except those the queue still holds
+(records and overflow groups from before the mode), so the sender gets its full credit
+back.
 
 Errors, containment and audit
 -----------------------------
@@ -521,7 +541,9 @@ posted queue of each direction therefore drops every record at once while either
 ports is in reset, by moving the retire count up to the arrival count. Records still in
 the parser or translator are below that count, so a late record write for them lands in a
 free entry that nobody reads. When the records came from the port that was not reset,
-their credits go back to it in one lump. The queue's credit sum takes allocations and
+their credits go back to it in one lump. A drop leaves the overflow groups with nothing
+ahead, so they are released after the lump, and a reset of the ingress port clears them
+because its controller restarts its credits. The queue's credit sum takes allocations and
 retirements a cycle late, from registers, and the lump adds the allocation of its own
 cycle as a final select between two sums, so the late grants stay off the adders. A write
 that the egress builder is sending when its ingress port resets can no longer trust its
