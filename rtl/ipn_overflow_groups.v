@@ -35,7 +35,8 @@ module ipn_overflow_groups (
   localparam reg [DataW-1:0] RecordDataMax = 1 << (`IPN_TLP_DATA_CRED_W - 1);
 
   // Largest share of a cycle, leaving room for one retiring record
-  localparam reg [HdrW-1:0] TakeHeadersMax = {{RelHdrPad{1'b0}}, {`IPN_REL_HDR_W{1'b1}}} - OneHeader;
+  localparam reg [HdrW-1:0] TakeHeadersMax = {{RelHdrPad{1'b0}}, {`IPN_REL_HDR_W{1'b1}}} -
+      OneHeader;
   localparam reg [DataW-1:0] TakeDataMax = {{RelDataPad{1'b0}}, {`IPN_REL_DATA_W{1'b1}}} -
       RecordDataMax;
 

@@ -38,8 +38,8 @@ module ipn_posted_queue_checker (
     input wire [       `IPN_REL_DATA_W-1:0] release_pd,
     input wire [  `IPN_TLP_DATA_CRED_W-1:0] head_credits,
     input wire                              flush,
-    input wire                              overflow_late,
-    input wire [  `IPN_TLP_DATA_CRED_W-1:0] overflow_credits,
+    input wire                              alloc_sender,
+    input wire [  `IPN_TLP_DATA_CRED_W-1:0] alloc_data_credits,
     input wire [       `IPN_HDR_CRED_W-1:0] overflow_headers_held,
     input wire [      `IPN_DATA_CRED_W-1:0] overflow_data_held,
     input wire                              front_valid,
@@ -190,11 +190,12 @@ module ipn_posted_queue_checker (
       (!discard_valid || (discard_count == discard_expected)));
 
   // Receiver overflows
-  // Each overflow is owed 1 PH and its data credits once every record allocated before it
-  // has left, by retirement or by a drop. Records are counted since reset, so an overflow is
-  // eligible once the records that left reach the records allocated before it. Overflows
-  // leave in arrival order, so comparing sums is enough. A reset of the ingress port clears
-  // them all.
+  // Every posted TLP without room that does not come from the one-way sender is owed 1 PH
+  // and its data credits once every record allocated before it has left, by retirement or
+  // by a drop. Records are counted since reset, so an overflow is eligible once the records
+  // that left reach the records allocated before it. Eligible overflows and released ones
+  // are both a prefix in arrival order, so comparing sums is enough. A reset of the ingress
+  // port clears them all.
   longint        arrived_total;
   longint        left_total;
   longint        owed_headers_total;
@@ -213,6 +214,8 @@ module ipn_posted_queue_checker (
   longint        group_headers;
   longint        group_data;
   logic          settled;
+  logic          overflow_late;
+  longint        overflow_credits;
 
   always_comb begin
     group_headers = 0;
@@ -261,11 +264,13 @@ module ipn_posted_queue_checker (
 
       if (overflow_late) begin
         owed_mark.push_back(arrived_total);
-        owed_data.push_back(longint'(overflow_credits));
+        owed_data.push_back(overflow_credits);
         owed_headers_total <= owed_headers_total + 1;
-        owed_data_total <= owed_data_total + longint'(overflow_credits);
+        owed_data_total <= owed_data_total + overflow_credits;
       end
     end
+    overflow_late          <= rst_n && alloc_valid && !alloc_ok && !alloc_sender;
+    overflow_credits       <= longint'(alloc_data_credits);
     decided_valid          <= rst_n && !flush;
     decided_lump           <= dropping;
     decided_retire         <= retire_fire;
@@ -339,8 +344,8 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
     .release_pd           (release_pd),
     .head_credits         (head_credits_reg),
     .flush                (flush),
-    .overflow_late        (overflow_late_reg),
-    .overflow_credits     (alloc_late_credits_reg),
+    .alloc_sender         (alloc_sender),
+    .alloc_data_credits   (alloc_data_credits),
     .overflow_headers_held(u_overflow_groups.front_headers_reg + u_overflow_groups.back_headers_reg),
     .overflow_data_held   (u_overflow_groups.front_data_reg + u_overflow_groups.back_data_reg),
     .front_valid          (u_overflow_groups.front_valid_reg),
