@@ -19,8 +19,8 @@ module ipn_overflow_groups (
     input wire                            retire,
 
     output wire                       due,
-    output wire [ `IPN_REL_HDR_W-1:0] due_headers,
-    output wire [`IPN_REL_DATA_W-1:0] due_data
+    output wire [ `IPN_REL_HDR_W-1:0] share_headers,
+    output wire [`IPN_REL_DATA_W-1:0] share_data
 );
 
   localparam integer QueuedW = `IPN_PQ_ENTRY_W;
@@ -30,6 +30,7 @@ module ipn_overflow_groups (
   localparam integer RelHdrPad = HdrW - `IPN_REL_HDR_W;
   localparam integer RelDataPad = DataW - `IPN_REL_DATA_W;
   localparam reg [HdrW-1:0] OneHeader = 1;
+  localparam reg [QueuedW:0] OneRecord = 1;
 
   // Largest data credits of one record (Length 0, 1024 DWs)
   localparam reg [DataW-1:0] RecordDataMax = 1 << (`IPN_TLP_DATA_CRED_W - 1);
@@ -61,6 +62,9 @@ module ipn_overflow_groups (
   wire             front_done;
   wire [ HdrW-1:0] take_headers;
   wire [DataW-1:0] take_data;
+  wire [QueuedW:0] front_ahead_less;
+  wire [QueuedW:0] back_ahead_less;
+  wire [QueuedW:0] queued_less;
   wire [QueuedW:0] front_ahead_left;
   wire [QueuedW:0] back_ahead_left;
   wire [QueuedW:0] overflow_ahead;
@@ -74,10 +78,14 @@ module ipn_overflow_groups (
   assign take_data = (front_data_reg > TakeDataMax) ? TakeDataMax : front_data_reg;
   assign front_done = front_due && (front_headers_reg <= TakeHeadersMax) &&
       (front_data_reg <= TakeDataMax);
-  assign front_ahead_left = front_ahead_reg - {{QueuedW{1'b0}}, retire && (front_ahead_reg != 0)};
-  assign back_ahead_left = back_ahead_reg - {{QueuedW{1'b0}}, retire && (back_ahead_reg != 0)};
-  assign overflow_ahead = dropping ? {(QueuedW + 1) {1'b0}} :
-      queued_records - {{QueuedW{1'b0}}, retire};
+
+  // Retirement comes late, so it only picks between counts formed from registers
+  assign front_ahead_less = front_ahead_reg - OneRecord;
+  assign back_ahead_less = back_ahead_reg - OneRecord;
+  assign queued_less = queued_records - OneRecord;
+  assign front_ahead_left = (retire && (front_ahead_reg != 0)) ? front_ahead_less : front_ahead_reg;
+  assign back_ahead_left = (retire && (back_ahead_reg != 0)) ? back_ahead_less : back_ahead_reg;
+  assign overflow_ahead = dropping ? {(QueuedW + 1) {1'b0}} : retire ? queued_less : queued_records;
 
   // Counts saturate, as only a partner far beyond its credits could fill them
   assign back_headers_base = front_done ? {HdrW{1'b0}} : back_headers_reg;
@@ -151,7 +159,7 @@ module ipn_overflow_groups (
   end
 
   assign due = front_due;
-  assign due_headers = front_due ? take_headers[`IPN_REL_HDR_W-1:0] : {`IPN_REL_HDR_W{1'b0}};
-  assign due_data = front_due ? take_data[`IPN_REL_DATA_W-1:0] : {`IPN_REL_DATA_W{1'b0}};
+  assign share_headers = take_headers[`IPN_REL_HDR_W-1:0];
+  assign share_data = take_data[`IPN_REL_DATA_W-1:0];
 
 endmodule

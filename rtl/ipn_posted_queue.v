@@ -457,8 +457,8 @@ module ipn_posted_queue (
   end
 
   wire                       overflow_due;
-  wire [ `IPN_REL_HDR_W-1:0] due_headers;
-  wire [`IPN_REL_DATA_W-1:0] due_data;
+  wire [ `IPN_REL_HDR_W-1:0] share_headers;
+  wire [`IPN_REL_DATA_W-1:0] share_data;
 
   ipn_overflow_groups u_overflow_groups (
       .clk             (clk),
@@ -470,15 +470,20 @@ module ipn_posted_queue (
       .queued_records  (entries_used_reg),
       .retire          (retire_fire),
       .due             (overflow_due),
-      .due_headers     (due_headers),
-      .due_data        (due_data)
+      .share_headers   (share_headers),
+      .share_data      (share_data)
   );
 
-  // The overflow share, with and without the record retiring beside it
-  wire [ `IPN_REL_HDR_W-1:0] due_headers_with_record;
-  wire [`IPN_REL_DATA_W-1:0] due_data_with_record;
+  // The overflow share, with and without the record retiring beside it. The sums come from
+  // registers, and TX ready and the reset inputs only pick one of them.
+  wire [ `IPN_REL_HDR_W-1:0] share_headers_with_record;
+  wire [`IPN_REL_DATA_W-1:0] share_data_with_record;
+  wire [ `IPN_REL_HDR_W-1:0] retire_headers_next;
+  wire [`IPN_REL_DATA_W-1:0] retire_data_next;
+  wire [ `IPN_REL_HDR_W-1:0] quiet_headers_next;
+  wire [`IPN_REL_DATA_W-1:0] quiet_data_next;
 
-  assign due_headers_with_record = due_headers + OneReleaseHeader;
+  assign share_headers_with_record = share_headers + OneReleaseHeader;
 
   // Credit releases, discard reports and doorbells
   reg                        release_valid_reg;
@@ -549,7 +554,11 @@ module ipn_posted_queue (
   assign dropped_any = dropped_count != 0;
   assign retire_release = {{(`IPN_REL_DATA_W - `IPN_TLP_DATA_CRED_W) {1'b0}}, retire_credits};
   assign dropped_headers = {{(`IPN_REL_HDR_W - EntryWidth - 1) {1'b0}}, dropped_count};
-  assign due_data_with_record = due_data + retire_release;
+  assign share_data_with_record = share_data + retire_release;
+  assign retire_headers_next = overflow_due ? share_headers_with_record : OneReleaseHeader;
+  assign retire_data_next = overflow_due ? share_data_with_record : retire_release;
+  assign quiet_headers_next = overflow_due ? share_headers : {`IPN_REL_HDR_W{1'b0}};
+  assign quiet_data_next = overflow_due ? share_data : {`IPN_REL_DATA_W{1'b0}};
 
   // The sum cannot pass 1024 while the partner keeps to its credits. Saturate anyway so a
   // misbehaving partner cannot wrap the lump release into a small number.
@@ -578,8 +587,8 @@ module ipn_posted_queue (
       doorbell_valid_reg       <= 1'b0;
     end else begin
       release_valid_reg        <= retire_fire || overflow_due;
-      release_ph_reg           <= retire_fire ? due_headers_with_record : due_headers;
-      release_pd_reg           <= retire_fire ? due_data_with_record : due_data;
+      release_ph_reg           <= retire_fire ? retire_headers_next : quiet_headers_next;
+      release_pd_reg           <= retire_fire ? retire_data_next : quiet_data_next;
       discard_valid_reg        <= late_record;
       discard_count_reg        <= discarded_count;
       discard_cause_egress_reg <= flush_cause_egress_reg;
