@@ -22,12 +22,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-PNR_UTILIZATION ?= 45
+PNR_UTILIZATION ?= 40
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
-export MACRO_PLACE_HALO = 2 2
+# The register files have about 200 pins on M4 along their long sides. With a 2 um
+# halo the router found them hemmed in by the next macro and the supply straps, so
+# each macro keeps 6 um clear around it.
+export MACRO_PLACE_HALO = 6 6
 
 # The resets are timed from clock tree synthesis on, once placement has buffered them
 export PRE_CTS_TCL = $(PNR_ROOT)/pnr/reset_timing.tcl
