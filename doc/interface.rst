@@ -426,9 +426,10 @@ credits through ``*_rx_release_*`` and the controller adds them to its advertise
   1024 DWs) when its record leaves the posted queue: after its last piece has been sent,
   when it is dropped or consumed by a register write, or when the queue is flushed by a
   reset of the other port.
-* A posted TLP dropped as a receiver overflow in two-way mode has no queue entry. It
-  releases 1 PH and ``ceil(Length/4)`` PD as if it had the record of a dropped TLP, so they
-  leave after every earlier record of its direction.
+* A posted TLP dropped as a receiver overflow has no queue entry. This holds in two-way
+  mode and on the receiving port of one-way mode, but not on the sender, whose credits
+  follow the pacer. It releases 1 PH and ``ceil(Length/4)`` PD as if it had the record of a
+  dropped TLP, so they leave after every earlier record of its direction.
 * A non-posted request releases 1 NPH, and ``ceil(Length/4)`` NPD for a request with
   data, when its completion has been accepted by the TX stream (local completions) or its
   last piece has been issued (forwarded reads).
@@ -801,7 +802,9 @@ cycle still shows on the release outputs in the next one. The flip waits until, 
 the credits X is owed are at least the credits of X's records still in the queue, so the
 queue's free space covers every credit X holds. In the cycle after the flip cycle the
 port releases every owed credit except those of X's records still queued, which are
-released as the records leave. A commit that stays in the mode changes nothing of the pacer.
+released as the records leave. A receiver overflow of X from before the mode counts here
+as a queued record while an earlier record is still queued, so its credits also leave
+behind that record, as the flow control rules say. A commit that stays in the mode changes nothing of the pacer.
 
 The isolation property: from the flip into one-way mode until a commit leaving it is
 requested, every output of X's port (TX stream, receive releases and initial credits,
@@ -824,7 +827,7 @@ Code   Error                       Raised for
 14     Completion Timeout          a piece issued on this port that timed out
 15     Completer Abort             CA completions the bridge sends
 16     Unexpected Completion       completions that match no live piece or break its rules
-17     Receiver Overflow           posted TLPs without room in two-way mode
+17     Receiver Overflow           posted TLPs without room, except on a one-way sender
 18     Malformed TLP               malformed TLPs
 20     Unsupported Request         UR completions the bridge sends and posted requests of
                                    rules 1, 3 and 4
