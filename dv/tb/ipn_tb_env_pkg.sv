@@ -2622,8 +2622,9 @@ package ipn_tb_env_pkg;
       bit [63:0] addr = lut_address(port, index, offset);
       int room = page_room(addr);
       int length = room < max_dws ? room : max_dws;
+      ipn_tlp tlp;
       if (!full) length = pick_length(length);
-      ipn_tlp tlp = lut_plain_read(port, index, offset, length);
+      tlp = lut_plain_read(port, index, offset, length);
       tlp.rid = 16'(reader_rid(port));
       tlp.tag = 8'(reader_tag[port]);
       reader_tag[port]++;
@@ -3820,7 +3821,7 @@ package ipn_tb_env_pkg;
               tb_fail($sformatf("containment entry from port %s: %0d records, expected two",
                                 port_name(p), records.size()));
             end else begin
-              int entry = records[0].word[3:0] == expected[1].word[3:0] &&
+              int entry = records[0].word[0:3] == expected[1].word[0:3] &&
                           records[0].word[4] == expected[1].word[4] ? 0 : 1;
               audit_compare("containment entry", records[entry], expected[1]);
               audit_compare("malformed TLP that entered containment", records[1 - entry],

@@ -739,12 +739,12 @@ module tb;
         if (ev_valid[p] && ev_reason[p] != 0)
           no_read_model[p].push_back('{ev_header[p], ev_reason[p], ev_err_type[p], p[0],
                                       ev_epoch[p], ev_posted[p]});
-        if (cpl_valid[p])
-          no_read_model[p].push_back(cpl_malformed[p] ?
-              record_t'('{cpl_header[p], `IPN_REASON_MALFORMED, `IPN_ERR_MALFORMED, p[0], 1'b0,
-                          1'b0}) :
-              record_t'('{cpl_header[p], `IPN_REASON_UNEXPECTED_CPL, `IPN_ERR_UNEXPECTED_CPL,
-                          p[0], 1'b0, 1'b0}));
+        if (cpl_valid[p] && cpl_malformed[p])
+          no_read_model[p].push_back('{cpl_header[p], `IPN_REASON_MALFORMED, `IPN_ERR_MALFORMED,
+                                      p[0], 1'b0, 1'b0});
+        else if (cpl_valid[p])
+          no_read_model[p].push_back('{cpl_header[p], `IPN_REASON_UNEXPECTED_CPL,
+                                      `IPN_ERR_UNEXPECTED_CPL, p[0], 1'b0, 1'b0});
       end
     end
   end
