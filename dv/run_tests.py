@@ -1,15 +1,30 @@
 #!/usr/bin/env python3
-"""Runs the tests of dv/tests/tests.list in parallel through `make sim`."""
+"""Runs the tests of dv/tests/tests.list in parallel, through `make sim` or under Verilator."""
 
 import argparse
+import collections
 import concurrent.futures
+import contextlib
 import os
+import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 DEFAULT_TIMEOUT = 300
+
+# Verilator builds one binary per file list, top and C sources, and runs every test of it
+# from that binary. Assertions stay on, and the random start covers the whole model.
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert",
+    "--x-initial", "unique", "--x-assign", "unique",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+]
+VERILATOR_COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+VERILATOR_CFLAGS = "-O0"
+BUILD_TIMEOUT = 1800
 
 
 def read_rows(path):
@@ -61,10 +76,89 @@ def has_line(text, prefix):
     return any(line.startswith(prefix) for line in text.splitlines())
 
 
-def run_test(test, root, log_root):
+class Slots:
+    """CPU slots shared by builds and tests. A waiting build goes before any test."""
+
+    def __init__(self, count):
+        self.free = count
+        self.builds_waiting = 0
+        self.condition = threading.Condition()
+
+    @contextlib.contextmanager
+    def hold(self, count, first=False):
+        with self.condition:
+            self.builds_waiting += first
+            while self.free < count or (not first and self.builds_waiting):
+                self.condition.wait()
+            self.builds_waiting -= first
+            self.free -= count
+        try:
+            yield
+        finally:
+            with self.condition:
+                self.free += count
+                self.condition.notify_all()
+
+
+def build_key(test):
+    return (test["filelist"], test["top"], tuple(test["csources"]))
+
+
+def build_name(key):
+    filelist, top, csources = key
+    words = [os.path.splitext(filelist)[0], top] + [os.path.splitext(os.path.basename(c))[0]
+                                                      for c in csources]
+    return re.sub(r"[^A-Za-z0-9]+", "_", "_".join(words)).strip("_")
+
+
+def verilator_build(key, root, build_root, coverage, make_jobs):
+    """Builds one Verilator binary; returns (key, binary or None, reason)."""
+    filelist, top, csources = key
+    folder = os.path.join(build_root, build_name(key))
+    os.makedirs(folder, exist_ok=True)
+    log_path = os.path.join(folder, "build.log")
+    include_dirs = sorted({os.path.dirname(os.path.abspath(os.path.join(root, c)))
+                           for c in csources})
+    cflags = " ".join([VERILATOR_CFLAGS] + ["-I" + d for d in include_dirs])
+    command = (["verilator"] + VERILATOR_FLAGS +
+               (VERILATOR_COVERAGE_FLAGS if coverage else []) +
+               ["-j", str(make_jobs), "--top-module", top,
+                "--Mdir", os.path.abspath(os.path.join(folder, "obj")),
+                "-f", filelist] + list(csources) + ["-CFLAGS", cflags])
+    with open(log_path, "w") as log:
+        log.write("# " + " ".join(command) + "\n")
+        log.flush()
+        try:
+            code = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                  stdin=subprocess.DEVNULL, timeout=BUILD_TIMEOUT).returncode
+        except subprocess.TimeoutExpired:
+            return key, None, f"build of {build_name(key)} had no end after {BUILD_TIMEOUT} s"
+    binary = os.path.join(folder, "obj", "V" + top)
+    if code != 0 or not os.path.isfile(binary):
+        return key, None, f"build of {build_name(key)} failed, see {log_path}"
+    return key, os.path.abspath(binary), ""
+
+
+def verilator_command(test, binary, log_dir, coverage):
+    command = [binary, "+verilator+seed+" + test["seed"], "+verilator+rand+reset+2"]
+    if coverage:
+        command.append("+verilator+coverage+file+" +
+                       os.path.abspath(os.path.join(log_dir, "coverage.dat")))
+    return command + test["plusargs"]
+
+
+def run_test(test, root, log_root, binary=None, coverage=False, build_error=""):
     log_dir = os.path.join(log_root, test["name"])
     os.makedirs(log_dir, exist_ok=True)
     log_path = os.path.join(log_dir, "sim.log")
+    if build_error:
+        with open(log_path, "w") as log:
+            log.write(build_error + "\n")
+        return test["name"], "fail", build_error, 0.0
+    if coverage:
+        stale = os.path.join(log_dir, "coverage.dat")
+        if os.path.exists(stale):
+            os.remove(stale)
     command = [
         "make", "--no-print-directory", "-s", "-C", root, "sim",
         "SIM_FILELIST=" + test["filelist"],
@@ -75,12 +169,14 @@ def run_test(test, root, log_root):
     ]
     if test["dut"]:
         command.append("SIM_DUT=" + test["dut"])
+    if binary:
+        command = verilator_command(test, binary, log_dir, coverage)
 
     start = time.monotonic()
     with open(log_path, "w") as log:
         log.write("# " + " ".join(command) + "\n")
         log.flush()
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+        process = subprocess.Popen(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
         try:
             code = process.wait(timeout=test["timeout"])
@@ -102,6 +198,8 @@ def run_test(test, root, log_root):
         status, reason = "fail", f"exit status {code}"
     elif not has_line(text, "TEST PASSED"):
         status, reason = "fail", "no TEST PASSED line in the log"
+    elif coverage and not os.path.isfile(os.path.join(log_dir, "coverage.dat")):
+        status, reason = "fail", "no coverage.dat written"
     else:
         status, reason = "pass", ""
     return test["name"], status, reason, seconds
@@ -118,7 +216,17 @@ def main():
     parser.add_argument("--timeout", type=float, default=DEFAULT_TIMEOUT,
                         help="seconds per test where its line gives no timeout=SECONDS")
     parser.add_argument("--only", nargs="+", metavar="NAME", help="run these tests alone")
+    parser.add_argument("--simulator", choices=["poppy", "verilator"], default="poppy",
+                        help="poppy runs each test through make sim; verilator builds each "
+                        "test bench once under --builds and runs its tests from the binary")
+    parser.add_argument("--builds", default="build/verilator",
+                        help="folder of the Verilator builds")
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator only: build with line, branch and user coverage and "
+                        "write coverage.dat beside each test's log")
     args = parser.parse_args()
+    if args.coverage and args.simulator != "verilator":
+        sys.exit("--coverage needs --simulator verilator")
 
     tests = parse_tests(args.list, args.timeout)
     known = parse_known(args.known)
@@ -135,9 +243,36 @@ def main():
             print(f"warning: known failure {name} is not in the test list")
 
     os.makedirs(args.logs, exist_ok=True)
+    slots = Slots(max(1, args.jobs))
+    by_key = collections.defaultdict(list)
+    for test in selected:
+        by_key[build_key(test)].append(test)
+    make_jobs = max(1, min(3, args.jobs))
+
+    def build(key):
+        with slots.hold(make_jobs, first=True):
+            return verilator_build(key, args.root, args.builds, args.coverage, make_jobs)
+
+    def test_task(test, binary=None, build_error=""):
+        with slots.hold(1):
+            return run_test(test, args.root, args.logs, binary, args.coverage, build_error)
+
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_test, test, args.root, args.logs) for test in selected]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(by_key) + args.jobs) as pool:
+        if args.simulator == "verilator":
+            # Tests of a build start as soon as it is built, the longest first
+            start = time.monotonic()
+            keys = sorted(by_key, key=lambda key: -len(by_key[key]))
+            futures = []
+            for future in concurrent.futures.as_completed([pool.submit(build, key)
+                                                           for key in keys]):
+                key, binary, reason = future.result()
+                print(f"built {build_name(key)} after {time.monotonic() - start:.0f} s"
+                      if binary else f"error: {reason}", flush=True)
+                for test in sorted(by_key[key], key=lambda test: -test["timeout"]):
+                    futures.append(pool.submit(test_task, test, binary, reason))
+        else:
+            futures = [pool.submit(test_task, test) for test in selected]
         for future in concurrent.futures.as_completed(futures):
             name, status, reason, seconds = future.result()
             if status == "pass" and name in known:
