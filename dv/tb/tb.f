@@ -1,6 +1,7 @@
 -f rtl/ipn.f
 -f dv/macros/macros.f
 -f dv/checkers/checkers.f
+-f dv/coverage/coverage.f
 dv/tb/ipn_port_if.sv
 dv/tb/ipn_mgmt_if.sv
 dv/tb/ipn_tb_dut.sv
