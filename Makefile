@@ -64,6 +64,37 @@ test:
 	@$(call need,python3)
 	python3 dv/run_tests.py --jobs $(JOBS) $(TEST_ARGS)
 
+# The same tests under Verilator, each test bench built once
+VERILATOR_DIR := $(BUILD_DIR)/verilator
+
+.PHONY: test-verilator coverage
+test-verilator:
+	@$(call need_files,dv/tests/tests.list dv/tests/known_failures.list)
+	@$(call need,verilator)
+	@$(call need,python3)
+	python3 dv/run_tests.py --simulator verilator --jobs $(JOBS) --builds $(VERILATOR_DIR) \
+	  --logs $(BUILD_DIR)/tests-verilator $(TEST_ARGS)
+
+# Line, branch and cover point coverage, merged over every test of every build. Each
+# test writes its own coverage.dat, and a missing one fails the report.
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_MIN ?= 90
+
+coverage:
+	@$(call need_files,dv/tests/tests.list dv/tests/known_failures.list rtl/ipn.f \
+	  dv/coverage/coverage.f dv/coverage/exclusions.txt dv/coverage/report.py)
+	@$(call need,verilator)
+	@$(call need,python3)
+	@rm -rf $(COVERAGE_DIR)/tests
+	@mkdir -p $(COVERAGE_DIR)
+	@status=0; \
+	python3 dv/run_tests.py --simulator verilator --coverage --jobs $(JOBS) \
+	  --builds $(COVERAGE_DIR)/builds --logs $(COVERAGE_DIR)/tests $(TEST_ARGS) || status=1; \
+	python3 dv/coverage/report.py --tests $(COVERAGE_DIR)/tests --minimum $(COVERAGE_MIN) \
+	  --expect $$(awk 'NR > 1 && $$2 == "pass" { print $$1 }' $(COVERAGE_DIR)/tests/results.tsv) \
+	  --uncovered $(COVERAGE_DIR)/uncovered.txt | tee $(COVERAGE_DIR)/summary.rpt || status=1; \
+	exit $$status
+
 # One-way isolation: the same sender against several receivers, the sender's outputs
 # compared cycle by cycle. Every run finishes, and compare.py judges runs and traces.
 ISO_DIR := $(BUILD_DIR)/isolation
