@@ -1317,7 +1317,9 @@ static void check_held(long long cycle, const int *in, const int *out) {
   int resets = !in[IN_RST_N] || !in[IN_REQ_RST_N] || !in[IN_CPL_RST_N] || !last_in[IN_RST_N] ||
                !last_in[IN_REQ_RST_N] || !last_in[IN_CPL_RST_N];
   if (!last_valid || resets) return;
-  if (last_out[OUT_PIECE_VALID] && !last_in[IN_PIECE_READY]) {
+  /* An offered piece is withdrawn in the cycle after Bus Master Enable clears */
+  int bme_fell = !in[IN_BME] || !last_in[IN_BME];
+  if (last_out[OUT_PIECE_VALID] && !last_in[IN_PIECE_READY] && !bme_fell) {
     for (int i = OUT_PIECE_VALID; i <= OUT_PIECE_ATTR; i++)
       if (out[i] != last_out[i]) {
         model_fail(cycle, "piece output %d changed from %x to %x before ready", i, last_out[i],
