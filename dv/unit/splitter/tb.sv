@@ -713,9 +713,13 @@ module tb;
       end
       containment = (contain_left != 0);
 
+      // A reset is forced halfway when the draws gave none, so that every random stream
+      // meets the dead entries the test asks for
       if (y_reset_left > 0) begin
         y_reset_left--;
-      end else if (knob_completer_reset && pending.size() > 1 && $urandom_range(1999) == 0) begin
+      end else if (knob_completer_reset && pending.size() > 1 &&
+                   ($urandom_range(1999) == 0 ||
+                    (y_resets == 0 && reads_pushed > reads_wanted / 2))) begin
         y_reset_left = $urandom_range(1, 8);
         y_resets++;
       end
