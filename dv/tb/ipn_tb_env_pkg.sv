@@ -2322,6 +2322,12 @@ package ipn_tb_env_pkg;
       min_tx = 800;
     endtask
 
+    // Stop flag and count of the traffic processes of the random commit and toggle tests.
+    // They are members, because Verilator gives processes forked inside a loop their own
+    // copy of the task's variables, and the processes never saw the flag.
+    bit traffic_done;
+    int generators;
+
     // Random commits under traffic both ways: moves, resizes, policy changes, enables and
     // disables of the windows the traffic goes through. The model checks every TLP against
     // the set it was translated under and times each commit from its drain to the flip.
@@ -2329,9 +2335,9 @@ package ipn_tb_env_pkg;
       int commits = 40;
       int done = 0;
       int status;
-      bit traffic_done = 0;
-      int generators = 2;
       void'($value$plusargs("commits=%d", commits));
+      traffic_done = 0;
+      generators = 2;
       watchdog_cycles = 4000 * longint'(commits) + 200000;
       bring_up(layout);
       set_timeout(50000, 20);
@@ -4669,9 +4675,9 @@ package ipn_tb_env_pkg;
     task automatic test_oneway_toggle();
       int modes[12] = '{1, 3, 0, 3, 1, 0, 1, 3, 1, 0, 3, 0};
       int status;
-      int generators = 2;
-      bit traffic_done = 0;
       watchdog_cycles = 600000;
+      traffic_done = 0;
+      generators = 2;
       bring_up(layout);
       for (int p = 0; p < 2; p++) begin
         sink[p].ready_percent = $urandom_range(100, 60);
