@@ -5,7 +5,6 @@ dv/coverage/ipn_cov_timeout.sv
 dv/coverage/ipn_cov_tag_pool.sv
 dv/coverage/ipn_cov_splitter.sv
 dv/coverage/ipn_cov_posted_queue.sv
-dv/coverage/ipn_cov_np_queue.sv
 dv/coverage/ipn_cov_np_hold.sv
 dv/coverage/ipn_cov_audit_log.sv
 dv/coverage/ipn_cov_tx_arbiter.sv

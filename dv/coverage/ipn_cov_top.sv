@@ -22,10 +22,19 @@ module ipn_cov_top (
 
   wire [2:0] state = ipn_cov_pkg::commit_state;
 
+  // The state counts only once a commit has started after reset, because the random start
+  // puts the sequencer in any state during the first reset
+  logic active_reg = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) active_reg <= 1'b0;
+    else if (state == StateCheck) active_reg <= 1'b1;
+  end
+
   // A port reset counts only outside a global reset
-  wire global_reset = !rst_n;
-  wire host_reset = rst_n && !host_rst_n;
-  wire secure_reset = rst_n && !secure_rst_n;
+  wire global_reset = active_reg && !rst_n;
+  wire host_reset = active_reg && rst_n && !host_rst_n;
+  wire secure_reset = active_reg && rst_n && !secure_rst_n;
 
   reset_global_in_check: cover property (@(posedge clk) global_reset && state == StateCheck);
   reset_global_in_hold: cover property (@(posedge clk) global_reset && state == StateHold);
@@ -60,7 +69,7 @@ module ipn_cov_top (
   end
 
   egress_mps_shrinks_in_commit: cover property (
-      @(posedge clk) rst_n && mps_seen_reg && state != StateIdle &&
+      @(posedge clk) rst_n && active_reg && mps_seen_reg && state != StateIdle &&
       (host_cfg_mps < host_mps_reg || secure_cfg_mps < secure_mps_reg));
 
 endmodule
