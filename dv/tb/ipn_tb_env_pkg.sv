@@ -1936,6 +1936,27 @@ package ipn_tb_env_pkg;
       if (status[0]) tb_fail("commit still busy after 20000 polls");
     endtask
 
+    // Waits low to high cycles, ending on a falling edge, so that a reset written next takes
+    // effect at the following rising edge. With +reset_state=N it waits instead until the
+    // commit sequencer is in state N (see ipn_cov_pkg), so that the reset meets that state.
+    // Copy and flip come only after the drain, so the memories stop holding their answers.
+    task automatic reset_point(int low, int high);
+      int state;
+      int waited = 0;
+      if (!$value$plusargs("reset_state=%d", state)) begin
+        cycles($urandom_range(high, low));
+        @(negedge mgmt.clk);
+        return;
+      end
+      if (state == 4 || state == 5) for (int p = 0; p < 2; p++) memory[p].hold = 0;
+      @(negedge mgmt.clk);
+      while (ipn_cov_pkg::commit_state != 3'(state) && waited < 20000) begin
+        @(negedge mgmt.clk);
+        waited++;
+      end
+      if (waited == 20000) tb_fail($sformatf("the commit never reached state %0d", state));
+    endtask
+
     // Programs a direct window with its own size, leaving the traffic generators alone
     task automatic program_window_as(int side, bit enable, bit posted, bit np, int size,
                                      bit [63:0] target);
@@ -2180,8 +2201,7 @@ package ipn_tb_env_pkg;
         move_target(requester);
         program_window(requester);
         commit_start();
-        cycles($urandom_range(300, 40));
-        @(negedge mgmt.clk);
+        reset_point(40, 300);
         vif[reset_port].rst_n <= 1'b0;
         cycles($urandom_range(30, 4));
         rx[reset_port].pending.delete();
@@ -2217,8 +2237,7 @@ package ipn_tb_env_pkg;
         move_target(0);
         program_window(0);
         commit_start();
-        cycles($urandom_range(200, 20));
-        @(negedge mgmt.clk);
+        reset_point(20, 200);
         mgmt.rst_n <= 1'b0;
         cycles($urandom_range(20, 4));
         for (int p = 0; p < 2; p++) begin
@@ -4601,12 +4620,19 @@ package ipn_tb_env_pkg;
       int data;
       int x = sender;
       int y = 1 - sender;
+      // With +reset_state the entry commit runs on under the traffic, and the reset meets it
+      bit in_commit = $test$plusargs("reset_state");
       watchdog_cycles = 400000;
       bring_up(layout);
       for (int round = 0; round < 3; round++) begin
         int lost[2] = '{0, 0};
         set_pacer(4 + 4 * round, 64 + 64 * round, 64 << round);
-        set_mode(1, x);
+        if (in_commit) begin
+          axil.write_reg(REG_MODE, int'({x == PORT_SECURE, 1'b1}));
+          commit_start();
+        end else begin
+          set_mode(1, x);
+        end
         posted_stream(x, 120);
         posted_stream(y, 80);
         for (int i = 0; i < 12; i++) begin
@@ -4615,8 +4641,7 @@ package ipn_tb_env_pkg;
           send(x, bar0_read(x, quiet_bar0_offset(), 1));
           send(y, bar0_write(y, BAR0_SCRATCH + 4 * (i % 16), $urandom()));
         end
-        cycles($urandom_range(600, 60));
-        @(negedge mgmt.clk);
+        reset_point(60, 600);
         if (which == 2) mgmt.rst_n <= 1'b0;
         else vif[which].rst_n <= 1'b0;
         if (round == 1) sink[y].ready_percent = 20;
