@@ -161,8 +161,10 @@ def main():
     total = {"lines": 0, "lines_hit": 0, "branches": 0, "branches_hit": 0,
              "lines_excluded": 0, "branches_excluded": 0}
     for file in rtl:
-        if file not in line_counts and file not in branch_points:
-            raise Failure(f"{file}: no coverage points in any run")
+        # Verilator puts points on procedural code only, so a file of continuous assignments
+        # and instances has none
+        if not os.path.isfile(file):
+            raise Failure(f"{file}: listed in {args.filelist} but missing")
         row = {"file": file, "lines": 0, "lines_hit": 0, "branches": 0, "branches_hit": 0,
                "lines_excluded": 0, "branches_excluded": 0}
         for number, count in sorted(line_counts[file].items()):
@@ -196,6 +198,9 @@ def main():
     for row in rows + [dict(total, file="total")]:
         lines = f"{row['lines_hit']}/{row['lines']}"
         branches = f"{row['branches_hit']}/{row['branches']}"
+        if not row["lines"] and not row["branches"]:
+            print(f"{row['file']:32} {'no procedural code':>44}")
+            continue
         print(f"{row['file']:32} {lines:>15} {percent(row['lines_hit'], row['lines']):6.1f} "
               f"{branches:>15} {percent(row['branches_hit'], row['branches']):6.1f}")
     print(f"excluded: {total['lines_excluded']} lines and {total['branches_excluded']} branches "
