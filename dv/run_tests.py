@@ -77,10 +77,12 @@ def has_line(text, prefix):
 
 
 class Slots:
-    """CPU slots shared by builds and tests. A waiting build goes before any test."""
+    """CPU slots shared by builds and tests. While a build waits, a test takes a slot only
+    if the slots left still fit that build."""
 
-    def __init__(self, count):
+    def __init__(self, count, build_slots):
         self.free = count
+        self.build_slots = build_slots
         self.builds_waiting = 0
         self.condition = threading.Condition()
 
@@ -88,7 +90,8 @@ class Slots:
     def hold(self, count, first=False):
         with self.condition:
             self.builds_waiting += first
-            while self.free < count or (not first and self.builds_waiting):
+            while self.free < count or (not first and self.builds_waiting and
+                                        self.free - count < self.build_slots):
                 self.condition.wait()
             self.builds_waiting -= first
             self.free -= count
@@ -102,6 +105,21 @@ class Slots:
 
 def build_key(test):
     return (test["filelist"], test["top"], tuple(test["csources"]))
+
+
+def source_count(root, filelist):
+    """Number of sources of a file list, nested lists included, to order the builds."""
+    count = 0
+    path = os.path.join(root, filelist)
+    if not os.path.isfile(path):
+        return 0
+    for line in open(path):
+        line = line.split("//", 1)[0].strip()
+        if line.startswith("-f "):
+            count += source_count(root, line[3:].strip())
+        elif line and not line.startswith("+"):
+            count += 1
+    return count
 
 
 def build_name(key):
@@ -243,11 +261,11 @@ def main():
             print(f"warning: known failure {name} is not in the test list")
 
     os.makedirs(args.logs, exist_ok=True)
-    slots = Slots(max(1, args.jobs))
+    make_jobs = max(1, min(3, args.jobs))
+    slots = Slots(max(1, args.jobs), make_jobs)
     by_key = collections.defaultdict(list)
     for test in selected:
         by_key[build_key(test)].append(test)
-    make_jobs = max(1, min(3, args.jobs))
 
     def build(key):
         with slots.hold(make_jobs, first=True):
@@ -260,9 +278,10 @@ def main():
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(by_key) + args.jobs) as pool:
         if args.simulator == "verilator":
-            # Tests of a build start as soon as it is built, the longest first
+            # The largest builds go first, and the tests of a build start as soon as it is
+            # built, the longest first
             start = time.monotonic()
-            keys = sorted(by_key, key=lambda key: -len(by_key[key]))
+            keys = sorted(by_key, key=lambda key: -source_count(args.root, key[0]))
             futures = []
             for future in concurrent.futures.as_completed([pool.submit(build, key)
                                                            for key in keys]):
