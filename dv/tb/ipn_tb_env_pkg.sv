@@ -647,6 +647,7 @@ package ipn_tb_env_pkg;
         "commit_back_to_back": test_commit_back_to_back();
         "commit_random": test_commit_random();
         "doorbell": test_doorbell();
+        "egress_all": test_egress_all();
         "dr6": test_dr6();
         "scratch_race": test_scratch_race();
         "msix_mask": test_msix_mask();
@@ -3323,6 +3324,31 @@ package ipn_tb_env_pkg;
         cycles(100);
       end
       min_tx = 2 * 3 * 33;
+    endtask
+
+    // Every source of one port's egress waiting at once behind a stalled TX stream: writes
+    // and reads from the other port, BAR0 reads and reads of the port itself, and rings
+    // that owe it MSI-X writes
+    task automatic test_egress_all();
+      doorbell_bring_up();
+      for (int round = 0; round < 4; round++) begin
+        int egress = round % 2;
+        int other = 1 - egress;
+        sink[egress].ready_percent = 0;
+        for (int i = 0; i < 8; i++) begin
+          send(other, window_write(other));
+          send(other, window_read(other));
+          send(egress, window_read(egress));
+          send(egress, bar0_read(egress, BAR0_DB_STATUS, 1));
+          send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << (8 * round + i)));
+        end
+        cycles(600);
+        sink[egress].ready_percent = 100;
+        wait_all_idle();
+        wait_reads(20000);
+        cycles(200);
+      end
+      min_tx = 4 * 8 * 4;
     endtask
 
     // Producer and consumer through a scratchpad flag and a doorbell (DR6)
