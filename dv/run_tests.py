@@ -64,11 +64,17 @@ def parse_tests(path, default_timeout):
     return tests
 
 
-def parse_known(path):
+def parse_known(path, simulator):
+    """Known failures; a row whose second word is simulator=NAME holds for that one alone."""
     known = {}
     if path and os.path.exists(path):
         for _, words in read_rows(path):
-            known[words[0]] = " ".join(words[1:]) or "no reason given"
+            name, rest = words[0], words[1:]
+            if rest and rest[0].startswith("simulator="):
+                if rest[0][len("simulator="):] != simulator:
+                    continue
+                rest = rest[1:]
+            known[name] = " ".join(rest) or "no reason given"
     return known
 
 
@@ -247,7 +253,7 @@ def main():
         sys.exit("--coverage needs --simulator verilator")
 
     tests = parse_tests(args.list, args.timeout)
-    known = parse_known(args.known)
+    known = parse_known(args.known, args.simulator)
     if not tests:
         sys.exit(f"{args.list}: no tests")
     selected = list(tests.values())
