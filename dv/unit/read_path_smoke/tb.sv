@@ -221,7 +221,7 @@ module tb;
   int timeouts_seen = 0;
   int aborts_seen = 0;
   int cpl_events_seen = 0;
-  logic [`IPN_US_W-1:0] time_count = '0;
+  logic [`IPN_US_W+1:0] time_count = '0;
 
   // Pieces of a read at Max Read Request Size 512
   function automatic int piece_count(input read_t read);
