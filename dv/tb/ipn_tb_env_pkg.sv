@@ -3335,6 +3335,10 @@ package ipn_tb_env_pkg;
         int egress = round % 2;
         int other = 1 - egress;
         sink[egress].ready_percent = 0;
+        // A ring's MSI-X write is made when the ring leaves the posted queue, so the first
+        // ring goes ahead of the writes that are to wait behind it
+        send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << (8 * round + 7)));
+        cycles(100);
         for (int i = 0; i < 8; i++) begin
           send(other, window_write(other));
           send(other, window_read(other));
@@ -3342,7 +3346,7 @@ package ipn_tb_env_pkg;
           send(egress, bar0_read(egress, BAR0_DB_STATUS, 1));
           send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << (8 * round + i)));
         end
-        cycles(600);
+        cycles(500);
         sink[egress].ready_percent = 100;
         wait_all_idle();
         wait_reads(20000);
