@@ -530,10 +530,8 @@ module tb;
   task automatic wait_idle();
     fork
       begin
-        // Polled, because Verilator does not wake a wait on the size of a queue
-        while (returns.size() != 0 || late.size() != 0 || answers.size() != 0 ||
-               held.size() != 0 || pieces.size() != 0)
-          @(negedge clk);
+        wait (returns.size() == 0 && late.size() == 0 && answers.size() == 0 &&
+              held.size() == 0 && pieces.size() == 0);
         repeat (40) @(negedge clk);
       end
       begin
