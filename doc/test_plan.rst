@@ -196,6 +196,7 @@ Test                   What it drives
                        SLVERR for segment and ``LWIN_CTRL`` writes while a commit waits for
                        a read through the window
 =====================  ==================================================================
+
 Commit tests
 ------------
 
@@ -251,6 +252,7 @@ Test                        What it drives
                             draining to the flip, and fails when a commit is later than
                             2,000 cycles or a TLP is lost, duplicated or misrouted
 ==========================  ==============================================================
+
 Doorbell, MSI-X and audit log tests
 -----------------------------------
 
@@ -305,6 +307,11 @@ Test                           What it drives
 ``audit_reset_secure``,        the port. The other port's records all stay, the reset port's
 ``audit_reset_global``         form an ordered subsequence, the discard records add up to
                                ``RESET_DISCARD``, and a global reset leaves the log empty
+``egress_all``                 One port's TX stream stalled for 600 cycles while the other port
+                               sends writes and reads toward it and rings its doorbells, and the
+                               port itself sends BAR0 reads and reads, so that its posted queue,
+                               local completer, read pieces, returned completions and MSI-X
+                               writes all wait at once. Four rounds, alternating the ports
 =============================  ==================================================================
 
 One-way mode tests
@@ -397,3 +404,107 @@ Test                     What it checks
                          windows keep the commit from going live, and busy reads of other
                          windows do not
 =======================  =================================================================
+
+Coverage
+--------
+
+Poppy counts no line or branch coverage, so every testbench also runs under Verilator
+with the same tests, seeds and pass criteria: a ``TEST PASSED`` line, no ``TEST FAILED``
+line and exit status 0, with the cycle watchdog and the per-test timeout of
+``dv/tests/tests.list``. ``make test-verilator`` runs them, and ``make coverage`` runs them
+with line, branch and user coverage and merges the counts of every test over the four
+builds of the top-level testbench and the unit testbenches.
+
+Verilator builds each testbench (file list, top and C sources) once, with ``--assert``,
+``--x-initial unique`` and ``--x-assign unique``, and starts each test with
+``+verilator+seed+SEED`` and ``+verilator+rand+reset+2``. The random start therefore
+covers the whole model, testbench included, where Poppy randomizes only the module that
+``+dut=`` names. The testbenches call no ``randomize()``, and no property uses the
+sequence operators ``or``, ``within`` or ``[->N]``, which Verilator accepts but does not
+check. A property that needs one of them must be guarded for Poppy alone and listed here.
+
+The figures count the files of ``rtl/ipn.f`` and nothing under ``dv/``. A line is a source
+line of one of Verilator's block or branch-arm points, and it is hit when any point over it
+ran, in any instance, build or test. A branch is an if, else, case-item or ternary arm
+point of Verilator. Continuous assignments carry no points, so ``ipn_dir`` and ``ipn_top``
+show none. ``make coverage`` fails when a test fails, when either total is under 90 percent,
+when a passing test leaves no coverage file or a file cannot be read, when a cover point
+below is missing from the coverage database or was not hit, and when an exclusion matches
+no source line. A failing test stops before it writes its coverage file, so its counts are
+not in the figures. The exclusions stand in ``dv/coverage/exclusions.txt``, each with its
+reason. The report is ``build/coverage/summary.rpt``, and ``build/coverage/uncovered.txt``
+lists every line and branch left.
+
+The two simulators draw different numbers from the same seed, so a random test takes
+another path under each. Where a run fails under one simulator only, the failure is
+explained in ``dv/tests/known_failures.list``, on a row that names the simulator it holds
+for. Three such differences were testbench faults and are mended: a task's variable shared
+with processes forked in a loop (Verilator gives each process its own copy), a time counter
+two bits too narrow in the read path smoke test, and a read path model check that did not
+allow the withdrawal of an offered piece when Bus Master Enable clears. The splitter test
+now forces one completer reset when its draws give none. Three runs remain listed.
+
+The commit state that the reset cover points cross with comes from the cover module bound
+into ``ipn_commit_seq``, through ``ipn_cov_pkg``. The ``commit_reset_port``,
+``commit_reset_global`` and ``oneway_reset_*`` tests read the same state when they run with
+``+reset_state=N`` (1 check, 2 hold, 3 drain, 4 copy, 5 flip, 6 filter): they then wait for
+that state and start the reset in the cycle it holds, instead of after a random delay. A
+state only counts once a commit has started after reset, because the random start puts the
+sequencer in any state during the first reset.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in ``dv/coverage``, bound by module
+name into the units that hold them, so they follow the units wherever the top level places
+them. ``make coverage`` reads their counts from Verilator's coverage database and fails
+when any of them was not hit. The test named is one that hits the point.
+
+===================================  ===========================================================  ==================================
+Cover point                          Meaning                                                      Hit by
+===================================  ===========================================================  ==================================
+``cpl_in_timeout_cycle``             The piece at the timeout walker has expired while a          ``top_read_timeout_tie_1``
+                                     completion for it is in intake, and the completion wins
+``cpl_on_tag_back_from_quarantine``  A completion ends a piece whose tag had gone to quarantine   ``top_read_completer_1``
+                                     (timeout or flush) and was handed out again
+``commit_drain_waits_on_read``       A commit drains while a read through a window it changes is  ``top_commit_read_remap_1``
+                                     still open
+``oneway_entry_blocked_side_reads``  A commit entering one-way mode drains while reads of the     ``top_oneway_reads_outstanding_1``
+                                     side that is about to lose its requests are outstanding
+``egress_mps_shrinks_in_commit``     A port's egress MPS falls while a commit runs                ``top_commit_mps_1``
+``egress_five_sources_wait``         The posted queue, local completer, read pieces, returned     none
+                                     completions and MSI-X writes all wait at one arbiter
+``posted_queue_entries_full``        Every entry of a posted queue is in use                      ``top_backpressure_1``
+``posted_queue_refuses``             A posted queue refuses an allocation for want of entries or  ``top_oneway_overflow_1``
+                                     rows
+``np_queue_full``                    A non-posted queue holds every read its header credits       ``top_dr11_1``
+                                     allow besides the one being split
+``tracker_full``                     A tracker has no free piece entry                            ``top_dr9_1``
+``cbuf_full``                        A piece waits because the completion buffer lacks the        ``top_dr11_1``
+                                     granules it needs
+``audit_log_full``                   The audit log holds 256 records                              ``top_dr10_1``
+``hold_fifo_full``                   A port's hold FIFO of non-posted requests is full            ``top_random_1``
+``audit_reason_N_*``                 A record of audit reason N offered to the log, N from 0      ``top_audit_errors_1`` and
+                                     (commit) to 15 (discarded), each a point of its own          others, below
+``audit_err_*``                      A record of each error type the record table names: none,    ``top_audit_errors_1`` and
+                                     Poisoned, Completion Timeout, Completer Abort, Unexpected    others, below
+                                     Completion, Receiver Overflow, Malformed and Unsupported
+                                     Request
+``reset_global_in_S``                Global reset while the commit sequencer is in state S, for   ``top_commit_reset_global_S_1``,
+                                     S of check, hold, drain, filter, copy and flip               ``top_oneway_reset_global_filter_1``
+``reset_host_in_S``,                 The same for the reset of port H and of port S, outside a    ``top_commit_reset_port_S_1``,
+``reset_secure_in_S``                global reset                                                 ``top_oneway_reset_*_filter_*``
+===================================  ===========================================================  ==================================
+
+``top_audit_errors_1`` offers records of most audit reasons and error types. The others
+come from ``top_oneway_dr3_1`` (reason 4), ``top_oneway_dr5_1`` (7), ``top_commit_remap_1``
+(10), ``top_secure_range_1`` (11), ``top_oneway_overflow_1`` (12), ``top_no_read_1`` (14),
+``top_bus_master_1`` (15), ``top_read_completer_1`` (Completion Timeout) and
+``top_overflow_1`` (Receiver Overflow). ``make coverage`` lists up to three tests for every
+point.
+
+Three cover points are weaker than the case they stand for. ``commit_drain_waits_on_read``
+sees that a read through a changed window is open during the drain, not that part of its
+data has already come back. ``cpl_on_tag_back_from_quarantine`` cannot tell a tag
+quarantined by a timeout from one quarantined by a flush. ``cpl_in_timeout_cycle`` sees a
+completion of the piece at the walker, not whether it is the piece's last.
