@@ -648,6 +648,7 @@ package ipn_tb_env_pkg;
         "commit_back_to_back": test_commit_back_to_back();
         "commit_random": test_commit_random();
         "doorbell": test_doorbell();
+        "egress_all": test_egress_all();
         "dr6": test_dr6();
         "scratch_race": test_scratch_race();
         "msix_mask": test_msix_mask();
@@ -1941,6 +1942,27 @@ package ipn_tb_env_pkg;
       if (status[0]) tb_fail("commit still busy after 20000 polls");
     endtask
 
+    // Waits low to high cycles, ending on a falling edge, so that a reset written next takes
+    // effect at the following rising edge. With +reset_state=N it waits instead until the
+    // commit sequencer is in state N (see ipn_cov_pkg), so that the reset meets that state.
+    // Copy and flip come only after the drain, so the memories stop holding their answers.
+    task automatic reset_point(int low, int high);
+      int state;
+      int waited = 0;
+      if (!$value$plusargs("reset_state=%d", state)) begin
+        cycles($urandom_range(high, low));
+        @(negedge mgmt.clk);
+        return;
+      end
+      if (state == 4 || state == 5) for (int p = 0; p < 2; p++) memory[p].hold = 0;
+      @(negedge mgmt.clk);
+      while (ipn_cov_pkg::commit_state != 3'(state) && waited < 20000) begin
+        @(negedge mgmt.clk);
+        waited++;
+      end
+      if (waited == 20000) tb_fail($sformatf("the commit never reached state %0d", state));
+    endtask
+
     // Programs a direct window with its own size, leaving the traffic generators alone
     task automatic program_window_as(int side, bit enable, bit posted, bit np, int size,
                                      bit [63:0] target);
@@ -2185,8 +2207,7 @@ package ipn_tb_env_pkg;
         move_target(requester);
         program_window(requester);
         commit_start();
-        cycles($urandom_range(300, 40));
-        @(negedge mgmt.clk);
+        reset_point(40, 300);
         vif[reset_port].rst_n <= 1'b0;
         cycles($urandom_range(30, 4));
         rx[reset_port].pending.delete();
@@ -2222,8 +2243,7 @@ package ipn_tb_env_pkg;
         move_target(0);
         program_window(0);
         commit_start();
-        cycles($urandom_range(200, 20));
-        @(negedge mgmt.clk);
+        reset_point(20, 200);
         mgmt.rst_n <= 1'b0;
         cycles($urandom_range(20, 4));
         for (int p = 0; p < 2; p++) begin
@@ -2327,6 +2347,12 @@ package ipn_tb_env_pkg;
       min_tx = 800;
     endtask
 
+    // Stop flag and count of the traffic processes of the random commit and toggle tests.
+    // They are members, because Verilator gives processes forked inside a loop their own
+    // copy of the task's variables, and the processes never saw the flag.
+    bit traffic_done;
+    int generators;
+
     // Random commits under traffic both ways: moves, resizes, policy changes, enables and
     // disables of the windows the traffic goes through. The model checks every TLP against
     // the set it was translated under and times each commit from its drain to the flip.
@@ -2334,9 +2360,9 @@ package ipn_tb_env_pkg;
       int commits = 40;
       int done = 0;
       int status;
-      bit traffic_done = 0;
-      int generators = 2;
       void'($value$plusargs("commits=%d", commits));
+      traffic_done = 0;
+      generators = 2;
       watchdog_cycles = 4000 * longint'(commits) + 200000;
       bring_up(layout);
       set_timeout(50000, 20);
@@ -2627,8 +2653,9 @@ package ipn_tb_env_pkg;
       bit [63:0] addr = lut_address(port, index, offset);
       int room = page_room(addr);
       int length = room < max_dws ? room : max_dws;
+      ipn_tlp tlp;
       if (!full) length = pick_length(length);
-      ipn_tlp tlp = lut_plain_read(port, index, offset, length);
+      tlp = lut_plain_read(port, index, offset, length);
       tlp.rid = 16'(reader_rid(port));
       tlp.tag = 8'(reader_tag[port]);
       reader_tag[port]++;
@@ -3304,6 +3331,35 @@ package ipn_tb_env_pkg;
       min_tx = 2 * 3 * 33;
     endtask
 
+    // Every source of one port's egress waiting at once behind a stalled TX stream: writes
+    // and reads from the other port, BAR0 reads and reads of the port itself, and rings
+    // that owe it MSI-X writes
+    task automatic test_egress_all();
+      doorbell_bring_up();
+      for (int round = 0; round < 4; round++) begin
+        int egress = round % 2;
+        int other = 1 - egress;
+        sink[egress].ready_percent = 0;
+        // A ring's MSI-X write is made when the ring leaves the posted queue, so the first
+        // ring goes ahead of the writes that are to wait behind it
+        send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << (8 * round + 7)));
+        cycles(100);
+        for (int i = 0; i < 8; i++) begin
+          send(other, window_write(other));
+          send(other, window_read(other));
+          send(egress, window_read(egress));
+          send(egress, bar0_read(egress, BAR0_DB_STATUS, 1));
+          send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << (8 * round + i)));
+        end
+        cycles(500);
+        sink[egress].ready_percent = 100;
+        wait_all_idle();
+        wait_reads(20000);
+        cycles(200);
+      end
+      min_tx = 4 * 8 * 4;
+    endtask
+
     // Producer and consumer through a scratchpad flag and a doorbell (DR6)
     task automatic test_dr6();
       doorbell_bring_up();
@@ -3825,7 +3881,7 @@ package ipn_tb_env_pkg;
               tb_fail($sformatf("containment entry from port %s: %0d records, expected two",
                                 port_name(p), records.size()));
             end else begin
-              int entry = records[0].word[3:0] == expected[1].word[3:0] &&
+              int entry = records[0].word[0:3] == expected[1].word[0:3] &&
                           records[0].word[4] == expected[1].word[4] ? 0 : 1;
               audit_compare("containment entry", records[entry], expected[1]);
               audit_compare("malformed TLP that entered containment", records[1 - entry],
@@ -4599,12 +4655,19 @@ package ipn_tb_env_pkg;
       int data;
       int x = sender;
       int y = 1 - sender;
+      // With +reset_state the entry commit runs on under the traffic, and the reset meets it
+      bit in_commit = $test$plusargs("reset_state");
       watchdog_cycles = 400000;
       bring_up(layout);
       for (int round = 0; round < 3; round++) begin
         int lost[2] = '{0, 0};
         set_pacer(4 + 4 * round, 64 + 64 * round, 64 << round);
-        set_mode(1, x);
+        if (in_commit) begin
+          axil.write_reg(REG_MODE, int'({x == PORT_SECURE, 1'b1}));
+          commit_start();
+        end else begin
+          set_mode(1, x);
+        end
         posted_stream(x, 120);
         posted_stream(y, 80);
         for (int i = 0; i < 12; i++) begin
@@ -4613,8 +4676,7 @@ package ipn_tb_env_pkg;
           send(x, bar0_read(x, quiet_bar0_offset(), 1));
           send(y, bar0_write(y, BAR0_SCRATCH + 4 * (i % 16), $urandom()));
         end
-        cycles($urandom_range(600, 60));
-        @(negedge mgmt.clk);
+        reset_point(60, 600);
         if (which == 2) mgmt.rst_n <= 1'b0;
         else vif[which].rst_n <= 1'b0;
         if (round == 1) sink[y].ready_percent = 20;
@@ -4673,9 +4735,9 @@ package ipn_tb_env_pkg;
     task automatic test_oneway_toggle();
       int modes[12] = '{1, 3, 0, 3, 1, 0, 1, 3, 1, 0, 3, 0};
       int status;
-      int generators = 2;
-      bit traffic_done = 0;
       watchdog_cycles = 600000;
+      traffic_done = 0;
+      generators = 2;
       bring_up(layout);
       for (int p = 0; p < 2; p++) begin
         sink[p].ready_percent = $urandom_range(100, 60);
