@@ -74,17 +74,18 @@ module ipn_credit_iso_harness #(
   wire [`IPN_DATA_CRED_W-1:0] init_pd_b;
 
   // Sender's state equal in both copies, and everything equal before the mode
-  wire sender_state_equal = (a.owed_headers_reg == b.owed_headers_reg) &&
-      (a.owed_data_reg == b.owed_data_reg) &&
+  wire sender_state_equal = (a.u_header_count.owed_reg == b.u_header_count.owed_reg) &&
+      (a.u_data_count.owed_reg == b.u_data_count.owed_reg) &&
       (a.interval_count_reg == b.interval_count_reg) &&
       (a.arrival_valid_reg == b.arrival_valid_reg) &&
       (a.arrival_credits_reg == b.arrival_credits_reg) &&
-      (a.sender_reg == b.sender_reg) &&
-      (a.release_ph_reg == b.release_ph_reg) && (a.release_pd_reg == b.release_pd_reg) &&
+      (a.u_header_count.release_reg == b.u_header_count.release_reg) &&
+      (a.u_data_count.release_reg == b.u_data_count.release_reg) &&
       (a.release_nph_reg == b.release_nph_reg) && (a.release_npd_reg == b.release_npd_reg);
-  wire receiver_state_equal = (a.unqueued_headers_reg == b.unqueued_headers_reg) &&
-      (a.unqueued_data_reg == b.unqueued_data_reg) &&
-      (a.exit_headers_reg == b.exit_headers_reg) && (a.exit_data_reg == b.exit_data_reg) &&
+  wire receiver_state_equal = (a.u_header_count.unqueued_reg == b.u_header_count.unqueued_reg) &&
+      (a.u_data_count.unqueued_reg == b.u_data_count.unqueued_reg) &&
+      (a.u_header_count.exit_source_reg == b.u_header_count.exit_source_reg) &&
+      (a.u_data_count.exit_source_reg == b.u_data_count.exit_source_reg) &&
       (a.arrival_entry_reg == b.arrival_entry_reg);
 
   always @(posedge clk) begin

@@ -270,7 +270,9 @@ module ipn_pq_harness #(
       ((dut.head_seq_reg == dut.fifo_seq_reg[fifo_rd]) &&
        (dut.head_kind_reg == dut.fifo_kind_reg[fifo_rd]) &&
        (dut.head_rec_reg == dut.fifo_rec_reg[fifo_rd]));
-  wire sendable_ok = (dut.sendable_count_reg == sendable_ones);
+  // The queue's count takes a retirement a cycle late, the ghost's at once
+  wire sendable_ok = (dut.sendable_count_reg -
+                      {{EntryW{1'b0}}, dut.sendable_retired_reg} == sendable_ones);
 
   // Properties
   always @(posedge clk) begin
