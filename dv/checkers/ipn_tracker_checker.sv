@@ -65,7 +65,20 @@ module ipn_tracker_checker (
     input wire [`IPN_PIECE_W-1:0] commit_piece,
     input wire [`IPN_PIECES-1:0] commit_onehot,
     input wire walk_due,
-    input wire walk_tag_stable
+    input wire walk_tag_stable,
+
+    input wire                        check_pass,
+    input wire [`IPN_REQ_BYTES_W-1:0] check_received,
+    input wire [`IPN_REQ_BYTES_W-1:0] check_bytes,
+    input wire                        commit_write,
+    input wire [`IPN_REQ_BYTES_W-1:0] commit_received,
+    input wire [`IPN_REQ_BYTES_W-1:0] commit_bytes,
+
+    input wire [`IPN_PIECE_W-1:0] tail_index,
+    input wire [`IPN_PIECE_W-1:0] retire_index,
+    input wire [ `IPN_PIECES-1:0] completed,
+    input wire [ `IPN_PIECES-1:0] timed_out,
+    input wire [ `IPN_PIECES-1:0] flushed
 );
 
   // Tags: a shadow of which tags a piece holds and which sit in quarantine
@@ -132,6 +145,24 @@ module ipn_tracker_checker (
 
   a_granule_reserved_once :
   assert property (@(posedge clk) disable iff (!rst_n) granule_clash_reg == 0);
+
+  // Twin of the ring proof, stricter than the clash above: an issue never takes a granule
+  // of the piece that retires in the same cycle either
+  reg granule_taken;
+  integer t;
+
+  always @* begin
+    granule_taken = 1'b0;
+    for (t = 0; t < (1 << `IPN_MAX_PIECE_GRANULES_W); t = t + 1) begin
+      if (alloc_piece && (t < alloc_granules) &&
+          granule_busy_reg[(gran_tail+t)%`IPN_GRANULES]) begin
+        granule_taken = 1'b1;
+      end
+    end
+  end
+
+  a_granules_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !granule_taken);
   a_granules_available :
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_piece |-> alloc_granules <= free_granules);
@@ -229,6 +260,33 @@ module ipn_tracker_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       free_granules == `IPN_GRANULES - $countones(granule_busy_reg));
 
+  // Byte counts: a passing check and the commit behind it stay inside the piece
+  a_bytes_not_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) check_pass |-> check_received <= check_bytes);
+  a_commit_in_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_write |-> commit_received <= commit_bytes);
+
+  // Outcomes: a piece is live from its issue until it completes, times out or is flushed
+  reg [`IPN_PIECES-1:0] piece_live_reg;
+  wire [`IPN_PIECES-1:0] outcome = completed | timed_out | flushed;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      piece_live_reg <= {`IPN_PIECES{1'b0}};
+    end else begin
+      piece_live_reg <= piece_live_reg & ~outcome;
+      if (alloc_piece) piece_live_reg[tail_index] <= 1'b1;
+    end
+  end
+
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((completed & timed_out) | (completed & flushed) | (timed_out & flushed)) == 0 &&
+      (outcome & ~piece_live_reg) == 0);
+  a_outcome_before_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> !piece_live_reg[retire_index]);
+
 endmodule
 
 bind ipn_tracker ipn_tracker_checker u_checker (
@@ -305,5 +363,17 @@ bind ipn_tracker ipn_tracker_checker u_checker (
     .walk_due              (
         u_timeout.waiting && u_timeout.expired_reg &&
         u_timeout.expired_at_reg == u_timeout.walk_reg),
-    .walk_tag_stable       (quarantine_tag == u_table.tag_reg[walk_index])
+    .walk_tag_stable       (quarantine_tag == u_table.tag_reg[walk_index]),
+    .check_pass            (u_intake.u_check.s2_valid_reg && u_intake.u_check.s2_sop_reg &&
+                            u_intake.u_check.s2_ok),
+    .check_received        (u_intake.u_check.s2_new_received),
+    .check_bytes           (u_intake.u_check.s2_bytes_reg),
+    .commit_write          (commit_valid && commit_pass && commit_data),
+    .commit_received       (commit_received),
+    .commit_bytes          (u_table.bytes_reg[commit_piece]),
+    .tail_index            (tail_index),
+    .retire_index          (retire_index),
+    .completed             (commit_onehot & {`IPN_PIECES{commit_valid && commit_pass && commit_free}}),
+    .timed_out             ({{(`IPN_PIECES - 1) {1'b0}}, walk_timeout} << walk_index),
+    .flushed               (u_table.flush_now)
 );
