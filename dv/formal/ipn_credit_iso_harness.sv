@@ -86,7 +86,7 @@ module ipn_credit_iso_harness #(
       (a.u_data_count.unqueued_reg == b.u_data_count.unqueued_reg) &&
       (a.u_header_count.exit_source_reg == b.u_header_count.exit_source_reg) &&
       (a.u_data_count.exit_source_reg == b.u_data_count.exit_source_reg) &&
-      (a.arrival_entry_reg == b.arrival_entry_reg);
+      (a.arrival_queued_reg == b.arrival_queued_reg);
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -113,7 +113,7 @@ module ipn_credit_iso_harness #(
       .read_release_valid     (read_release_valid),
       .rx_posted_valid        (rx_posted_valid),
       .rx_posted_data_credits (rx_posted_data_credits),
-      .rx_posted_has_entry    (has_entry_a),
+      .rx_posted_queued       (has_entry_a),
       .oneway_sender          (oneway_sender),
       .pacer_stop             (pacer_stop),
       .pacer_header_credits   (pacer_header_credits),
@@ -143,7 +143,7 @@ module ipn_credit_iso_harness #(
       .read_release_valid     (read_release_valid),
       .rx_posted_valid        (rx_posted_valid),
       .rx_posted_data_credits (rx_posted_data_credits),
-      .rx_posted_has_entry    (has_entry_b),
+      .rx_posted_queued       (has_entry_b),
       .oneway_sender          (oneway_sender),
       .pacer_stop             (pacer_stop),
       .pacer_header_credits   (pacer_header_credits),
