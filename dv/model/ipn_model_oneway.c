@@ -65,6 +65,12 @@ typedef struct {
   long long stop;
 } ow_exit_t;
 
+/* Cycles of one reset of a port */
+typedef struct {
+  long long first;
+  long long last;
+} ow_reset_t;
+
 typedef struct {
   long long recv_hi[2];
   long long counted_lo[2];
@@ -99,6 +105,9 @@ static struct {
   int leaving;
   int entering;
   long long reset_at[2];
+  ow_reset_t *resets[2];
+  int reset_count[2];
+  int reset_capacity[2];
   long long pruned_at;
   long long faults[2][FAULT_KINDS];
   long long ticks;
@@ -151,12 +160,25 @@ static void ow_reset_all(void) {
     ow.segments[port] = 0;
     ow.exit_count[port] = 0;
     ow.reset_at[port] = -NEVER;
+    ow.reset_count[port] = 0;
     memset(ow.faults[port], 0, sizeof(ow.faults[port]));
   }
   ow.cap_count = 0;
   ow.leaving = -1;
   ow.entering = -1;
   ow.pruned_at = -NEVER;
+}
+
+/* Whether a reset of the port in a cycle up to at met a TLP whose start beat came in cycle start,
+ * while the TLP still had its entry in the queue toward the port */
+static int ow_flushed(int port, long long start, long long at) {
+  int i;
+
+  for (i = ow.reset_count[port] - 1; i >= 0; i--) {
+    if (ow.resets[port][i].last < start) return 0;
+    if (ow.resets[port][i].first <= at) return 1;
+  }
+  return 0;
 }
 
 /* Whether the port may be (bit 1) or may not be (bit 0) the sender of live one-way mode for
@@ -208,8 +230,10 @@ static long long alt_hold_hi(const ow_entry_t *entry, int alt, long long ahead_h
 
 /* Whether one outcome surely still holds the entry in cycle at. The egress builder may take a
  * record's last piece, and free its entry, as soon as the TLP before it has started on TX. An
- * entry behind one that is surely held is surely held too (ahead_held). */
-static int alt_holds(const ow_entry_t *entry, int alt, long long at, int ahead_held) {
+ * entry behind one that is surely held is surely held too (ahead_held). A reset of the egress
+ * port discards every entry whose start beat came by its last cycle (flushed), so a drop or a
+ * register write may leave its entry before its end beat. */
+static int alt_holds(const ow_entry_t *entry, int alt, long long at, int ahead_held, int flushed) {
   const outcome_t *out = &m.choice[entry->choice].alt[alt];
   const posted_t *record = entry->record[alt];
 
@@ -217,6 +241,7 @@ static int alt_holds(const ow_entry_t *entry, int alt, long long at, int ahead_h
   switch (hold_kind(out)) {
   case HOLD_DROP:
   case HOLD_REGISTER:
+    if (flushed) return 0;
     return ahead_held || at < entry->end;
   case HOLD_RECORD:
     if (!record || record->fate >= 0 || record->reset_hit || record->bme_hit) return 0;
@@ -289,9 +314,11 @@ static void ow_sum(int port, long long at, ow_sum_t *sum) {
     long long entry_hi = -NEVER;
     int possible = entry->choice < 0;
     int certain = entry->choice >= 0;
+    int flushed;
     int k;
 
     if (entry->start > at) break;
+    flushed = ow_flushed(1 - port, entry->start, at);
     entry_credits(entry, lo, hi);
     if (entry->choice >= 0) {
       for (k = 0; k < m.choice[entry->choice].alt_count; k++) {
@@ -301,7 +328,7 @@ static void ow_sum(int port, long long at, ow_sum_t *sum) {
         alt_hi = alt_hold_hi(entry, k, ahead_hi);
         if (alt_hi > entry_hi) entry_hi = alt_hi;
         if (alt_hi >= at) possible = 1;
-        if (!alt_holds(entry, k, at, ahead_held)) certain = 0;
+        if (!alt_holds(entry, k, at, ahead_held, flushed)) certain = 0;
       }
     } else {
       entry_hi = NEVER;
@@ -609,14 +636,16 @@ static void ow_dump(int port, long long at) {
     const ow_entry_t *entry = ow.entry[port][i];
     long long entry_hi = entry_hold_hi(entry, ahead_hi);
     int certain = entry->choice >= 0;
+    int flushed;
     int k;
 
     if (entry->start > at) break;
+    flushed = ow_flushed(1 - port, entry->start, at);
     for (k = 0; entry->choice >= 0 && k < m.choice[entry->choice].alt_count; k++) {
       const outcome_t *out = &m.choice[entry->choice].alt[k];
       const posted_t *record = entry->record[k];
       long long hi = alt_hold_hi(entry, k, ahead_hi);
-      int holds = alt_holds(entry, k, at, ahead_held);
+      int holds = alt_holds(entry, k, at, ahead_held, flushed);
 
       if (!alt_alive(entry->choice, k)) continue;
       if (!holds) certain = 0;
@@ -919,6 +948,18 @@ static void ow_port_reset(int port, long long cycle) {
     pace->from = cycle + 1;
     pace->next = cycle + 1;
     pace->anchored = 0;
+  }
+  if (cycle == ow.reset_at[port] + 1 && ow.reset_count[port]) {
+    ow.resets[port][ow.reset_count[port] - 1].last = cycle;
+  } else {
+    if (ow.reset_count[port] == ow.reset_capacity[port]) {
+      ow.reset_capacity[port] = ow.reset_capacity[port] ? 2 * ow.reset_capacity[port] : 16;
+      ow.resets[port] = (ow_reset_t *)realloc(
+          ow.resets[port], (size_t)ow.reset_capacity[port] * sizeof(ow_reset_t));
+    }
+    ow.resets[port][ow.reset_count[port]].first = cycle;
+    ow.resets[port][ow.reset_count[port]].last = cycle;
+    ow.reset_count[port]++;
   }
   ow.reset_at[port] = cycle;
   ow_clear_port(port);

@@ -1324,9 +1324,13 @@ static void test_pacer(void) {
 }
 
 /* Four writes in the mode with a pacer that has not ticked yet, two of them still queued at
- * the flip out of the mode in cycle 1250 */
+ * the flip out of the mode in cycle 1250. From fault 4 on the last one is still queued when
+ * port S resets in cycles 1400 to 1419, and H sends a 32-DW write in cycles 1403 to 1407 that
+ * rule 6 refuses. The reset releases both at once, the second before its end beat. */
 static int exit_run(int fault) {
+  uint32_t in[80];
   int before;
+  int n;
   int k;
 
   start();
@@ -1346,6 +1350,21 @@ static int exit_run(int fault) {
   now = 1300;
   host_write_leaves(2, 1300);
   if (fault != 3) ipn_model_rx_release(HOST, 1302, 1, 1, 0, 0);
+  if (fault >= 4) {
+    for (now = 1400; now <= 1419; now++) {
+      ipn_model_port_reset(SECURE, now);
+      if (now == 1402) ipn_model_rx_release(HOST, now, 1, 1, 0, 0);
+      if (now == 1405) ipn_model_rx_release(HOST, now, fault == 5 ? 2 : 1, fault == 5 ? 16 : 8,
+                                            0, 0);
+      if (now == 1407) {
+        n = build_mwr(in, HOST_BAR2 + 0x200, 32, 0xF, 0xF, HOST_RID, 60, 0, 0);
+        ipn_model_rx_tlp(HOST, 1403, now, in, n, 2, 0);
+      }
+    }
+    set_port(SECURE, 0, 1, now);
+    now = 1600;
+    return ipn_model_final_check(now) - before;
+  }
   host_write_leaves(3, 1310);
   if (fault != 3) ipn_model_rx_release(HOST, 1312, 1, 1, 0, 0);
   else ipn_model_rx_release(HOST, 1400, 2, 2, 0, 0);
@@ -1358,6 +1377,8 @@ static void test_exit(void) {
   check(exit_run(1) > 0, "release while the leaving commit runs found");
   check(exit_run(2) > 0, "credits of queued records released at the flip found");
   check(exit_run(3) > 0, "a record's credits released late found");
+  check(exit_run(4) == 0, "a port S reset releases a refused write before its end beat");
+  check(exit_run(5) > 0, "a port S reset releasing more than it discarded found");
 }
 
 /* The receiver stalls: writes beyond the room may be dropped, and the drops count on it */
