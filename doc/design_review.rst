@@ -4,10 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and
 the plan. Each finding below was shown with a concrete failing case, and the plan was
 fixed before the RTL was written. A second reading of the plan added the findings R1 to
-R5, a reading of the first RTL added RF1 to RF4, and the one-way engine's design and its
-isolation runs added RF5 to RF8. The last column names the test or run that covers the finding. "Planned" marks a
-test that does not exist yet, and the reason is given in the known-issues list of the
-README.
+R5, and a reading of the first RTL added RF1 to RF4. The one-way engine's design and its
+isolation runs added RF5 to RF8, and the sign-off work (structure, timing, proofs,
+coverage, mutants, tests and layout) added RF9 to RF19. The last column names the test or
+run that covers each finding, and every one of them exists. RF19 is open and listed in the README.
 
 .. list-table::
    :header-rows: 1
@@ -241,3 +241,110 @@ README.
      - The entry also waits until the sender's egress holds no posted beat
        (``posted_idle``), and a flush only marks a valid beat.
      - Builder bound checker (``a_tx_idle_steady``), ``make isolation`` (reset variant).
+   * - RF9
+     - Eight modules had grown past the 600-line guide (completion intake 898 lines, egress
+       arbiter 891, control registers 819, tracker 802, translator 779, parser 677, error
+       unit 661), and the top listed every per-port and per-direction wire twice.
+     - low
+     - Each was split along a boundary of its logic: intake checks, record list and buffer
+       writer; piece table, ring space and end marks of the tracker; error requests per port;
+       posted cut and completion credits of the arbiter; the shared count of the receive
+       credits; shadow set and read channel of the control registers; lookup-table stage,
+       secure ranges and decision of the translator; record FIFOs of the parser; overflow
+       groups of the posted queue. The top builds both ports and directions in one generate
+       loop over arrays indexed by port.
+     - ``make lint``, ``make elab`` on the four builds, the whole of ``make test``,
+       ``make isolation`` and every mutant row of the moved lines re-run. The intake
+       (714 lines, 102 of them ports) and the arbiter (692) stay a little past the guide.
+   * - RF10
+     - Paths kept less than 10% of the period (235 ps) at the slow corner: AXI read address
+       into the register read (+107 ps), the pacer's counts from the live epoch (+71 to
+       +150 ps), completion intake into the tracker (+185 ps), audit log from the AXI write
+       valid (+191 ps), MSI-X message registers (+112 to +122 ps), and in the posted-only
+       build TX ready into the posted queue (+128 ps) and the parser into the translator
+       (+213 ps).
+     - medium
+     - The AXI read selects the live word a cycle after acceptance, the exit count of the
+       pacer is held in a register, the intake commits from registered copies of the head's
+       flags, the audit log keeps both possible heads, MSI-X messages are picked from
+       registered owed bits one cycle after their event (the specification moved with it),
+       the sendable count takes a retirement a cycle late, and the translator decides ring
+       and scratchpad hits from low address bits alone.
+     - ``make synth`` of both builds; the remaining paths under 235 ps are listed in the
+       README with their best figures, and ``make pnr`` times the routed layout.
+   * - RF11
+     - The only proof was a bounded two-copy isolation check of ten cycles after the flip,
+       with no traffic before it, and it ran outside CI. Ordering, tag ownership and
+       progress were checked in simulation only.
+     - medium
+     - ``make formal`` runs unit proofs by induction in CI, each with planted faults that it
+       must catch, and the receive credits are proved isolated on two copies without a
+       bound. The bridge-level proof stays bounded (``make formal-iso``).
+     - ``make formal`` (``dv/formal/README.rst``). The gaps are in the README's known
+       issues.
+   * - RF12
+     - The simulator counts no line or branch coverage, so the coverage target of the
+       requirements could not be measured.
+     - medium
+     - The testbenches also run under Verilator, with the same tests and seeds, and
+       ``make coverage`` merges line, branch and cover point counts over the four builds.
+     - ``make coverage`` in CI.
+   * - RF13
+     - Mutant rows had been drawn on 13 units only, so 16 units had no row.
+     - low
+     - Two more draws gave each of the 16 units at least one row, 24 in all, with a new test
+       for each survivor that was not proved equivalent.
+     - ``make mutants-ci`` in CI and ``make mutants-eqy``.
+   * - RF14
+     - The audit records of completion timeouts and receiver overflows, containment by
+       error types 14, 15 and 17, a two-way overflow followed by one-way entry, TLPs cut
+       off by a reset and the lookup-table window's throughput were not tested, and the
+       protocol models had not been run against the built pipeline.
+     - medium
+     - Tests and model checks for each, and the models brought up to the built read path
+       and commit sequencer.
+     - ``top_audit_timeout_overflow_*``, ``top_contain_more_causes_*``,
+       ``top_oneway_after_overflow_*``, the exact ``RX_TLP`` check of every reset test,
+       ``make perf-throughput-lut`` and ``make model``.
+   * - RF15
+     - ``.gitignore`` named the simulator's scratch folder, so a tool name stood outside
+       ``tools/``.
+     - low
+     - None possible. The simulator makes the folder in the working directory for tests
+       with C sources and removes it on exit, and neither its cache option nor ``TMPDIR``
+       moves it, so the pattern stays for runs that are cut off.
+     - Checked by hand with the simulator's options, see ``tools/README.rst``.
+   * - RF16
+     - A receiver overflow in two-way mode never released its credits, so a partner that
+       overran once stayed short of credits until a port reset or one-way entry.
+     - medium
+     - Overflow groups in the posted queue hold the credits until every earlier record has
+       left and release them through the queue's release register. The one-way sender's
+       TLPs stay out of them.
+     - ``top_overflow_1``, ``top_oneway_overflow_drained_*`` and the posted queue checker's
+       ``a_overflow_*`` assertions.
+   * - RF17
+     - The first layout missed hold on about 96,000 endpoints: hold carried the 50 ps setup
+       uncertainty, and the ports were timed against the ideal clock while the tree put
+       500 ps of insertion delay on every register.
+     - high
+     - Hold uncertainty is 10 ps, and the ports are timed against a copy of the clock that
+       arrives at the tree's expected insertion delay.
+     - ``make pnr`` (clock tree report and hold slack at both corners).
+   * - RF18
+     - The second layout left 12,741 router DRC violations, mostly on M4 around the
+       register files, whose pins were hemmed in by the next macro and the supply straps.
+     - high
+     - Each macro keeps a 6 um halo, and the core is filled to 40%.
+     - ``make pnr`` (router DRC count).
+   * - RF19
+     - A piece issued during containment whose completion fails its commit, with the flush
+       ending while the piece table still holds it back, can be flushed and timed out in the
+       same cycle. It gets a second abort and a spurious Completion Timeout report. The
+       timeout walker's hold covers a failing commit and a flush, not the deferred flush.
+     - low
+     - None yet. The walker's hold would also take the piece table's deferred flush; the RTL
+       was frozen for layout when the proof found the case. The piece must have waited its
+       whole timeout, and no test reaches it.
+     - ``make formal`` (``tracker_outcome``, which finds it without its assumption) and the
+       tracker checker's ``a_one_outcome``.
