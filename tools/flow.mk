@@ -161,7 +161,7 @@ gate-xreset-routed:
 # The checker refuses inputs in its working folder and paths through links, so the
 # reference, the stages and the netlist are copied one folder below it.
 EQ_DIR := $(BUILD_DIR)/eqcheck
-EQ_LIBS ?= $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)
+EQ_LIBS ?= $(SYNTH_LIBS)
 EQ_MACRO_MODELS = $(foreach macro,$(MACROS),dv/macros/$(macro).v)
 EQ_WALL ?= 3600
 
