@@ -22,6 +22,11 @@ def read_signoff(path):
             if key in ("section", "done"):
                 figures.setdefault(key, []).append(value)
                 continue
+            if key == "parasitics":
+                if value not in ("extracted", "global_route"):
+                    sys.exit(f"report.py: unknown parasitics '{value}' in {path}")
+                figures[key] = value
+                continue
             if key not in NUMBERS:
                 sys.exit(f"report.py: unknown figure '{key}' in {path}")
             try:
@@ -37,6 +42,8 @@ def read_signoff(path):
         sys.exit(f"report.py: {path} lacks {', '.join(missing)}")
     if "done" not in figures:
         sys.exit(f"report.py: {path} does not end, so the sign-off script stopped early")
+    if "parasitics" not in figures:
+        sys.exit(f"report.py: {path} does not say which parasitics it timed with")
     if area is None:
         sys.exit(f"report.py: {path} has no design area line")
     figures["area"], figures["utilization"] = area
@@ -61,7 +68,9 @@ def main():
     figures = read_signoff(sys.argv[1])
     drc = count_drc(os.path.join(sys.argv[2], "5_route_drc.rpt"))
 
-    rows = [("Standard cells (without fill and taps)", f"{figures['cells']:,.0f}"),
+    rows = [("Parasitics", "extracted" if figures["parasitics"] == "extracted"
+             else "estimated from the global route (extraction failed)"),
+            ("Standard cells (without fill and taps)", f"{figures['cells']:,.0f}"),
             ("Design area", f"{figures['area']:,.0f} um^2"),
             ("Utilization", f"{figures['utilization']:.1f}%"),
             ("Unrouted nets", f"{figures['unrouted_nets']:.0f}"),
@@ -75,6 +84,8 @@ def main():
         print(f"{name:<{width}}  {value}")
 
     failures = []
+    if figures["parasitics"] != "extracted":
+        failures.append("no extracted parasitics")
     if figures["unrouted_nets"] > 0:
         failures.append("unrouted nets")
     if drc > 0:

@@ -4,17 +4,21 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 
 set block [ord::get_db_block]
-estimate_parasitics -placement
+# Extracted parasitics where the flow wrote them, else the global route's estimate
 if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
+  puts "@@ parasitics extracted"
+} else {
+  estimate_parasitics -global_routing
+  puts "@@ parasitics global_route"
 }
 
 # Timing per corner
 foreach corner $::env(CORNERS) {
-  puts "@@ setup_wns_$corner [sta::worst_slack_corner $corner max]"
-  puts "@@ setup_tns_$corner [sta::total_negative_slack_corner_cmd $corner max]"
-  puts "@@ hold_wns_$corner [sta::worst_slack_corner $corner min]"
-  puts "@@ hold_tns_$corner [sta::total_negative_slack_corner_cmd $corner min]"
+  puts "@@ setup_wns_$corner [worst_slack -corner $corner -max]"
+  puts "@@ setup_tns_$corner [total_negative_slack -corner $corner -max]"
+  puts "@@ hold_wns_$corner [worst_slack -corner $corner -min]"
+  puts "@@ hold_tns_$corner [total_negative_slack -corner $corner -min]"
 }
 
 # Worst paths at each corner
