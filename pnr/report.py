@@ -34,7 +34,7 @@ def read_signoff(path):
             except ValueError:
                 sys.exit(f"report.py: figure {key} is not a number: '{value}'")
             continue
-        design_area = re.match(r"Design area (\S+) u\^2 (\S+)% utilization", line)
+        design_area = re.match(r"Design area (\S+) um\^2 (\S+)% utilization", line)
         if design_area:
             area = (float(design_area.group(1)), float(design_area.group(2)))
     missing = [key for key in NUMBERS if key not in figures]
