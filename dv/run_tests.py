@@ -184,7 +184,7 @@ def run_test(test, root, log_root, binary=None, coverage=False, build_error=""):
         if os.path.exists(stale):
             os.remove(stale)
     command = [
-        "make", "--no-print-directory", "-s", "-C", root, "sim",
+        "make", "--no-print-directory", "-s", "-C", os.path.abspath(root), "sim",
         "SIM_FILELIST=" + test["filelist"],
         "SIM_TOP=" + test["top"],
         "SIM_CSOURCES=" + " ".join(test["csources"]),

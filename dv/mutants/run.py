@@ -72,6 +72,10 @@ def run_mutant(row, tests, baseline):
     if not builds(folder, test):
         return "build error", f"see {folder}/build.log"
     _, status, reason, seconds = run_tests.run_test(test, folder, os.path.join(folder, "tests"))
+    # A make that could not start the simulator is no kill
+    log = open(os.path.join(folder, "tests", test["name"], "sim.log"), errors="replace").read()
+    if "No such file or directory.  Stop." in log or "No rule to make target" in log:
+        return "no run", f"{row['test']} did not start, see its log"
     if status == "pass":
         return "SURVIVED", f"{row['test']} passed in {seconds:.0f} s"
     if status == "timeout":
