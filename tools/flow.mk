@@ -165,8 +165,8 @@ EQ_LIBS ?= $(SYNTH_LIBS)
 EQ_MACRO_MODELS = $(foreach macro,$(MACROS),dv/macros/$(macro).v)
 EQ_WALL ?= 3600
 
-.PHONY: eqcheck
-eqcheck:
+.PHONY: equiv
+equiv:
 	@$(call need,gatesyn)
 	@$(call need,eqcheck)
 	@$(call need_files,$(GATE_ROUTED) $(PNR_SYNTH_DIR)/stages/ladder.txt)
