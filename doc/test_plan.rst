@@ -472,7 +472,7 @@ Test                     What it checks
 Coverage
 --------
 
-Poppy counts no line or branch coverage, so every testbench also runs under Verilator
+The simulator counts no line or branch coverage, so every testbench also runs under Verilator
 with the same tests, seeds and pass criteria: a ``TEST PASSED`` line, no ``TEST FAILED``
 line and exit status 0, with the cycle watchdog and the per-test timeout of
 ``dv/tests/tests.list``. ``make test-verilator`` runs them, and ``make coverage`` runs them
@@ -482,10 +482,10 @@ builds of the top-level testbench and the unit testbenches.
 Verilator builds each testbench (file list, top and C sources) once, with ``--assert``,
 ``--x-initial unique`` and ``--x-assign unique``, and starts each test with
 ``+verilator+seed+SEED`` and ``+verilator+rand+reset+2``. The random start therefore
-covers the whole model, testbench included, where Poppy randomizes only the module that
+covers the whole model, testbench included, where the simulator randomizes only the module that
 ``+dut=`` names. The testbenches call no ``randomize()``, and no property uses the
 sequence operators ``or``, ``within`` or ``[->N]``, which Verilator accepts but does not
-check. A property that needs one of them must be guarded for Poppy alone and listed here.
+check. A property that needs one of them must be guarded for the simulator alone and listed here.
 
 The figures count the files of ``rtl/ipn.f`` and nothing under ``dv/``. A line is a source
 line of one of Verilator's block or branch-arm points, and it is hit when any point over it

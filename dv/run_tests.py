@@ -240,8 +240,8 @@ def main():
     parser.add_argument("--timeout", type=float, default=DEFAULT_TIMEOUT,
                         help="seconds per test where its line gives no timeout=SECONDS")
     parser.add_argument("--only", nargs="+", metavar="NAME", help="run these tests alone")
-    parser.add_argument("--simulator", choices=["poppy", "verilator"], default="poppy",
-                        help="poppy runs each test through make sim; verilator builds each "
+    parser.add_argument("--simulator", choices=["default", "verilator"], default="default",
+                        help="default runs each test through make sim; verilator builds each "
                         "test bench once under --builds and runs its tests from the binary")
     parser.add_argument("--builds", default="build/verilator",
                         help="folder of the Verilator builds")
