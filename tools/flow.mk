@@ -95,7 +95,11 @@ PNR_REPORTS = $(abspath $(PNR_DIR))/reports/asap7/$(TOP)/base
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)) \
   OPENROAD_EXE=$$(command -v laypnr) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) \
-  NUM_CORES=$(PNR_THREADS) SYNTH_PARAMS='$(SYNTH_PARAMS)'
+  NUM_CORES=$(PNR_THREADS) SYNTH_PARAMS='$(SYNTH_PARAMS)' \
+  DETAILED_ROUTE_ARGS='$(PNR_ROUTE_ARGS)'
+
+# The router's off-track option left slightly fewer violations at the register files' pins
+PNR_ROUTE_ARGS ?= -droute_end_iter 64 -verbose 1 -spread_off_track
 
 .PHONY: pnr pnr-synth pnr-layout pnr-report
 pnr: pnr-synth pnr-layout pnr-report
