@@ -91,34 +91,24 @@ module ipn_local_order_harness #(
   always @(posedge clk) started_reg <= 1'b1;
   always @* assume (rst_n == started_reg);
 
-  // Queue counts: arrivals up to the queue's size, retirements in order, and a flush that
-  // drops everything queued
-  reg [SeqW-1:0] arrival_reg;
-  reg [SeqW-1:0] retire_reg;
-  wire [SeqW-1:0] queued = arrival_reg - retire_reg;
+  // Queue counts
+  wire [SeqW-1:0] arrival_count;
+  wire [SeqW-1:0] retire_count;
+  wire [SeqW-1:0] queued;
 
-  always @* begin
-    if (write_retires) begin
-      assume (queued != 0);
-    end
-    if (write_arrives) begin
-      assume (queued < Entries);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      arrival_reg <= 0;
-      retire_reg  <= 0;
-    end else begin
-      arrival_reg <= arrival_reg + {{(SeqW - 1) {1'b0}}, write_arrives};
-      if (queue_flush) begin
-        retire_reg <= arrival_reg + {{(SeqW - 1) {1'b0}}, write_arrives};
-      end else begin
-        retire_reg <= retire_reg + {{(SeqW - 1) {1'b0}}, write_retires};
-      end
-    end
-  end
+  ipn_write_counts #(
+      .SeqW   (SeqW),
+      .Entries(Entries)
+  ) u_counts (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_arrives(write_arrives),
+      .write_retires(write_retires),
+      .queue_flush  (queue_flush),
+      .arrival_count(arrival_count),
+      .retire_count (retire_count),
+      .queued       (queued)
+  );
 
   // The local completer holds its completion and stamp until the arbiter takes it
   wire cpl_ready;
@@ -136,7 +126,7 @@ module ipn_local_order_harness #(
     end else if (load) begin
       cpl_valid_reg    <= 1'b1;
       cpl_stamp_en_reg <= cpl_stamp_en;
-      cpl_stamp_reg    <= arrival_reg;
+      cpl_stamp_reg    <= arrival_count;
       cpl_ahead_reg    <= queue_flush ? 0 : queued - {{(SeqW - 1) {1'b0}}, retired_one};
     end else begin
       if (cpl_ready) begin
@@ -154,7 +144,7 @@ module ipn_local_order_harness #(
   reg oneway_past_reg;
   always @(posedge clk) oneway_past_reg <= oneway_sender;
 
-  wire [SeqW-1:0] stamp_ahead = cpl_stamp_reg - retire_reg;
+  wire [SeqW-1:0] stamp_ahead = cpl_stamp_reg - retire_count;
   wire counts_ok = (queued <= Entries) && (cpl_ahead_reg <= queued) &&
       (cpl_ahead_reg == 0 || (stamp_ahead == cpl_ahead_reg));
 
@@ -182,8 +172,8 @@ module ipn_local_order_harness #(
       .head_row          (head_row),
       .head_retire       (head_retire),
       .flush             (flush),
-      .retire_count      (retire_reg),
-      .arrival_count     (arrival_reg),
+      .retire_count      (retire_count),
+      .arrival_count     (arrival_count),
       .oneway_sender     (oneway_sender),
       .cpl_valid         (cpl_valid_reg),
       .cpl_ready         (cpl_ready),

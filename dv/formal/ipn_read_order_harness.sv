@@ -53,34 +53,24 @@ module ipn_read_order_harness #(
   always @(posedge clk) started_reg <= 1'b1;
   always @* assume (rst_n == started_reg);
 
-  // Queue counts: arrivals up to the queue's size, retirements in order, and a flush that
-  // drops everything queued
-  reg [SeqW-1:0] arrival_reg;
-  reg [SeqW-1:0] retire_reg;
-  wire [SeqW-1:0] queued = arrival_reg - retire_reg;
+  // Queue counts
+  wire [SeqW-1:0] arrival_count;
+  wire [SeqW-1:0] retire_count;
+  wire [SeqW-1:0] queued;
 
-  always @* begin
-    if (write_retires) begin
-      assume (queued != 0);
-    end
-    if (write_arrives) begin
-      assume (queued < Entries);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      arrival_reg <= 0;
-      retire_reg  <= 0;
-    end else begin
-      arrival_reg <= arrival_reg + {{(SeqW - 1) {1'b0}}, write_arrives};
-      if (queue_flush) begin
-        retire_reg <= arrival_reg + {{(SeqW - 1) {1'b0}}, write_arrives};
-      end else begin
-        retire_reg <= retire_reg + {{(SeqW - 1) {1'b0}}, write_retires};
-      end
-    end
-  end
+  ipn_write_counts #(
+      .SeqW   (SeqW),
+      .Entries(Entries)
+  ) u_counts (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_arrives(write_arrives),
+      .write_retires(write_retires),
+      .queue_flush  (queue_flush),
+      .arrival_count(arrival_count),
+      .retire_count (retire_count),
+      .queued       (queued)
+  );
 
   // The head piece's stamp, and how many writes it counts that are still queued
   reg [SeqW-1:0] stamp_reg;
@@ -92,7 +82,7 @@ module ipn_read_order_harness #(
       stamp_reg <= 0;
       ahead_reg <= 0;
     end else if (stamp_capture) begin
-      stamp_reg <= arrival_reg;
+      stamp_reg <= arrival_count;
       ahead_reg <= queue_flush ? 0 : queued - {{(SeqW - 1) {1'b0}}, retired_one};
     end else if (queue_flush) begin
       ahead_reg <= 0;
@@ -130,12 +120,12 @@ module ipn_read_order_harness #(
   end
 
   wire queue_ok = (queued <= Entries) && (ahead_reg <= queued) &&
-      (ahead_reg == 0 || (stamp_reg - retire_reg == ahead_reg));
+      (ahead_reg == 0 || (stamp_reg - retire_count == ahead_reg));
   wire request_ok = (request_ahead_reg <= queued) &&
-      (request_ahead_reg == 0 || (dut.stamp_reg - retire_reg == request_ahead_reg));
-  wire [SeqW-1:0] arrived_since = arrival_reg - dut.arrival_reg;
-  wire [SeqW-1:0] retired_since = retire_reg - dut.retire_reg;
-  wire [SeqW-1:0] queued_since = arrival_reg - dut.retire_reg;
+      (request_ahead_reg == 0 || (dut.stamp_reg - retire_count == request_ahead_reg));
+  wire [SeqW-1:0] arrived_since = arrival_count - dut.arrival_reg;
+  wire [SeqW-1:0] retired_since = retire_count - dut.retire_reg;
+  wire [SeqW-1:0] queued_since = arrival_count - dut.retire_reg;
   wire [SeqW-1:0] queued_before = dut.arrival_reg - dut.retire_reg;
   wire past_ok = !past_valid_reg || ((arrived_since <= 1) && (retired_since <= queued_since) &&
       (queued_before <= Entries));
@@ -175,8 +165,8 @@ module ipn_read_order_harness #(
       .head_pop             (head_pop),
       .queued_window_busy   (queued_window_busy),
       .queued_count         (queued_count),
-      .fwd_retire_count     (retire_reg),
-      .fwd_arrival_count    (arrival_reg),
+      .fwd_retire_count     (retire_count),
+      .fwd_arrival_count    (arrival_count),
       .cpl_cfg_mrrs         (cpl_cfg_mrrs),
       .cpl_cfg_bus_master_en(cpl_cfg_bus_master_en),
       .containment          (containment),

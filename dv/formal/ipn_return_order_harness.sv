@@ -60,34 +60,24 @@ module ipn_return_order_harness #(
   always @(posedge clk) started_reg <= 1'b1;
   always @* assume (rst_n == started_reg);
 
-  // Queue counts: arrivals up to the queue's size, retirements in order, and a flush that
-  // drops everything queued
-  reg [SeqW-1:0] arrival_reg;
-  reg [SeqW-1:0] retire_reg;
-  wire [SeqW-1:0] queued = arrival_reg - retire_reg;
+  // Queue counts
+  wire [SeqW-1:0] arrival_count;
+  wire [SeqW-1:0] retire_count;
+  wire [SeqW-1:0] queued;
 
-  always @* begin
-    if (write_retires) begin
-      assume (queued != 0);
-    end
-    if (write_arrives) begin
-      assume (queued < Entries);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      arrival_reg <= 0;
-      retire_reg  <= 0;
-    end else begin
-      arrival_reg <= arrival_reg + {{(SeqW - 1) {1'b0}}, write_arrives};
-      if (queue_flush) begin
-        retire_reg <= arrival_reg + {{(SeqW - 1) {1'b0}}, write_arrives};
-      end else begin
-        retire_reg <= retire_reg + {{(SeqW - 1) {1'b0}}, write_retires};
-      end
-    end
-  end
+  ipn_write_counts #(
+      .SeqW   (SeqW),
+      .Entries(Entries)
+  ) u_counts (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_arrives(write_arrives),
+      .write_retires(write_retires),
+      .queue_flush  (queue_flush),
+      .arrival_count(arrival_count),
+      .retire_count (retire_count),
+      .queued       (queued)
+  );
 
   // The head piece's stamp, and how many writes it counts that are still queued
   reg [SeqW-1:0] stamp_reg;
@@ -99,7 +89,7 @@ module ipn_return_order_harness #(
       stamp_reg <= 0;
       ahead_reg <= 0;
     end else if (stamp_capture) begin
-      stamp_reg <= arrival_reg;
+      stamp_reg <= arrival_count;
       ahead_reg <= queue_flush ? 0 : queued - {{(SeqW - 1) {1'b0}}, retired_one};
     end else if (queue_flush) begin
       ahead_reg <= 0;
@@ -134,10 +124,10 @@ module ipn_return_order_harness #(
 
   // Helper invariants: the writes counted are still queued, and the stamp check follows them
   wire counts_ok = (queued <= Entries) && (ahead_reg <= queued) &&
-      (ahead_reg == 0 || (stamp_reg - retire_reg == ahead_reg)) &&
+      (ahead_reg == 0 || (stamp_reg - retire_count == ahead_reg)) &&
       (offer_ahead_reg <= queued) &&
       (offer_ahead_reg == 0 || !offer_stamped_reg ||
-       (dut.offer_stamp_reg - retire_reg == offer_ahead_reg)) &&
+       (dut.offer_stamp_reg - retire_count == offer_ahead_reg)) &&
       (dut.offer_stamped_reg == offer_stamped_reg || !dut.offer_reg) &&
       (!dut.stamp_ok_reg || !offer_stamped_reg || offer_ahead_reg == 0 || !dut.offer_reg);
 
@@ -157,8 +147,8 @@ module ipn_return_order_harness #(
       .rst_n              (rst_n),
       .req_rst_n          (req_rst_n),
       .req_cfg_mps        (req_cfg_mps),
-      .ret_retire_count   (retire_reg),
-      .ret_arrival_count  (arrival_reg),
+      .ret_retire_count   (retire_count),
+      .ret_arrival_count  (arrival_count),
       .head_sync          (head_sync),
       .head_present       (head_present),
       .head_granule       (head_granule),
