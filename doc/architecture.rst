@@ -393,7 +393,9 @@ Control plane and commit
 ------------------------
 
 ``ipn_ctrl_regs`` decodes AXI writes and holds the plain registers, the microsecond time
-and the interrupt status. It has two children of its own. ``ipn_shadow_set`` holds the
+and the interrupt status. The time counts in two 16-bit halves. The upper half keeps its
+successor ready in a register and loads it when the lower half wraps, so no carry runs
+through all 32 bits in one cycle. It has two children of its own. ``ipn_shadow_set`` holds the
 shadow set (windows, policies, one-way mode and direction, secure ranges) and its two live
 banks in flops, and knows their layout, so it also answers which shadow words exist and
 which commit scope a write touches. ``ipn_ctrl_read`` is the read channel. The AXI read

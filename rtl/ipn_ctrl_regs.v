@@ -278,18 +278,27 @@ module ipn_ctrl_regs #(
   assign contain_mask   = contain_mask_reg;
 
   // Microsecond time
+  // The count is kept in two halves, so no carry runs through all 32 bits in one cycle. The
+  // upper half keeps its successor ready in a register of its own and loads it when the
+  // lower half wraps.
   reg  [ 9:0] prescale_reg;
-  reg  [31:0] time_us_reg;
+  reg  [15:0] time_low_reg;
+  reg  [15:0] time_high_reg;
+  reg  [15:0] time_high_next_reg;
   reg         us_tick_reg;
   wire        tick;
+  wire        time_low_wrap;
 
   assign tick = (prescale_reg == 10'd0);
+  assign time_low_wrap = &time_low_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      prescale_reg <= `IPN_TICK_DIV_RESET - 10'd1;
-      time_us_reg  <= 32'd0;
-      us_tick_reg  <= 1'b0;
+      prescale_reg       <= `IPN_TICK_DIV_RESET - 10'd1;
+      time_low_reg       <= 16'd0;
+      time_high_reg      <= 16'd0;
+      time_high_next_reg <= 16'd1;
+      us_tick_reg        <= 1'b0;
     end else begin
       us_tick_reg <= tick;
       // A new divider restarts the current microsecond, so the rate changes at once.
@@ -301,13 +310,17 @@ module ipn_ctrl_regs #(
         prescale_reg <= prescale_reg - 10'd1;
       end
       if (tick) begin
-        time_us_reg <= time_us_reg + 32'd1;
+        time_low_reg <= time_low_reg + 16'd1;
+      end
+      if (tick && time_low_wrap) begin
+        time_high_reg      <= time_high_next_reg;
+        time_high_next_reg <= time_high_next_reg + 16'd1;
       end
     end
   end
 
   assign us_tick = us_tick_reg;
-  assign time_us = time_us_reg;
+  assign time_us = {time_high_reg, time_low_reg};
 
   // ------------------------------------------------------------------
   // Shadow set and live banks
@@ -522,7 +535,7 @@ module ipn_ctrl_regs #(
     global_words[(`IPN_REG_IRQ_STATUS>>2)*32+:32] = {24'd0, irq_status_reg};
     global_words[(`IPN_REG_IRQ_ENABLE>>2)*32+:32] = {24'd0, irq_enable_reg};
     global_words[(`IPN_REG_LOG_STATUS>>2)*32+:32] = {log_dropped, 7'd0, log_count};
-    global_words[(`IPN_REG_TIME_US>>2)*32+:32] = time_us_reg;
+    global_words[(`IPN_REG_TIME_US>>2)*32+:32] = {time_high_reg, time_low_reg};
     for (log_word = 0; log_word < LogDataWords; log_word = log_word + 1) begin
       global_words[(LogDataWord+log_word)*32+:32] = log_data[log_word*32+:32];
     end

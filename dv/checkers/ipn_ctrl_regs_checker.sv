@@ -41,7 +41,10 @@ module ipn_ctrl_regs_checker #(
     input logic                      commit_flip,
     input logic                      host_posted_filter,
     input logic                      secure_posted_filter,
-    input logic                      pacer_stop
+    input logic                      pacer_stop,
+    input logic                      us_tick,
+    input logic [              31:0] time_us,
+    input logic [              15:0] time_high_next
 );
 
   logic past_valid;
@@ -143,6 +146,16 @@ module ipn_ctrl_regs_checker #(
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
 
+  // Microsecond time
+  // us_tick is the tick of the previous cycle, when the count took its step. The upper half
+  // keeps its successor ready for the wrap of the lower half.
+  a_time_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid |-> time_us == $past(time_us) + {31'd0, us_tick});
+  a_time_high_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      time_high_next == time_us[31:16] + 16'd1);
+
   // Commit
   // The shadow set changes only on shadow_write (see its own checker), so it is frozen
   a_shadow_frozen :
@@ -210,5 +223,8 @@ bind ipn_ctrl_regs ipn_ctrl_regs_checker #(
     .commit_flip         (commit_flip),
     .host_posted_filter  (host_posted_filter),
     .secure_posted_filter(secure_posted_filter),
-    .pacer_stop          (pacer_stop)
+    .pacer_stop          (pacer_stop),
+    .us_tick             (us_tick),
+    .time_us             (time_us),
+    .time_high_next      (time_high_next_reg)
 );

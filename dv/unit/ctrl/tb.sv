@@ -1074,6 +1074,18 @@ module tb;
     if (second - first < stop - start - 1 || second - first > stop - start + 1)
       fail($sformatf("TIME_US advanced %0d in %0d cycles with TICK_DIV 0", second - first,
                      stop - start));
+
+    // Across a wrap of the lower half, where the upper half takes its step
+    axi_read(`IPN_REG_TIME_US, first);
+    start = cycle;
+    wait_cycles(32'h1_0000 - first[15:0] + 50);
+    axi_read(`IPN_REG_TIME_US, second);
+    stop = cycle;
+    checks++;
+    if (second[31:16] != first[31:16] + 16'd1 || second - first < stop - start - 1 ||
+        second - first > stop - start + 1)
+      fail($sformatf("TIME_US went from %h to %h in %0d cycles across a wrap of bits 15:0",
+                     first, second, stop - start));
   endtask
 
   task automatic test_irq_and_log();
