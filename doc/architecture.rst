@@ -160,6 +160,12 @@ front group is released in the cycle after the last of them has retired and the 
 group one cycle later. The one-way sender's TLPs without room never join a group, because
 the pacer alone returns the sender's credits.
 
+The release register holds both outcomes of a cycle, with and without a record retiring,
+and the retirement picks one of them after the registers. The retirement hangs on TX ready
+through the builder and the arbiter, and when it selected in front of the register,
+synthesis folded the select into the adder of the group's share and a retiring record's
+credits, which left that path with the least slack of the unit.
+
 Egress
 ------
 

@@ -474,8 +474,7 @@ module ipn_posted_queue (
       .share_data      (share_data)
   );
 
-  // The overflow share, with and without the record retiring beside it. The sums come from
-  // registers, and TX ready and the reset inputs only pick one of them.
+  // The overflow share, with and without the record retiring beside it
   wire [ `IPN_REL_HDR_W-1:0] share_headers_with_record;
   wire [`IPN_REL_DATA_W-1:0] share_data_with_record;
   wire [ `IPN_REL_HDR_W-1:0] retire_headers_next;
@@ -487,8 +486,11 @@ module ipn_posted_queue (
 
   // Credit releases, discard reports and doorbells
   reg                        release_valid_reg;
-  reg  [ `IPN_REL_HDR_W-1:0] release_ph_reg;
-  reg  [`IPN_REL_DATA_W-1:0] release_pd_reg;
+  reg                        release_retired_reg;
+  reg  [ `IPN_REL_HDR_W-1:0] retired_ph_reg;
+  reg  [`IPN_REL_DATA_W-1:0] retired_pd_reg;
+  reg  [ `IPN_REL_HDR_W-1:0] quiet_ph_reg;
+  reg  [`IPN_REL_DATA_W-1:0] quiet_pd_reg;
   reg                        discard_valid_reg;
   reg  [                6:0] discard_count_reg;
   reg                        discard_cause_egress_reg;
@@ -565,11 +567,25 @@ module ipn_posted_queue (
   assign dropped_credits_clipped = (dropped_credits[CreditSumWidth-1:`IPN_REL_DATA_W] != 0) ?
       {`IPN_REL_DATA_W{1'b1}} : dropped_credits[`IPN_REL_DATA_W-1:0];
 
+  // Both outcomes of a cycle are registered, and the retirement picks one of them after the
+  // registers. TX ready decides the retirement late through the builder and the arbiter, and
+  // synthesis folded a select in front of the registers into the share's adder.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retired_ph_reg <= 0;
+      retired_pd_reg <= 0;
+    end else begin
+      retired_ph_reg <= retire_headers_next;
+      retired_pd_reg <= retire_data_next;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       release_valid_reg        <= 1'b0;
-      release_ph_reg           <= 0;
-      release_pd_reg           <= 0;
+      release_retired_reg      <= 1'b0;
+      quiet_ph_reg             <= 0;
+      quiet_pd_reg             <= 0;
       discard_valid_reg        <= 1'b0;
       discard_count_reg        <= 0;
       discard_cause_egress_reg <= 1'b0;
@@ -579,16 +595,18 @@ module ipn_posted_queue (
       // An ingress port in reset restarts its credits from the initial values, so the
       // lump goes back only when the records came from a port that stays up.
       release_valid_reg        <= dropped_any && ingress_rst_n;
-      release_ph_reg           <= ingress_rst_n ? dropped_headers : 0;
-      release_pd_reg           <= ingress_rst_n ? dropped_credits_clipped : 0;
+      release_retired_reg      <= 1'b0;
+      quiet_ph_reg             <= ingress_rst_n ? dropped_headers : 0;
+      quiet_pd_reg             <= ingress_rst_n ? dropped_credits_clipped : 0;
       discard_valid_reg        <= discarded_count != 0;
       discard_count_reg        <= discarded_count;
       discard_cause_egress_reg <= ingress_rst_n;
       doorbell_valid_reg       <= 1'b0;
     end else begin
       release_valid_reg        <= retire_fire || overflow_due;
-      release_ph_reg           <= retire_fire ? retire_headers_next : quiet_headers_next;
-      release_pd_reg           <= retire_fire ? retire_data_next : quiet_data_next;
+      release_retired_reg      <= retire_fire;
+      quiet_ph_reg             <= quiet_headers_next;
+      quiet_pd_reg             <= quiet_data_next;
       discard_valid_reg        <= late_record;
       discard_count_reg        <= discarded_count;
       discard_cause_egress_reg <= flush_cause_egress_reg;
@@ -600,8 +618,8 @@ module ipn_posted_queue (
   end
 
   assign release_valid        = release_valid_reg;
-  assign release_ph           = release_ph_reg;
-  assign release_pd           = release_pd_reg;
+  assign release_ph           = release_retired_reg ? retired_ph_reg : quiet_ph_reg;
+  assign release_pd           = release_retired_reg ? retired_pd_reg : quiet_pd_reg;
   assign discard_valid        = discard_valid_reg;
   assign discard_count        = discard_count_reg;
   assign discard_cause_egress = discard_cause_egress_reg;
