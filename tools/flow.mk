@@ -58,13 +58,14 @@ SYNTH_LIBS ?= $(addprefix $(ASAP7_LIB_DIR)/, \
 SYNTH_MACRO_LIBS ?= $(foreach macro,$(MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC ?= syn/$(TOP).sdc
+SYNTH_MARGIN_SDC ?= syn/$(TOP)_margin.sdc
 SYNTH_PARAMS ?=
 SYNTH_RESETS ?= rst_n host_rst_n secure_rst_n
 SYNTH_THREADS ?= $(JOBS)
 
 .PHONY: synth
 synth:
-	@$(call need_files,$(RTL_LIST) $(SYNTH_SDC))
+	@$(call need_files,$(RTL_LIST) $(SYNTH_SDC) $(SYNTH_MARGIN_SDC))
 	@$(call need,gatesyn)
 	@$(call need,python3)
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
@@ -72,7 +73,7 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	SYN_TOP='$(TOP)' SYN_FILELIST='$(RTL_LIST)' SYN_PARAMS='$(SYNTH_PARAMS)' \
 	SYN_LIBS='$(SYNTH_LIBS)' SYN_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' SYN_DONT_USE='$(SYNTH_DONT_USE)' \
-	SYN_SDC='$(SYNTH_SDC)' SYN_RESETS='$(SYNTH_RESETS)' SYN_OUT='$(SYNTH_DIR)' SYN_THREADS='$(SYNTH_THREADS)' SYN_STAGES='$(SYN_STAGES)' \
+	SYN_SDC='$(SYNTH_SDC)' SYN_MARGIN_SDC='$(SYNTH_MARGIN_SDC)' SYN_RESETS='$(SYNTH_RESETS)' SYN_OUT='$(SYNTH_DIR)' SYN_THREADS='$(SYNTH_THREADS)' SYN_STAGES='$(SYN_STAGES)' \
 	  gatesyn tools/synth.tcl 2>&1 | tee $(SYNTH_DIR)/synth.log
 	python3 tools/synth_report.py $(SYNTH_DIR)/synth.log | tee $(SYNTH_DIR)/summary.rpt
 

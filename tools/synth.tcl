@@ -83,11 +83,21 @@ if {[optional SYN_RESETS] ne ""} {
 link_design $top
 read_sdc [setting SYN_SDC]
 
+# The margin file tightens the constraints for synthesis alone. Reading the SDC again
+# afterwards sets them back, so the reports time against the SDC as written.
+set margin_sdc [optional SYN_MARGIN_SDC]
+if {$margin_sdc ne ""} {
+  read_sdc $margin_sdc
+}
+
 # The inner stages guide the equivalence check of the layout's netlist
 if {[optional SYN_STAGES] ne ""} {
   synthesize -stages [optional SYN_STAGES]
 } else {
   synthesize
+}
+if {$margin_sdc ne ""} {
+  read_sdc [setting SYN_SDC]
 }
 write_verilog $out/$top.v
 
