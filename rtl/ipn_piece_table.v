@@ -69,6 +69,7 @@ module ipn_piece_table (
     output wire [   `IPN_US_W-1:0] walk_issue_time,
     output wire [  `IPN_TAG_W-1:0] walk_tag,
     output wire                    walk_ended,
+    output wire                    walk_flush,
 
     // Return engine closes its piece
     input wire                         close_valid,
@@ -299,6 +300,7 @@ module ipn_piece_table (
   assign walk_issue_time      = issue_time_reg[walk_index];
   assign walk_tag             = tag_reg[walk_index];
   assign walk_ended           = ended_now[walk_index];
+  assign walk_flush           = flush_pieces[walk_index];
   assign read_waiting         = waiting_reg[read_index];
   assign read_granule         = granule_reg[read_index];
   assign read_addr_dw         = addr_dw_reg[read_index];

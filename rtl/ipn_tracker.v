@@ -175,6 +175,7 @@ module ipn_tracker (
   wire [`IPN_US_W-1:0] walk_issue_time;
   wire [`IPN_TAG_W-1:0] walk_tag;
   wire walk_ended;
+  wire walk_flush;
   wire read_waiting;
   wire [`IPN_GRANULE_W-1:0] read_granule;
   wire [`IPN_GRANULE_DW_W-1:0] read_addr_dw;
@@ -311,6 +312,11 @@ module ipn_tracker (
   // while it is live, so the tag sampled for the quarantine in the last cycle serves here
   assign walk_busy = walk_intake_busy | (lookup_valid & (lookup_tag == quarantine_tag));
 
+  // The walker also holds off a piece whose flush waits behind a completion in flight,
+  // because that flush can land in the cycle the piece falls due. The piece table reads
+  // its deferred flush flag at the walker's pointer, like the waiting flag.
+  wire walk_hold = commit_failure | walk_flush;
+
   ipn_cpl_timeout u_timeout (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -337,7 +343,7 @@ module ipn_tracker (
       .walk_issue_time   (walk_issue_time),
       .walk_tag          (walk_tag),
       .walk_busy         (walk_busy),
-      .hold              (commit_failure | flush),
+      .hold              (walk_hold),
       .walk_timeout      (walk_timeout),
       .walk_serial       (walk_serial),
       .walk_release      (walk_release),
@@ -547,6 +553,7 @@ module ipn_tracker (
       .walk_issue_time     (walk_issue_time),
       .walk_tag            (walk_tag),
       .walk_ended          (walk_ended),
+      .walk_flush          (walk_flush),
       .close_valid         (close_valid),
       .close_mark          (close_mark),
       .return_index        (return_index),
