@@ -6,6 +6,7 @@ module ipn_tracker_checker (
     input wire clk,
     input wire rst_n,
 
+    input wire                                 alloc_valid,
     input wire                                 alloc_piece,
     input wire [               `IPN_TAG_W-1:0] alloc_tag,
     input wire                                 alloc_tag_valid,
@@ -76,6 +77,14 @@ module ipn_tracker_checker (
 
     input wire [`IPN_PIECE_W-1:0] tail_index,
     input wire [`IPN_PIECE_W-1:0] retire_index,
+    input wire [`IPN_PIECE_W:0] free_pieces,
+    input wire [`IPN_TAG_W-1:0] commit_tag,
+    input wire [`IPN_PIECES-1:0] piece_waiting,
+    input wire [`IPN_PIECES-1:0] piece_tag_held,
+    input wire [7:0] ctx_valid,
+    input wire [7:0] ctx_live,
+    input wire [8*`IPN_PIECE_W-1:0] ctx_pieces,
+    input wire [8*`IPN_TAG_W-1:0] ctx_tags,
     input wire [ `IPN_PIECES-1:0] completed,
     input wire [ `IPN_PIECES-1:0] timed_out,
     input wire [ `IPN_PIECES-1:0] flushed
@@ -286,12 +295,64 @@ module ipn_tracker_checker (
       (outcome & ~piece_live_reg) == 0);
   a_outcome_before_retire :
   assert property (@(posedge clk) disable iff (!rst_n) retire |-> !piece_live_reg[retire_index]);
+  a_issue_into_ended :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !piece_live_reg[tail_index]);
+
+  // A completion commits only to a live piece that holds the tag it was issued with
+  reg [`IPN_TAG_W-1:0] issued_tag_reg[0:`IPN_PIECES-1];
+
+  always @(posedge clk) begin
+    if (alloc_piece) issued_tag_reg[tail_index] <= alloc_tag;
+  end
+
+  a_commit_live_piece :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && commit_pass |->
+      piece_live_reg[commit_piece] && issued_tag_reg[commit_piece] == commit_tag);
+
+  // Helper invariants of the outcome proof: a piece is live exactly while it waits, and
+  // then holds its tag, a live context's piece waits with the context's tag, and no slot
+  // outside the ring waits
+  reg contexts_live_ok;
+  reg outside_idle;
+  reg [`IPN_PIECE_W-1:0] ctx_piece;
+  reg [`IPN_PIECE_W:0] ring_offset;
+  integer c;
+  integer p;
+
+  always @* begin
+    contexts_live_ok = 1'b1;
+    for (c = 0; c < 8; c = c + 1) begin
+      ctx_piece = ctx_pieces[c*`IPN_PIECE_W+:`IPN_PIECE_W];
+      if (ctx_valid[c] && ctx_live[c] && !(piece_live_reg[ctx_piece] &&
+          issued_tag_reg[ctx_piece] == ctx_tags[c*`IPN_TAG_W+:`IPN_TAG_W])) begin
+        contexts_live_ok = 1'b0;
+      end
+    end
+    outside_idle = 1'b1;
+    for (p = 0; p < `IPN_PIECES; p = p + 1) begin
+      ring_offset = p[`IPN_PIECE_W:0] - retire_ptr;
+      if ({1'b0, ring_offset[`IPN_PIECE_W-1:0]} >= live_count && piece_waiting[p]) begin
+        outside_idle = 1'b0;
+      end
+    end
+  end
+
+  a_live_is_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_live_reg == piece_waiting && (piece_waiting & ~piece_tag_held) == 0);
+  a_context_live :
+  assert property (@(posedge clk) disable iff (!rst_n) contexts_live_ok);
+  a_outside_ring_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outside_idle && free_pieces == `IPN_PIECES - live_count);
 
 endmodule
 
 bind ipn_tracker ipn_tracker_checker u_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .alloc_valid           (alloc_valid),
     .alloc_piece           (alloc_piece),
     .alloc_tag             (alloc_tag),
     .alloc_tag_valid       (alloc_tag_valid),
@@ -373,6 +434,20 @@ bind ipn_tracker ipn_tracker_checker u_checker (
     .commit_bytes          (u_table.bytes_reg[commit_piece]),
     .tail_index            (tail_index),
     .retire_index          (retire_index),
+    .free_pieces           (free_pieces),
+    .commit_tag            (commit_tag),
+    .piece_waiting         (u_table.waiting_reg),
+    .piece_tag_held        (u_table.tag_held_reg),
+    .ctx_valid             (u_intake.ctx_valid_reg),
+    .ctx_live              (u_intake.ctx_live_reg),
+    .ctx_pieces            ({
+        u_intake.ctx_piece_reg[7], u_intake.ctx_piece_reg[6], u_intake.ctx_piece_reg[5],
+        u_intake.ctx_piece_reg[4], u_intake.ctx_piece_reg[3], u_intake.ctx_piece_reg[2],
+        u_intake.ctx_piece_reg[1], u_intake.ctx_piece_reg[0]}),
+    .ctx_tags              ({
+        u_intake.ctx_tag_reg[7], u_intake.ctx_tag_reg[6], u_intake.ctx_tag_reg[5],
+        u_intake.ctx_tag_reg[4], u_intake.ctx_tag_reg[3], u_intake.ctx_tag_reg[2],
+        u_intake.ctx_tag_reg[1], u_intake.ctx_tag_reg[0]}),
     .completed             (commit_onehot & {`IPN_PIECES{commit_valid && commit_pass && commit_free}}),
     .timed_out             ({{(`IPN_PIECES - 1) {1'b0}}, walk_timeout} << walk_index),
     .flushed               (u_table.flush_now)
