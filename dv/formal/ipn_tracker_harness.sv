@@ -3,8 +3,7 @@
 `include "ipn_defs.vh"
 
 module ipn_tracker_harness #(
-    // The proof is bounded and keeps no helper invariants
-    parameter integer INVARIANTS = 0
+    parameter integer INVARIANTS = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -77,15 +76,6 @@ module ipn_tracker_harness #(
     if (close_valid) assume (dut.return_ptr != dut.tail_ptr);
   end
 
-  // A flush (containment or a reset of Y) ends only once no flush of a piece is deferred
-  // behind a completion in flight. Without this, a deferred flush can land in the cycle
-  // the walker times the same piece out, see the proof's notes.
-  wire flush = containment | ~cpl_rst_n;
-
-  always @* begin
-    if (dut.u_table.flush_pending_reg != 0) assume (flush);
-  end
-
   // Completer port as the parser delivers it: beats framed from a start to an end beat, and
   // one record per completion, in order, never before its end beat. A port in reset sends
   // nothing, and the records of completions cut by the reset never come.
@@ -150,6 +140,63 @@ module ipn_tracker_harness #(
       if (alloc_piece) live_reg[tail_index] <= 1'b1;
     end
     if (alloc_piece) tag_reg[tail_index] <= alloc_tag;
+  end
+
+  // Helper invariants: the ghost follows the piece table, the intake's head copies and live
+  // bits follow its context list, and ring slots outside the ring hold no waiting piece
+  localparam integer CtxDepth = 8;
+  wire [Pieces-1:0] waiting = dut.u_table.waiting_reg;
+  wire [IndexW:0] ring_count = dut.tail_ptr - dut.retire_ptr;
+  wire [2:0] ctx_head = dut.u_intake.ctx_head_reg;
+  reg tables_ok;
+  reg contexts_ok;
+  reg ring_ok;
+  reg [2:0] age;
+  reg [IndexW-1:0] piece;
+  reg [IndexW:0] offset;
+  integer c;
+
+  always @* begin
+    tables_ok = (live_reg == waiting) && ((waiting & ~dut.u_table.tag_held_reg) == 0);
+    for (s = 0; s < Pieces; s = s + 1) begin
+      if (live_reg[s] && (tag_reg[s] != dut.u_table.tag_reg[s])) tables_ok = 1'b0;
+    end
+    contexts_ok = (dut.u_intake.head_valid_reg == dut.u_intake.ctx_valid_reg[ctx_head]) &&
+        (dut.u_intake.head_onehot_reg == (8'd1 << ctx_head)) &&
+        (dut.commit_onehot == ({{(Pieces - 1) {1'b0}}, 1'b1} << dut.commit_piece)) &&
+        (dut.u_intake.rec_waiting_reg == (dut.u_intake.rec_count_reg != 0));
+    if (dut.u_intake.ctx_valid_reg[ctx_head] &&
+        ((dut.u_intake.head_piece_reg != dut.u_intake.ctx_piece_reg[ctx_head]) ||
+         (dut.u_intake.head_tag_reg != dut.u_intake.ctx_tag_reg[ctx_head]) ||
+         (dut.u_intake.head_data_reg != dut.u_intake.ctx_data_reg[ctx_head]) ||
+         (dut.u_intake.head_final_reg != dut.u_intake.ctx_final_reg[ctx_head]))) begin
+      contexts_ok = 1'b0;
+    end
+    for (c = 0; c < CtxDepth; c = c + 1) begin
+      age = c[2:0] - ctx_head;
+      piece = dut.u_intake.ctx_piece_reg[c];
+      if (dut.u_intake.ctx_recorded_reg[c] != ({1'b0, age} < dut.u_intake.rec_count_reg)) begin
+        contexts_ok = 1'b0;
+      end
+      if (dut.u_intake.ctx_valid_reg[c] && dut.u_intake.ctx_live_reg[c] &&
+          (!waiting[piece] || (dut.u_table.tag_reg[piece] != dut.u_intake.ctx_tag_reg[c]))) begin
+        contexts_ok = 1'b0;
+      end
+    end
+    ring_ok = (ring_count <= Pieces) && (dut.free_pieces == Pieces - ring_count) &&
+        (dut.return_ptr - dut.retire_ptr <= ring_count);
+    for (s = 0; s < Pieces; s = s + 1) begin
+      offset = s - dut.retire_ptr;
+      if ((offset[IndexW-1:0] >= ring_count) && waiting[s]) ring_ok = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && (INVARIANTS != 0)) begin
+      assert (tables_ok);
+      assert (contexts_ok);
+      assert (ring_ok);
+    end
   end
 
   always @(posedge clk) begin
