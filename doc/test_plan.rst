@@ -529,8 +529,23 @@ Cover point                          Meaning                                    
 ===================================  ===========================================================  ==================================
 ``cpl_in_timeout_cycle``             The piece at the timeout walker has expired while a          ``top_read_timeout_tie_1``
                                      completion for it is in intake, and the completion wins
+``timeout_tie_last_cpl``             A completion reaches the intake's check in a cycle in which  ``top_read_timeout_tie_1``
+                                     the walker holds its piece expired, and the check passes it
+                                     as the piece's last: it has data and brings the received
+                                     bytes to the piece's byte count
+``deferred_flush_expiry``            The piece at the walker has expired and no completion of it  none yet
+                                     is in intake, while its flush, deferred behind a completion
+                                     that did not end the piece, lands after the containment or
+                                     reset of Y has ended
 ``cpl_on_tag_back_from_quarantine``  A completion ends a piece whose tag had gone to quarantine   ``top_read_completer_1``
                                      (timeout or flush) and was handed out again
+``reuse_after_timeout_stale_cpl``    A tag that a timeout sent to quarantine leaves it and is     none yet
+                                     issued to a new piece, and while that piece holds it, a
+                                     completion with the tag reaches the check whose byte count
+                                     and lower address fit the timed-out request and are not
+                                     what the new piece expects next
+``reuse_after_timeout_first_cpl``    On such a tag, the first completion that the check passes    ``top_read_tag_reuse_1``
+                                     for the new piece
 ``commit_drain_waits_on_read``       A commit drains while a read through a window it changes is  ``top_commit_read_remap_1``
                                      still open
 ``oneway_entry_blocked_side_reads``  A commit entering one-way mode drains while reads of the     ``top_oneway_reads_outstanding_1``
@@ -567,8 +582,21 @@ come from ``top_oneway_dr3_1`` (reason 4), ``top_oneway_dr5_1`` (7), ``top_commi
 ``top_overflow_1`` (Receiver Overflow). ``make coverage`` lists up to three tests for every
 point.
 
-Three cover points are weaker than the case they stand for. ``commit_drain_waits_on_read``
+One cover point is weaker than the case it stands for. ``commit_drain_waits_on_read``
 sees that a read through a changed window is open during the drain, not that part of its
-data has already come back. ``cpl_on_tag_back_from_quarantine`` cannot tell a tag
-quarantined by a timeout from one quarantined by a flush. ``cpl_in_timeout_cycle`` sees a
-completion of the piece at the walker, not whether it is the piece's last.
+data has already come back.
+
+``cpl_in_timeout_cycle`` and ``cpl_on_tag_back_from_quarantine`` stay as the wider cases
+around exact points: any completion, last or not, that holds off an expired piece, and a
+completion on a tag back from quarantine, whichever release sent it there. The exact cases
+are ``timeout_tie_last_cpl`` and the two ``reuse_after_timeout_*`` points, which the
+cover module bound into ``ipn_tracker`` also counts in ``ipn_cov_pkg`` for the directed
+tests, as it does ``deferred_flush_expiry``. It follows each tag from the timeout that
+released it, through the quarantine, to the next piece issued with it, so a tag that went
+to quarantine from a flush, or was freed by a normal end on the way, does not count. A
+stale completion fits the timed-out request when its byte count is what was left of that
+request from some offset and its lower address is the request's start plus that offset.
+One that is also what the new piece expects next cannot be told from the new piece's own,
+and counts as the new piece's first completion. ``deferred_flush_expiry`` is the case of
+RF19 in the design review. The walker holds off such a piece, so the flush is its only
+outcome.

@@ -8,3 +8,4 @@ dv/coverage/ipn_cov_posted_queue.sv
 dv/coverage/ipn_cov_np_hold.sv
 dv/coverage/ipn_cov_audit_log.sv
 dv/coverage/ipn_cov_tx_arbiter.sv
+dv/coverage/ipn_cov_tracker.sv
