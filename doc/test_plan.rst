@@ -539,7 +539,7 @@ Cover point                          Meaning                                    
                                      reset of Y has ended
 ``cpl_on_tag_back_from_quarantine``  A completion ends a piece whose tag had gone to quarantine   ``top_read_completer_1``
                                      (timeout or flush) and was handed out again
-``reuse_after_timeout_stale_cpl``    A tag that a timeout sent to quarantine leaves it and is     none yet
+``reuse_after_timeout_stale_cpl``    A tag that a timeout sent to quarantine leaves it and is     ``top_read_completer_1``
                                      issued to a new piece, and while that piece holds it, a
                                      completion with the tag reaches the check whose byte count
                                      and lower address fit the timed-out request and are not
