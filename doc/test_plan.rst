@@ -536,6 +536,20 @@ Cover point                          Meaning                                    
 ``oneway_entry_blocked_side_reads``  A commit entering one-way mode drains while reads of the     ``top_oneway_reads_outstanding_1``
                                      side that is about to lose its requests are outstanding
 ``egress_mps_shrinks_in_commit``     A port's egress MPS falls while a commit runs                ``top_commit_mps_1``
+``remap_half_completed``             A ``COMMIT`` write starts a commit while a read piece        ``top_commit_read_remap_1``
+                                     issued through a window that the commit changes has part of
+                                     its data. The piece still counts for the drain (waiting,
+                                     not ended, not orphaned), and the completions taken in so
+                                     far hold more than zero and fewer than all of its bytes
+``oneway_entry_reads_open``          A ``COMMIT`` write starts a commit that enters one-way mode  ``top_oneway_reads_outstanding_1``
+                                     (or changes its sender) while the tracker of the new
+                                     receiver's reads holds a piece that still waits for
+                                     completions
+``mps_shrink_commit_queued``         A port's MPS in the config shadow is lower than in the       ``top_commit_mps_1``
+                                     cycle before, while a commit runs (from the cycle after its
+                                     ``COMMIT`` write to its flip), and the posted queue toward
+                                     that port holds the written record of a forwarded write,
+                                     with no port reset emptying it
 ``egress_five_sources_wait``         The posted queue, local completer, read pieces, returned     none
                                      completions and MSI-X writes all wait at one arbiter
 ``posted_queue_entries_full``        Every entry of a posted queue is in use                      ``top_backpressure_1``
@@ -567,8 +581,22 @@ come from ``top_oneway_dr3_1`` (reason 4), ``top_oneway_dr5_1`` (7), ``top_commi
 ``top_overflow_1`` (Receiver Overflow). ``make coverage`` lists up to three tests for every
 point.
 
-Three cover points are weaker than the case they stand for. ``commit_drain_waits_on_read``
-sees that a read through a changed window is open during the drain, not that part of its
-data has already come back. ``cpl_on_tag_back_from_quarantine`` cannot tell a tag
-quarantined by a timeout from one quarantined by a flush. ``cpl_in_timeout_cycle`` sees a
-completion of the piece at the walker, not whether it is the piece's last.
+The windows a commit changes are the ones it affects, as the interface specification defines
+them under "Control plane and commit", taken when ``COMMIT`` is written. The three exact
+points above also count their hits (once per ``COMMIT`` write, or once per fall of the MPS)
+in the counters of the same names in ``ipn_cov_pkg``, which directed tests read back. They
+need state from two units, so the modules bound into ``ipn_read_path`` and ``ipn_dir``
+publish the tracker's pieces and the posted queue's records through ``ipn_cov_pkg``, as the
+commit state is published. The no-read build has no read path, so its flags keep their
+initial zero there. The two commit points count at the ``COMMIT`` write, so a commit that the
+lock check refuses afterwards counts as well.
+
+``commit_drain_waits_on_read`` is kept beside ``remap_half_completed``, because it sees
+something else: a drain that actually waits on a read through a changed window. A piece
+that is half completed at the ``COMMIT`` write can finish during the hold, before the drain
+starts.
+
+Two cover points are weaker than the case they stand for. ``cpl_on_tag_back_from_quarantine``
+cannot tell a tag quarantined by a timeout from one quarantined by a flush.
+``cpl_in_timeout_cycle`` sees a completion of the piece at the walker, not whether it is the
+piece's last.

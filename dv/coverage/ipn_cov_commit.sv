@@ -10,7 +10,11 @@ module ipn_cov_commit (
     input wire                    entering,
     input wire                    new_sender,
     input wire                    h2s_reads_empty,
-    input wire                    s2h_reads_empty
+    input wire                    s2h_reads_empty,
+    input wire                    commit_start,
+    input wire [`IPN_SCOPE_W-1:0] dirty,
+    input wire                    mode_enters,
+    input wire                    shadow_sender
 );
 
   // The top-level cover module crosses the state with the port resets
@@ -27,6 +31,33 @@ module ipn_cov_commit (
   oneway_entry_blocked_side_reads: cover property (
       @(posedge clk) rst_n && state == StateDrain && entering && blocked_reads);
 
+  // Windows that the requested commit changes, as the sequencer takes them from the scope
+  wire all_changed = dirty[`IPN_SCOPE_ALL];
+  wire [`IPN_WINDOWS-1:0] host_changed = {
+    dirty[`IPN_SCOPE_HOST_LUT] || all_changed, dirty[`IPN_SCOPE_HOST_DIRECT] || all_changed
+  };
+  wire [`IPN_WINDOWS-1:0] secure_changed = {
+    dirty[`IPN_SCOPE_SECURE_LUT] || all_changed, dirty[`IPN_SCOPE_SECURE_DIRECT] || all_changed
+  };
+
+  wire remap_half = rst_n && commit_start &&
+      ((host_changed & ipn_cov_pkg::host_half_windows) != '0 ||
+       (secure_changed & ipn_cov_pkg::secure_half_windows) != '0);
+
+  // The receiver is the side that is not the new sender
+  wire receiver_reads = (shadow_sender == `IPN_SIDE_HOST) ? ipn_cov_pkg::secure_reads_waiting :
+      ipn_cov_pkg::host_reads_waiting;
+  wire entry_reads = rst_n && commit_start && mode_enters && receiver_reads;
+
+  remap_half_completed: cover property (@(posedge clk) remap_half);
+
+  oneway_entry_reads_open: cover property (@(posedge clk) entry_reads);
+
+  always @(posedge clk) begin
+    if (remap_half) ipn_cov_pkg::remap_half_completed++;
+    if (entry_reads) ipn_cov_pkg::oneway_entry_reads_open++;
+  end
+
 endmodule
 
 bind ipn_commit_seq ipn_cov_commit u_cov (
@@ -37,5 +68,9 @@ bind ipn_commit_seq ipn_cov_commit u_cov (
     .entering       (entering_reg),
     .new_sender     (new_sender_reg),
     .h2s_reads_empty(h2s_reads_empty),
-    .s2h_reads_empty(s2h_reads_empty)
+    .s2h_reads_empty(s2h_reads_empty),
+    .commit_start   (commit_start),
+    .dirty          (dirty_reg),
+    .mode_enters    (mode_enters),
+    .shadow_sender  (shadow_mode[1])
 );

@@ -72,6 +72,18 @@ module ipn_cov_top (
       @(posedge clk) rst_n && active_reg && mps_seen_reg && state != StateIdle &&
       (host_cfg_mps < host_mps_reg || secure_cfg_mps < secure_mps_reg));
 
+  // The same drop with forwarded writes waiting in the queue toward that port
+  wire host_shrinks = host_cfg_mps < host_mps_reg && ipn_cov_pkg::to_host_writes_queued;
+  wire secure_shrinks = secure_cfg_mps < secure_mps_reg && ipn_cov_pkg::to_secure_writes_queued;
+  wire shrink_queued = rst_n && mps_seen_reg && state != StateIdle &&
+      (host_shrinks || secure_shrinks);
+
+  mps_shrink_commit_queued: cover property (@(posedge clk) shrink_queued);
+
+  always @(posedge clk) begin
+    if (shrink_queued) ipn_cov_pkg::mps_shrink_commit_queued++;
+  end
+
 endmodule
 
 bind ipn_top ipn_cov_top u_cov (
