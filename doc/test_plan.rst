@@ -449,7 +449,9 @@ Test                     What it checks
                          the registered RAM does, with random valid bits and targets, some of
                          them on secure-range pages, and window sizes from 19 to 37. Each
                          forwarded read must name its window and epoch for the commit drain.
-                         A third instance runs a build without the lookup-table window
+                         A third instance runs a build without the lookup-table window. Two
+                         closing phases send writes of a sender without queue room that are
+                         forwarded, register writes, rings, malformed and reported
 ``ctrl_unit_regs``,      Register map, commit and lock check, counters, error requests and
 ``ctrl_unit_errors``     containment against a model
                          random configuration and epoch flips

@@ -1066,6 +1066,7 @@ module xlate_harness #(
   bit  sending;
   bit  send_next;
   int  burst_remaining;
+  request_t directed[$];
 
   always @(negedge clk) begin
     // register unit model
@@ -1094,6 +1095,9 @@ module xlate_harness #(
       req_valid <= 1;
       req <= r;
       burst_remaining <= burst_remaining - 1;
+    end else if (directed.size() != 0 && rst_n) begin
+      req_valid <= 1;
+      req <= directed.pop_front();
     end else if (sending && rst_n && (send_next || chance(send_percent))) begin
       request_t r;
       r = random_request(posted_only != 0 || outstanding >= NpLimit - 1, posted_only == 0,
@@ -1150,6 +1154,68 @@ module xlate_harness #(
     dest_bus_master_en = chance(92);
     drop_count = $urandom;
     register_salt = $urandom;
+  endtask
+
+  // A posted write of a sender without queue room, built field by field
+  function automatic request_t full_write(logic [2:0] bar_hit, logic [63:0] addr, int length);
+    request_t r;
+    r = random_request(1, 0, 0);
+    r.kind = `IPN_KIND_MWR;
+    r.posted = 1;
+    r.has_entry = 0;
+    r.sender_full = 1;
+    r.malformed = 0;
+    r.poisoned = 0;
+    r.at = 0;
+    r.bar_hit = bar_hit;
+    r.addr = addr;
+    r.length = 10'(length);
+    r.first_be = 4'hf;
+    r.last_be = (length == 1) ? 4'h0 : 4'hf;
+    r.header[31:29] = 3'b011;
+    r.header[28:24] = `IPN_TYPE_MEM;
+    r.header[9:0] = r.length;
+    r.data_credits = 9'((length + 3) / 4);
+    return r;
+  endfunction
+
+  // Every outcome of a write that found no room, in a phase whose configuration forwards
+  // window writes. The random phases reach these only on some seeds.
+  task automatic sender_full_phase(bit live_sender);
+    request_t r;
+    new_configuration();
+    for (int e = 0; e < 2; e++) begin
+      bank[e].window_enable = 1;
+      bank[e].allow_posted = 1;
+      bank[e].size = 6'd22;
+      bank[e].oneway_enable = live_sender;
+      bank[e].oneway_dir = SIDE[0];
+      bank[e].range_enable = 0;
+    end
+    containment = 0;
+    dest_in_reset = 0;
+    dest_bus_master_en = 1;
+    wait_cycles(2);
+    send_percent = 30;
+    ready_percent = 100;
+    posted_only = 0;
+    bar0_only = 0;
+    filter_percent = 0;
+    miss_percent = 50;
+    wait_cycles(2);
+
+    // forward, register write, ring, malformed, and a window miss that is reported
+    directed.push_back(full_write(3'b010, bar2_base + 64'h100, 4));
+    directed.push_back(full_write(3'b001, bar0_base, 1));
+    if (DOORBELL_EN != 0) directed.push_back(full_write(3'b001, bar0_base | 64'h8, 1));
+    r = full_write(3'b010, bar2_base + 64'h200, 2);
+    r.malformed = 1;
+    directed.push_back(r);
+    directed.push_back(full_write(3'b010, bar2_base + (64'd1 << 30), 1));
+
+    sending = 1;
+    wait_cycles(200);
+    drain();
   endtask
 
   // Back-to-back completions with the arbiter taking one every cycle
@@ -1242,6 +1308,8 @@ module xlate_harness #(
       drain();
     end
 
+    sender_full_phase(1);
+    sender_full_phase(0);
     throughput_burst(40);
 
     // every rule that this side and build can reach must have been taken
