@@ -507,8 +507,14 @@ explained in ``dv/tests/known_failures.list``, on a row that names the simulator
 for. Three such differences were testbench faults and are mended: a task's variable shared
 with processes forked in a loop (Verilator gives each process its own copy), a time counter
 two bits too narrow in the read path smoke test, and a read path model check that did not
-allow the withdrawal of an offered piece when Bus Master Enable clears. The splitter test
-now forces one completer reset when its draws give none. Three runs remain listed.
+allow the withdrawal of an offered piece when Bus Master Enable clears. Two more were
+stimulus that reached a case its own check requires on some seeds only, and now forces it.
+The splitter test forces one completer reset when its draws give none, and from halfway, in
+a run with no Bus Master Enable drop on a single-DW rest yet, it lowers an MRRS of 4 KB,
+shapes each new read to end one DW past an MRRS boundary and drops Bus Master Enable as
+soon as such a rest is next. The translator test ends with two phases, one with the
+sender's mode live and one without, that each send a write without queue room for every
+outcome the harness counts. No run remains listed.
 
 The commit state that the reset cover points cross with comes from the cover module bound
 into ``ipn_commit_seq``, through ``ipn_cov_pkg``. The ``commit_reset_port``,

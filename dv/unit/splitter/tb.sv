@@ -405,6 +405,8 @@ module tb;
   int single_dw_rests = 0;
   bit last_issue = 1'b0;
 
+  bit force_single_rest = 1'b0;
+
   int x_reset_left = 0;
   int y_reset_left = 0;
   int bme_low_left = 0;
@@ -446,6 +448,14 @@ module tb;
       offset = $urandom_range(0, 1023);
     end
     if (offset + length > 1024) offset = 1024 - length;
+
+    // A forced read ends with a single DW past a boundary of the MRRS now in force
+    if (force_single_rest) begin
+      int boundary_dws = 32 << cfg_mrrs;
+      int boundary = boundary_dws * $urandom_range(1, 1024 / boundary_dws - 1);
+      length = $urandom_range(2, (boundary_dws < 128) ? boundary_dws + 1 : 129);
+      offset = boundary - length + 1;
+    end
 
     if ($urandom_range(2) == 0) begin
       page = {$urandom(), $urandom()} & 64'hFFFF_FFFF_FFFF_F000;
@@ -692,11 +702,18 @@ module tb;
         cfg_mrrs = (cfg_mrrs + $urandom_range(1, 2)) % 8;
       end
 
+      // Halfway, a run whose draws gave no Bus Master Enable drop on a single-DW rest gets
+      // one. Reads stay within a 4 KB page, so the MRRS must be smaller than that.
+      force_single_rest = knob_bus_master && single_dw_rests == 0 &&
+          reads_pushed > reads_wanted / 2;
+      if (force_single_rest && cfg_mrrs > 4) cfg_mrrs = $urandom_range(4);
+
       if (bme_low_left > 0) begin
         bme_low_left--;
       end else if (knob_bus_master && $urandom_range(2999) == 0) begin
         bme_low_left = $urandom_range(1, 40);
-      end else if (knob_bus_master && pending.size() != 0 && $urandom_range(3) == 0 &&
+      end else if (knob_bus_master && pending.size() != 0 &&
+                   (force_single_rest || $urandom_range(3) == 0) &&
                    pending[0].length - pending[0].position -
                    expect_piece(pending[0], 128 << ((cfg_mrrs > 5) ? 5 : cfg_mrrs)).length == 1)
           begin
@@ -947,6 +964,7 @@ module tb;
     $display("dead %0d (reset %0d, bme %0d, containment %0d), ends %0d (dropped %0d, mid %0d, stale %0d)",
              dead_entries, dead_by_reset, dead_by_bme, dead_by_containment, ends_sent, end_drops,
              ends_mid_request, stale_ends);
+    $display("Bus Master Enable drops on a single-DW rest %0d", single_dw_rests);
     $display("waits: stamp %0d, tracker %0d, tag %0d; resets X %0d (%0d loaded), Y %0d; MRRS %p",
              stamp_waits, tracker_waits, tag_waits, x_resets, x_resets_loaded, y_resets,
              mrrs_seen);
