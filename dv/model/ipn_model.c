@@ -528,6 +528,16 @@ static void ow_credits_write(long long cycle, uint32_t before, uint32_t after);
 static void ow_final_check(void);
 static int sender_live_states(int port, long long a, long long b);
 
+/* Audit log, in ipn_model_audit.c */
+static void audit_reset(void);
+static void audit_tally(const tally_t *tally, const event_t *event);
+static void audit_decision(const tlp_t *tlp, int choice, int alt, long long lo, long long hi);
+static void audit_completion(const tlp_t *tlp, int type, int choice, int alt, int maybe);
+static void audit_report(int port, int type, int choice, int alt, long long lo);
+static void audit_commit(long long cycle, int refused);
+static void audit_status_read(long long cycle, uint32_t value);
+static void audit_final(void);
+
 /* ------------------------------------------------------------------------------------ */
 /* Choices */
 
@@ -598,6 +608,7 @@ static void tally_add_if(tally_t *tally, int choice, int alt, int cond_choice, i
   event->amount = amount;
   event->maybe = maybe;
   event->tag = 0;
+  audit_tally(tally, event);
 }
 
 static void tally_add(tally_t *tally, int choice, int alt, long long lo, long long hi, int amount,
@@ -1551,6 +1562,7 @@ static void apply_alt(tlp_t *tlp, int choice, int alt) {
   int i;
   int certain = alt_state(choice, alt) == STATE_CERTAIN;
 
+  audit_decision(tlp, choice, alt, lo, hi);
   for (i = 0; i < out->counter_count; i++) {
     int port = out->counters[i] / CNT_COUNT;
     int counter = out->counters[i] % CNT_COUNT;
@@ -1914,6 +1926,7 @@ static void reset_state(long long cycle) {
   read_reset_all();
   regs_reset_all();
   ow_reset_all();
+  audit_reset();
   (void)cycle;
 }
 
@@ -2579,6 +2592,8 @@ typedef struct {
   int tie_choice;
 } piece_t;
 
+static void audit_timeout(const piece_t *piece, int choice, int alt);
+
 struct read_s {
   item_t item;
   int id;
@@ -2736,6 +2751,7 @@ static floating_error_t *float_error(int port, int type, const uint32_t *header,
   error->optional = pending_errors(port) >= ERR_QUEUE_DEPTH - 2;
   rp.errors[rp.error_count++] = error;
   tally_add(&m.irq[IRQ_ERR_HOST + port], choice, alt, lo, NEVER, 1, 1, 0);
+  audit_report(port, type, choice, alt, lo);
   if (((m.contain_mask | (1u << 17)) >> type) & 1)
     contain_enter(alt_state(choice, alt) == STATE_CERTAIN, lo, type);
   return error;
@@ -2950,6 +2966,7 @@ static void timeout_piece(piece_t *piece, int choice, int alt) {
   count_event(port, CNT_CPL_TIMEOUT, choice, alt, piece->deadline_lo,
               piece->deadline_hi + EVENT_LATENCY, 0, 0);
   float_error(port, ERR_CPL_TIMEOUT, piece->header, choice, alt, piece->deadline_lo);
+  audit_timeout(piece, choice, alt);
   if (m.trace)
     printf("IPN_MODEL TRACE: piece tag %d on %s of read %d times out%s\n", piece->tag,
            port_names[port], read->id, choice >= 0 ? " (one alternative)" : "");
@@ -3415,6 +3432,7 @@ static void unexpected_cpl(tlp_t *tlp, int choice, int alt) {
   count_event(tlp->port, CNT_UNEXPECTED_CPL, choice, alt, lo, hi, 0, 0);
   expect_error(tlp, choice, alt, ERR_UNEXPECTED_CPL);
   tally_add(&m.irq[IRQ_ERR_HOST + tlp->port], choice, alt, lo, hi, 1, 0, 0);
+  audit_completion(tlp, ERR_UNEXPECTED_CPL, choice, alt, 0);
   if (m.trace)
     printf("IPN_MODEL TRACE: port %s rx %lld-%lld completion tag %d is unexpected%s\n",
            port_names[tlp->port], tlp->start, tlp->end, (int)((tlp->header[2] >> 8) & 0xFF),
@@ -3496,6 +3514,7 @@ static int intake_take(tlp_t *tlp, piece_t *piece, int choice, int alt) {
 
     count_event(tlp->port, CNT_POISONED, choice, alt, lo, hi, 1, 0);
     expect_error(tlp, choice, alt, ERR_POISONED)->optional |= 1;
+    audit_completion(tlp, ERR_POISONED, choice, alt, 1);
     tally_add(&m.irq[IRQ_ERR_HOST + tlp->port], choice, alt, lo, hi, 1, 1, 0);
   }
   if (keep) {
@@ -3519,6 +3538,7 @@ static int intake_take(tlp_t *tlp, piece_t *piece, int choice, int alt) {
 
       count_event(tlp->port, CNT_POISONED, choice, alt, lo, hi, maybe, 0);
       expect_error(tlp, choice, alt, ERR_POISONED)->optional |= maybe;
+      audit_completion(tlp, ERR_POISONED, choice, alt, maybe);
       tally_add(&m.irq[IRQ_ERR_HOST + tlp->port], choice, alt, lo, hi, 1, maybe, 0);
     }
   }
@@ -4176,6 +4196,7 @@ static void start_commit(long long cycle) {
   m.commit_pending = 1;
   m.flip_history[m.commit_tag % HOLD_HISTORY] = m.flip_hi;
   m.commit_tag++;
+  audit_commit(cycle, m.commit_refused);
   m.flip_known = 0;
   m.irq_watched = m.irq_enable == 1 && !m.irq_level;
   if (m.commit_refused) {
@@ -4562,6 +4583,8 @@ void ipn_model_axi_read_result(long long cycle, int addr, int data) {
   }
   m.read_check.pending = 0;
 
+  if (addr == REG_LOG_STATUS) audit_status_read(cycle, value);
+
   /* What a read tells about the commit and containment */
   if (addr == REG_COMMIT_STATUS && m.commit_pending && !(value & 1)) {
     settle_commit(cycle);
@@ -4645,6 +4668,7 @@ int ipn_model_final_check(long long cycle) {
   read_final_check();
   regs_final_check();
   ow_final_check();
+  audit_final();
   printf("IPN_MODEL: AXI reads predicted exactly %lld, by range %lld, with bits masked %lld\n",
          m.reads_exact, m.reads_ranged, m.reads_masked);
   printf("IPN_MODEL: TLPs cut off by a port reset %lld\n", m.cuts);
@@ -4672,3 +4696,4 @@ void ipn_model_settle(long long cycle) {
 
 #include "ipn_model_regs.c"
 #include "ipn_model_oneway.c"
+#include "ipn_model_audit.c"

@@ -94,6 +94,11 @@ void ipn_model_irq(long long cycle, int level);
 long long ipn_model_commits_live(void);
 long long ipn_model_commit_worst(void);
 
+/* A record read from LOG_DATA0..4 (header DW0 to DW3 and the field word), just before it is
+ * popped. It must be the next record the model expects of one of its sources, or follow records
+ * of that source that LOG_STATUS counts as dropped. The TIME_US word is left to the test. */
+int ipn_model_audit_record(long long cycle, const uint32_t *words);
+
 #ifdef __cplusplus
 }
 #endif

@@ -36,6 +36,12 @@ package ipn_tb_env_pkg;
   localparam bit [4:0] TYPE_MSG_LOCAL = 5'b10100;
   localparam bit [4:0] TYPE_MSG_ROUTED = 5'b10000;
 
+  // Audit records are checked against the model as they are popped
+  import "DPI-C" function int ipn_model_audit_record(
+    input longint cycle,
+    input int unsigned words[5]
+  );
+
   class ipn_env;
     virtual ipn_port_if vif[2];
     virtual ipn_mgmt_if mgmt;
@@ -3542,17 +3548,8 @@ package ipn_tb_env_pkg;
       bit [31:0] word[5];
     } audit_record_t;
 
-    // Record of a TLP rejected on arrival, from what was sent
-    function automatic audit_record_t audit_expect(ipn_tlp tlp, int port, int reason, int err_type,
-                                                   int epoch);
-      audit_record_t record;
-      int unsigned dws[$];
-      tlp.words(dws);
-      for (int i = 0; i < 4; i++) record.word[i] = i < tlp.header_dws() ? dws[i] : 0;
-      record.word[4] = 32'(reason) | 32'(err_type) << 4 | 32'(port) << 9 | 32'(epoch) << 10 |
-                       32'(tlp_class(dws[0]) == CLASS_P) << 11;
-      return record;
-    endfunction
+    // TIME_US read just before the log was last found empty
+    int audit_floor;
 
     task automatic audit_read(output audit_record_t record, output int time_us);
       int data;
@@ -3567,13 +3564,23 @@ package ipn_tb_env_pkg;
       end
     endtask
 
-    function automatic void audit_compare(string what, audit_record_t seen,
-                                           audit_record_t expected);
-      for (int i = 0; i < 5; i++)
-        if (seen.word[i] != expected.word[i])
-          tb_fail($sformatf("%s: LOG_DATA%0d reads %08h, expected %08h", what, i, seen.word[i],
-                            expected.word[i]));
-    endfunction
+    // Reads the oldest record, has the model check it and pops it. The record was written after
+    // the log was last found empty and before now, so its stamp lies between the TIME_US values
+    // read then and now.
+    task automatic audit_take(string what, output audit_record_t record);
+      int time_us;
+      int now_us;
+      int unsigned words[5];
+      audit_read(record, time_us);
+      axil.read(REG_TIME_US, now_us);
+      foreach (words[i]) words[i] = record.word[i];
+      if (ipn_model_audit_record(tb_cycle, words) != 0)
+        tb_fail($sformatf("%s: the model expects no such record", what));
+      if (time_us < audit_floor || time_us > now_us)
+        tb_fail($sformatf("%s: record stamped %0d us, outside %0d to %0d", what, time_us,
+                          audit_floor, now_us));
+      axil.write_reg(REG_LOG_POP, 0);
+    endtask
 
     task automatic audit_status(output int held, output int dropped);
       int data;
@@ -3588,25 +3595,28 @@ package ipn_tb_env_pkg;
       epoch = (data >> 2) & 1;
     endtask
 
-    // Empties the log. The commit of bring-up is the only record expected.
-    task automatic audit_flush(int commits);
+    // Pops every record until the log reads empty, which tells the model that every record
+    // surely written by then was read or dropped
+    task automatic audit_collect(ref audit_record_t records[$], input string what = "audit record");
       int held;
       int dropped;
-      int epoch;
       int time_us;
       audit_record_t seen;
-      audit_record_t expected;
-      live_epoch(epoch);
-      audit_status(held, dropped);
-      if (held != commits || dropped != 0)
-        tb_fail($sformatf("LOG_STATUS holds %0d records and %0d drops, expected %0d and 0", held,
-                          dropped, commits));
-      for (int i = 0; i < held; i++) begin
-        audit_read(seen, time_us);
-        expected.word = '{0, 0, 0, 0, 32'(epoch) << 10};
-        if (i == held - 1) audit_compare("commit record", seen, expected);
-        axil.write_reg(REG_LOG_POP, 0);
+      forever begin
+        axil.read(REG_TIME_US, time_us);
+        audit_status(held, dropped);
+        if (held == 0) break;
+        audit_take(what, seen);
+        records.push_back(seen);
       end
+      audit_floor = time_us;
+    endtask
+
+    // Empties the log, which holds the records of bring-up
+    task automatic audit_flush();
+      audit_record_t records[$];
+      audit_floor = 0;
+      audit_collect(records);
     endtask
 
     // Malformed one-DW writes, one per cycle and port
@@ -3619,19 +3629,13 @@ package ipn_tb_env_pkg;
     // Both ports send malformed TLPs every cycle for longer than the log holds (DR10)
     task automatic test_dr10();
       ipn_tlp sent[2][$];
-      int next[2];
+      int kept[2];
       int held;
       int dropped;
-      int epoch;
-      int time_before;
-      int time_after;
-      int time_us;
       int total;
       bring_up(layout);
       axil.write_reg(REG_CONTAIN_MASK, 0);
-      audit_flush(1);
-      live_epoch(epoch);
-      axil.read(REG_TIME_US, time_before);
+      audit_flush();
       for (int i = 0; i < 300; i++)
         for (int p = 0; p < 2; p++) sent[p].push_back(audit_malformed(p));
       @(negedge mgmt.clk);
@@ -3639,34 +3643,21 @@ package ipn_tb_env_pkg;
         for (int p = 0; p < 2; p++) send(p, sent[p][i]);
       wait_all_idle();
       cycles(100);
-      axil.read(REG_TIME_US, time_after);
       total = sent[0].size() + sent[1].size();
       audit_status(held, dropped);
       if (held != 256 || dropped != total - 256)
         tb_fail($sformatf("after %0d TLPs the log holds %0d with %0d drops, not %0d and %0d",
                           total, held, dropped, 256, total - 256));
 
-      // The oldest records of each port, in arrival order
-      next = '{0, 0};
+      // The oldest records of each port, in arrival order, as the model has them
+      kept = '{0, 0};
       for (int i = 0; i < held; i++) begin
         audit_record_t seen;
-        int port;
-        audit_read(seen, time_us);
-        port = seen.word[4][9];
-        if (next[port] >= sent[port].size()) begin
-          tb_fail($sformatf("record %0d: more records of port %s than TLPs", i, port_name(port)));
-        end else begin
-          audit_compare($sformatf("record %0d, TLP %0d of port %s", i, next[port], port_name(port)),
-                        seen, audit_expect(sent[port][next[port]], port, 1, 18, epoch));
-          next[port]++;
-        end
-        if (time_us < time_before || time_us > time_after)
-          tb_fail($sformatf("record %0d: TIME_US %0d outside %0d to %0d", i, time_us, time_before,
-                            time_after));
-        axil.write_reg(REG_LOG_POP, 0);
+        audit_take($sformatf("record %0d", i), seen);
+        kept[seen.word[4][9]]++;
       end
-      if (next[0] < 100 || next[1] < 100)
-        tb_fail($sformatf("log kept %0d records of port H and %0d of port S", next[0], next[1]));
+      if (kept[0] < 100 || kept[1] < 100)
+        tb_fail($sformatf("log kept %0d records of port H and %0d of port S", kept[0], kept[1]));
       audit_status(held, dropped);
       if (held != 0 || dropped != total - 256)
         tb_fail($sformatf("after popping LOG_STATUS holds %0d with %0d drops", held, dropped));
@@ -3680,48 +3671,38 @@ package ipn_tb_env_pkg;
 
     // Pops of an empty log, then the log read and popped while both ports fill it
     task automatic test_audit_pop();
-      ipn_tlp sent[2][$];
-      int next[2];
+      audit_record_t records[$];
       int held;
       int dropped;
-      int epoch;
       int time_us;
       int popped;
       audit_record_t seen;
-      audit_record_t zero;
       bring_up(layout);
       axil.write_reg(REG_CONTAIN_MASK, 0);
-      audit_flush(1);
-      live_epoch(epoch);
-      zero.word = '{0, 0, 0, 0, 0};
+      audit_flush();
       for (int i = 0; i < 4; i++) begin
         axil.write_reg(REG_LOG_POP, $urandom());
         audit_status(held, dropped);
         if (held != 0 || dropped != 0) tb_fail($sformatf("empty log popped: %0d held", held));
         audit_read(seen, time_us);
-        audit_compare("empty log", seen, zero);
+        foreach (seen.word[w])
+          if (seen.word[w] != 0) tb_fail($sformatf("LOG_DATA%0d of an empty log reads nonzero", w));
+        if (time_us != 0) tb_fail("LOG_DATA5 of an empty log reads nonzero");
       end
 
       // One record after the empty pops
-      sent[0].push_back(audit_malformed(0));
-      send(0, sent[0][0]);
+      send(0, audit_malformed(0));
       wait_all_idle();
       cycles(60);
       audit_status(held, dropped);
       if (held != 1) tb_fail($sformatf("one record expected, %0d held", held));
-      audit_read(seen, time_us);
-      audit_compare("record after empty pops", seen, audit_expect(sent[0][0], 0, 1, 18, epoch));
-      axil.write_reg(REG_LOG_POP, 0);
-      sent[0].delete();
+      audit_collect(records);
 
       // Reader and writers at once: every record is read once, in order per port, or counted
-      for (int i = 0; i < 400; i++)
-        for (int p = 0; p < 2; p++) sent[p].push_back(audit_malformed(p));
-      next = '{0, 0};
       popped = 0;
       fork
         for (int i = 0; i < 400; i++) begin
-          for (int p = 0; p < 2; p++) send(p, sent[p][i]);
+          for (int p = 0; p < 2; p++) send(p, audit_malformed(p));
           if (i % 100 == 99) cycles(30);
         end
         begin
@@ -3732,80 +3713,31 @@ package ipn_tb_env_pkg;
               cycles(3);
               continue;
             end
-            audit_read(seen, time_us);
-            axil.write_reg(REG_LOG_POP, 0);
+            audit_take("record read under traffic", seen);
             popped++;
-            begin
-              int port = seen.word[4][9];
-              while (next[port] < sent[port].size() &&
-                     seen.word != audit_expect(sent[port][next[port]], port, 1, 18, epoch).word)
-                next[port]++;
-              if (next[port] >= sent[port].size())
-                tb_fail($sformatf("popped record %0d of port %s matches no later TLP", popped,
-                                  port_name(port)));
-              else
-                audit_compare("record read under traffic", seen,
-                              audit_expect(sent[port][next[port]], port, 1, 18, epoch));
-              next[port]++;
-            end
           end
         end
       join
       wait_all_idle();
       cycles(60);
+      records.delete();
+      audit_collect(records);
+      popped += records.size();
       audit_status(held, dropped);
-      while (held > 0) begin
-        audit_read(seen, time_us);
-        axil.write_reg(REG_LOG_POP, 0);
-        popped++;
-        audit_status(held, dropped);
-      end
       if (popped + dropped != 800)
         tb_fail($sformatf("%0d records popped and %0d dropped of 800", popped, dropped));
       min_tx = 0;
       min_reads = 100;
     endtask
 
-    // Pops every record and returns them
-    task automatic audit_collect(ref audit_record_t records[$]);
-      int held;
-      int dropped;
-      int time_us;
-      audit_record_t seen;
-      audit_status(held, dropped);
-      while (held > 0) begin
-        audit_read(seen, time_us);
-        records.push_back(seen);
-        axil.write_reg(REG_LOG_POP, 0);
-        audit_status(held, dropped);
-      end
-    endtask
-
-    // Sends one TLP into an empty log and compares the one record it must write (none for a
-    // negative reason). The epoch of an unexpected completion belongs to a piece, and there is
-    // none here, so that bit is left out for reason 13.
-    task automatic audit_one(string what, int port, ipn_tlp tlp, int reason, int err_type);
+    // Sends one TLP into an empty log and reads the log empty again, so the model sees exactly
+    // the records the TLP writes
+    task automatic audit_one(string what, int port, ipn_tlp tlp);
       audit_record_t records[$];
-      audit_record_t expected;
-      int epoch;
-      live_epoch(epoch);
       send(port, tlp);
       wait_all_idle();
       cycles(80);
-      audit_collect(records);
-      if (reason < 0) begin
-        if (records.size() != 0) tb_fail($sformatf("%s on port %s: %0d records, expected none",
-                                                   what, port_name(port), records.size()));
-        return;
-      end
-      if (records.size() != 1) begin
-        tb_fail($sformatf("%s on port %s: %0d records, expected one", what, port_name(port),
-                          records.size()));
-        return;
-      end
-      expected = audit_expect(tlp, port, reason, err_type, epoch);
-      if (reason == 13) expected.word[4][10] = records[0].word[4][10];
-      audit_compare($sformatf("%s on port %s", what, port_name(port)), records[0], expected);
+      audit_collect(records, $sformatf("%s on port %s", what, port_name(port)));
     endtask
 
     // Every error type's request and record from each port
@@ -3813,83 +3745,62 @@ package ipn_tb_env_pkg;
       ipn_tlp tlp;
       bring_up(layout);
       axil.write_reg(REG_CONTAIN_MASK, 0);
-      audit_flush(1);
+      audit_flush();
       for (int round = 0; round < 2; round++)
         for (int p = 0; p < 2; p++) begin
           bit [63:0] addr = bar2_base[p] + window_offset(p);
           bit [63:0] beyond = bar2_base[p] + (64'd1 << win_exp[p]) + 64'h40;
           addr[11:0] = 12'h200;
-          audit_one("malformed write", p, audit_malformed(p), 1, 18);
+          audit_one("malformed write", p, audit_malformed(p));
           tlp = window_read(p);
           tlp.extra_dws = 1;
-          audit_one("malformed read", p, tlp, 1, 18);
+          audit_one("malformed read", p, tlp);
           tlp = window_write(p);
           tlp.ep = 1;
-          audit_one("poisoned write", p, tlp, 2, 12);
+          audit_one("poisoned write", p, tlp);
           tlp = window_write(p);
           tlp.poison_sideband = 1;
-          audit_one("write poisoned by the sideband", p, tlp, 2, 12);
+          audit_one("write poisoned by the sideband", p, tlp);
           tlp = request(p, mem_fmt(addr, 1), TYPE_FETCH_ADD, addr, 1, 4'hF, 4'h0);
           tlp.ep = 1;
-          audit_one("poisoned AtomicOp", p, tlp, 2, 12);
-          audit_one("IO read", p, request(p, FMT_3DW, TYPE_IO, 64'h1000, 1, 4'hF, 4'h0), 3, 20);
+          audit_one("poisoned AtomicOp", p, tlp);
+          audit_one("IO read", p, request(p, FMT_3DW, TYPE_IO, 64'h1000, 1, 4'hF, 4'h0));
           audit_one("configuration write", p,
-                    request(p, FMT_3DW_DATA, TYPE_CFG0, 64'h0100_0040, 1, 4'hF, 4'h0), 3, 20);
+                    request(p, FMT_3DW_DATA, TYPE_CFG0, 64'h0100_0040, 1, 4'hF, 4'h0));
           tlp = request(p, FMT_4DW, TYPE_MSG_LOCAL, 64'h0, 0, 4'h0, 4'h0);
           tlp.msg_code = 8'h14;
-          audit_one("message", p, tlp, 3, 20);
+          audit_one("message", p, tlp);
           tlp = request(p, FMT_4DW_DATA, TYPE_MSG_ROUTED, addr, 2, 4'h0, 4'h0);
           tlp.msg_code = 8'h7F;
-          audit_one("Vendor Defined Type 1", p, tlp, -1, 0);
+          audit_one("Vendor Defined Type 1", p, tlp);
           tlp = window_write(p);
           tlp.at = 2'b01;
-          audit_one("write with AT set", p, tlp, 3, 20);
-          audit_one("BAR0 read of 3 DWs", p, bar0_read(p, 'h10, 3), 5, 20);
+          audit_one("write with AT set", p, tlp);
+          audit_one("BAR0 read of 3 DWs", p, bar0_read(p, 'h10, 3));
           tlp = mem_write(p, bar0_base[p] + 64'h14, 2, 4'hF, 4'hF);
-          audit_one("BAR0 write at an odd DW", p, tlp, 5, 20);
-          audit_one("read beyond the window", p, mem_read(p, beyond, 1, 4'hF, 4'h0), 6, 20);
-          audit_one("write beyond the window", p, mem_write(p, beyond, 2, 4'hF, 4'h3), 6, 20);
+          audit_one("BAR0 write at an odd DW", p, tlp);
+          audit_one("read beyond the window", p, mem_read(p, beyond, 1, 4'hF, 4'h0));
+          audit_one("write beyond the window", p, mem_write(p, beyond, 2, 4'hF, 4'h3));
           audit_one("unexpected completion", p,
-                    memory[p].completion(16'h0123, 8'(round), 0, 8, 0, 64'h1000, 2, 3'h0, 3'h0),
-                    13, 16);
+                    memory[p].completion(16'h0123, 8'(round), 0, 8, 0, 64'h1000, 2, 3'h0, 3'h0));
 
           // Destination without Bus Master Enable
           cfg_bme[1 - p] = 0;
           drive_cfg(1 - p);
           cycles(20);
-          audit_one("write toward a port without Bus Master Enable", p, window_write(p), 8, 0);
-          audit_one("read toward a port without Bus Master Enable", p, window_read(p), 8, 20);
+          audit_one("write toward a port without Bus Master Enable", p, window_write(p));
+          audit_one("read toward a port without Bus Master Enable", p, window_read(p));
           cfg_bme[1 - p] = 1;
           drive_cfg(1 - p);
           cycles(20);
 
           // Containment entered by a malformed TLP, then requests refused by rule 7
           begin
-            audit_record_t records[$];
-            audit_record_t expected[2];
-            int epoch;
-            live_epoch(epoch);
             axil.write_reg(REG_CONTAIN_MASK, 1 << 18);
-            tlp = audit_malformed(p);
-            send(p, tlp);
-            wait_all_idle();
-            cycles(80);
-            audit_collect(records);
-            expected[0] = audit_expect(tlp, p, 1, 18, epoch);
-            expected[1].word = '{0, 0, 0, 0, 32'd9 | 32'd18 << 4 | 32'(p) << 9};
-            if (records.size() != 2) begin
-              tb_fail($sformatf("containment entry from port %s: %0d records, expected two",
-                                port_name(p), records.size()));
-            end else begin
-              int entry = records[0].word[0:3] == expected[1].word[0:3] &&
-                          records[0].word[4] == expected[1].word[4] ? 0 : 1;
-              audit_compare("containment entry", records[entry], expected[1]);
-              audit_compare("malformed TLP that entered containment", records[1 - entry],
-                            expected[0]);
-            end
-            audit_one("read in containment", p, window_read(p), 9, 15);
-            audit_one("write in containment", p, window_write(p), 9, 0);
-            audit_one("BAR0 read in containment", p, bar0_read(p, 'hC, 1), -1, 0);
+            audit_one("malformed TLP that enters containment", p, audit_malformed(p));
+            audit_one("read in containment", p, window_read(p));
+            audit_one("write in containment", p, window_write(p));
+            audit_one("BAR0 read in containment", p, bar0_read(p, 'hC, 1));
             leave_containment();
             axil.write_reg(REG_CONTAIN_MASK, 0);
             cycles(20);
@@ -3906,16 +3817,12 @@ package ipn_tb_env_pkg;
       audit_record_t records[$];
       int types[4] = '{18, 20, 12, 16};
       bring_up(layout);
-      audit_flush(1);
+      audit_flush();
       for (int round = 0; round < 8; round++) begin
         int p = round % 2;
         int err_type = types[round / 2];
-        int entries = 0;
-        bit [31:0] entry_word = 32'd9 | 32'(err_type) << 4 | 32'(p) << 9;
         axil.write_reg(REG_CONTAIN_MASK, 1 << err_type);
-        records.delete();
         audit_collect(records);
-        records.delete();
         for (int q = 0; q < 2; q++) begin
           sink[q].withhold[CLASS_P] = 1;
           memory[q].delay_min = 300;
@@ -3958,14 +3865,8 @@ package ipn_tb_env_pkg;
         wait_all_idle();
         wait_reads(20000);
         cycles(200);
-        audit_collect(records);
-        foreach (records[i])
-          if (records[i].word[4] == entry_word && records[i].word[0] == 0 &&
-              records[i].word[1] == 0 && records[i].word[2] == 0 && records[i].word[3] == 0)
-            entries++;
-        if (entries != 1)
-          tb_fail($sformatf("containment by type %0d from port %s: %0d entry records, expected one",
-                            err_type, port_name(p), entries));
+        audit_collect(records, $sformatf("containment by type %0d from port %s", err_type,
+                                         port_name(p)));
         fork
           posted_stream(0, 30);
           posted_stream(1, 30);
@@ -3984,27 +3885,19 @@ package ipn_tb_env_pkg;
     endtask
 
     // One reset while both ports fill the log, and an access in the first cycle after it. A port
-    // reset keeps the log, so the other port's records are all there and the reset port's form an
-    // ordered subsequence. Discard records add up to the port's RESET_DISCARD.
+    // reset keeps the log, and the model knows which records the reset may lose and how many
+    // writes its discard records stand for.
     task automatic test_audit_reset(int which);
       bring_up(layout);
       axil.write_reg(REG_CONTAIN_MASK, 0);
-      audit_flush(1);
+      audit_flush();
       for (int round = 0; round < 3; round++) begin
         ipn_tlp sent[2][$];
         audit_record_t records[$];
-        audit_record_t expected;
-        int next[2];
-        int epoch;
         int held;
         int dropped;
-        int discard_before;
-        int discard_after;
-        int discarded = 0;
         int port = which == 2 ? 0 : which;
         int other = 1 - port;
-        live_epoch(epoch);
-        if (which < 2) axil.read(REG_COUNTERS + 'h80 * port + 'h30, discard_before);
         for (int i = 0; i < 100; i++)
           for (int p = 0; p < 2; p++) sent[p].push_back(audit_malformed(p));
         sink[port].withhold[CLASS_P] = 1;
@@ -4041,44 +3934,13 @@ package ipn_tb_env_pkg;
           cycles(50);
           bring_up(layout);
           axil.write_reg(REG_CONTAIN_MASK, 0);
-          audit_flush(1);
+          audit_flush();
           continue;
         end
         wait_all_idle();
         cycles(200);
-        axil.read(REG_COUNTERS + 'h80 * port + 'h30, discard_after);
-        audit_collect(records);
-        next = '{0, 0};
-        foreach (records[i]) begin
-          int record_port = records[i].word[4][9];
-          if (records[i].word[4][3:0] == 15) begin
-            expected.word = '{records[i].word[0] & 'hFF, 0, 0, 0,
-                              32'd15 | 32'(record_port) << 9 | 32'd1 << 11};
-            audit_compare("discard record", records[i], expected);
-            if (record_port != port) tb_fail("discard record of the port that was not reset");
-            if (records[i].word[0][7:0] == 0) tb_fail("discard record of no records");
-            discarded += records[i].word[0][7:0];
-            continue;
-          end
-          while (next[record_port] < sent[record_port].size() &&
-                 records[i].word != audit_expect(sent[record_port][next[record_port]], record_port,
-                                                 1, 18, epoch).word) begin
-            if (record_port == other)
-              tb_fail($sformatf("record of TLP %0d of port %s missing", next[record_port],
-                                port_name(record_port)));
-            next[record_port]++;
-          end
-          if (next[record_port] >= sent[record_port].size())
-            tb_fail($sformatf("record %0d matches no later TLP of port %s", i,
-                              port_name(record_port)));
-          next[record_port]++;
-        end
-        if (next[other] != sent[other].size())
-          tb_fail($sformatf("%0d of %0d records of port %s", next[other], sent[other].size(),
-                            port_name(other)));
-        if (discarded != discard_after - discard_before)
-          tb_fail($sformatf("discard records count %0d, RESET_DISCARD grew by %0d", discarded,
-                            discard_after - discard_before));
+        audit_collect(records, $sformatf("round %0d of the reset of port %s", round,
+                                         port_name(port)));
       end
       min_tx = 20;
     endtask
@@ -4850,31 +4712,21 @@ package ipn_tb_env_pkg;
                           data, err_type));
     endtask
 
-    function automatic bit is_entry(audit_record_t record, int err_type, int port);
-      return record.word[4] == (32'd9 | 32'(err_type) << 4 | 32'(port) << 9) &&
-          record.word[0] == 0 && record.word[1] == 0 && record.word[2] == 0 && record.word[3] == 0;
-    endfunction
-
-    // Records of Completion Timeout and Receiver Overflow, in content and order. Reads that
-    // nobody answers time out one record per issued piece, in issue order, with the header of
-    // the piece. Writes beyond the queue's room each write an overflow record in arrival order,
-    // and the overflow adds one containment entry.
+    // Completion Timeout and Receiver Overflow records, checked by the model. Reads that nobody
+    // answers time out one record per issued piece, in issue order, with the header of the piece.
+    // Writes beyond the queue's room each write an overflow record in arrival order, one per
+    // overflow that OVERFLOW counts, and the overflow adds one containment entry.
     task automatic test_audit_timeout_overflow();
       audit_record_t records[$];
-      audit_record_t expected;
-      int epoch;
-      int count;
       bring_up(layout);
       axil.write_reg(REG_CONTAIN_MASK, 0);
       set_timeout(50, 10);
-      audit_flush(1);
+      audit_flush();
       for (int round = 0; round < 2; round++)
         for (int y = 0; y < 2; y++) begin
           int x = 1 - y;
-          live_epoch(epoch);
+          longint pieces = monitor.ports[y].read_pieces;
           memory[y].silent_percent = 100;
-          monitor.ports[y].read_log.delete();
-          monitor.ports[y].log_reads = 1;
           for (int i = 0; i < 4 + 4 * round; i++) begin
             send(x, window_read(x));
             if (round == 1) send(x, window_write(x));
@@ -4882,57 +4734,28 @@ package ipn_tb_env_pkg;
           wait_all_idle();
           cycles(1500);
           memory[y].silent_percent = 0;
-          monitor.ports[y].log_reads = 0;
           records.delete();
-          audit_collect(records);
-          if (monitor.ports[y].read_log.size() == 0)
+          audit_collect(records, $sformatf("timeouts on port %s", port_name(y)));
+          if (monitor.ports[y].read_pieces == pieces)
             tb_fail($sformatf("no read piece issued on port %s", port_name(y)));
-          if (records.size() != monitor.ports[y].read_log.size())
-            tb_fail($sformatf("timeouts on port %s: %0d records for %0d pieces issued",
-                              port_name(y), records.size(), monitor.ports[y].read_log.size()));
-          foreach (records[i]) begin
-            bit [127:0] header;
-            if (i >= monitor.ports[y].read_log.size()) break;
-            header = monitor.ports[y].read_log[i];
-            for (int w = 0; w < 4; w++) expected.word[w] = header[32*w+:32];
-            expected.word[4] = 32'd15 | 32'd14 << 4 | 32'(y) << 9 | 32'(epoch) << 10;
-            audit_compare($sformatf("timeout record %0d on port %s", i, port_name(y)), records[i],
-                          expected);
-          end
           wait_reads(20000);
         end
 
       for (int p = 0; p < 2; p++) begin
         ipn_tlp sent[$];
-        int entries = 0;
-        int first;
+        int recorded = 0;
         int overflows;
-        live_epoch(epoch);
         axil.write_reg(REG_COUNTERS + 'h80 * p + 4 * CNT_OVERFLOW, 0);
         overrun(p, 120, sent);
         cycles(200);
         records.delete();
-        audit_collect(records);
+        audit_collect(records, $sformatf("overflow on port %s", port_name(p)));
         read_counter(p, CNT_OVERFLOW, overflows);
-        foreach (records[i]) if (is_entry(records[i], 17, p)) entries++;
-        if (entries != 1)
-          tb_fail($sformatf("overflow on port %s: %0d containment entry records, expected one",
-                            port_name(p), entries));
-        if (overflows == 0 || records.size() != overflows + entries)
+        foreach (records[i]) if (records[i].word[4][3:0] == 12) recorded++;
+        if (overflows == 0 || recorded != overflows)
           tb_fail($sformatf("overflow on port %s: %0d records for %0d overflows", port_name(p),
-                            records.size(), overflows));
+                            recorded, overflows));
         expect_contained($sformatf("overflow on port %s", port_name(p)), 17);
-
-        // The overflows are the last writes sent, because the full queue cannot drain
-        first = sent.size() - overflows;
-        count = 0;
-        foreach (records[i]) begin
-          if (is_entry(records[i], 17, p)) continue;
-          if (first + count >= sent.size() || first < 0) break;
-          audit_compare($sformatf("overflow record %0d on port %s", count, port_name(p)),
-                        records[i], audit_expect(sent[first+count], p, 12, 17, epoch));
-          count++;
-        end
         sink[1 - p].withhold[CLASS_P] = 0;
         wait_quiet_from_now(300);
         leave_containment();
@@ -4976,7 +4799,6 @@ package ipn_tb_env_pkg;
       for (int round = 0; round < 6; round++) begin
         int p = round % 2;
         int err_type = types[round / 2];
-        int entries = 0;
         string what = $sformatf("containment by type %0d from port %s", err_type, port_name(p));
         ipn_tlp sent[$];
         axil.write_reg(REG_CONTAIN_MASK, 1 << err_type);
@@ -5018,9 +4840,7 @@ package ipn_tb_env_pkg;
         wait_reads(20000);
         wait_quiet_from_now(300);
         expect_contained(what, err_type);
-        audit_collect(records);
-        foreach (records[i]) if (is_entry(records[i], err_type, p)) entries++;
-        if (entries != 1) tb_fail($sformatf("%s: %0d entry records, expected one", what, entries));
+        audit_collect(records, what);
 
         leave_containment();
         axil.read(REG_CONTAIN_STATUS, data);
