@@ -684,6 +684,12 @@ package ipn_tb_env_pkg;
         "contain_more_causes": test_contain_more_causes();
         "oneway_after_overflow": test_oneway_after_overflow(0);
         "oneway_overflow_drained": test_oneway_after_overflow(1);
+        "timeout_tie_last_cpl": test_timeout_tie_last_cpl();
+        "remap_half_completed": test_remap_half_completed();
+        "reuse_after_timeout": test_reuse_after_timeout();
+        "oneway_entry_reads_open": test_oneway_entry_reads_open();
+        "mps_shrink_commit_queued": test_mps_shrink_commit_queued();
+        "rf19": test_rf19();
         default: begin
           $display("unknown test %s", test_name);
           $display("TEST FAILED");
@@ -4911,6 +4917,340 @@ package ipn_tb_env_pkg;
       end
       min_tx = 2 * 60;
       min_err = 2;
+    endtask
+    // Corner cases of the specification, each aimed at one cycle. The completers are played by
+    // the test, which answers the pieces it takes from the port monitor.
+
+    // Waits for the next read piece on port y and returns its header and the cycle it was seen
+    task automatic next_piece(int y, output bit [127:0] header, output longint issued);
+      int waited = 0;
+      header = '0;
+      while (monitor.ports[y].read_log.size() == 0 && waited < 20000) begin
+        @(negedge mgmt.clk);
+        waited++;
+      end
+      issued = tb_cycle;
+      if (monitor.ports[y].read_log.size() == 0) tb_fail($sformatf("no piece left port %s", port_name(y)));
+      else header = monitor.ports[y].read_log.pop_front();
+    endtask
+
+    // The completion of DWs from to from + count - 1 of a piece, with its byte count and lower
+    // address. The pieces of these tests enable every byte.
+    function automatic ipn_tlp piece_cpl(int y, bit [127:0] header, int from, int count);
+      bit [31:0] dw0 = header[31:0];
+      bit [31:0] dw1 = header[63:32];
+      bit [63:0] addr = dw0[29] ? {header[95:64], header[127:98], 2'b00} :
+                                  {32'h0, header[95:66], 2'b00};
+      int length = dw0[9:0] == 0 ? 1024 : int'(dw0[9:0]);
+      bit [63:0] here = addr + 64'(4 * from);
+      return memory[y].completion(dw1[31:16], dw1[15:8], 0, 4 * (length - from), int'(here[6:0]),
+                                  here, count, dw0[22:20], {dw0[18], dw0[13:12]});
+    endfunction
+
+    task automatic wait_read_done(int p);
+      int waited = 0;
+      while (reads_open(p) != 0 && waited < 20000) begin
+        @(negedge mgmt.clk);
+        waited++;
+      end
+      if (reads_open(p) != 0) tb_fail($sformatf("%s read without its outcome", port_name(p)));
+    endtask
+
+    function automatic void answer_pieces_self(bit on);
+      for (int p = 0; p < 2; p++) begin
+        memory[p].silent_percent = on ? 100 : 0;
+        monitor.ports[p].log_reads = on;
+        monitor.ports[p].read_log.delete();
+        rx[p].paced = !on;
+      end
+    endfunction
+
+    // The last of two completions of a piece swept in single cycles across the piece's timeout.
+    // A completion that meets the expiry in its cycle wins, so the read that showed the case
+    // must end with its data. Every read's outcome must be one the model allows. At 2 cycles per
+    // microsecond the timeout is 98 to 100 cycles, and the first completion comes long before the
+    // 64 cycles ahead of it in which the model lets the timeout take a completion's place.
+    task automatic test_timeout_tie_last_cpl();
+      int reads = 0;
+      bring_up(layout);
+      set_timeout(50, 2);
+      answer_pieces_self(1);
+      for (int delay = 80; delay <= 124; delay++)
+        for (int p = 0; p < 2; p++) begin
+          int y = 1 - p;
+          int errors = ipn_model_error_count();
+          int unsigned ties = ipn_cov_pkg::timeout_tie_last_cpl;
+          longint failed = monitor.ports[p].reader_failed;
+          longint issued;
+          bit [127:0] header;
+          read(p, 64'h1000 + 64'h100 * delay, 32, 4'hF, 4'hF, 1);
+          next_piece(y, header, issued);
+          cycles(4);
+          send(y, piece_cpl(y, header, 0, 16));
+          while (tb_cycle < issued + delay) @(negedge mgmt.clk);
+          send(y, piece_cpl(y, header, 16, 16));
+          wait_read_done(p);
+          wait_reads(2000);
+          cycles(100);
+          reads++;
+          if (ipn_model_error_count() != errors)
+            tb_fail($sformatf("%s read answered %0d cycles after issue: outcome not the model's",
+                              port_name(p), delay));
+          if (ipn_cov_pkg::timeout_tie_last_cpl != ties && monitor.ports[p].reader_failed != failed)
+            tb_fail($sformatf("%s read answered %0d cycles after issue met its timeout and failed",
+                              port_name(p), delay));
+          if (verbose)
+            $display("TIE %s delay %0d: %s%s", port_name(p), delay,
+                     monitor.ports[p].reader_failed != failed ? "timed out" : "completed",
+                     ipn_cov_pkg::timeout_tie_last_cpl != ties ? ", tie" : "");
+        end
+      if (ipn_cov_pkg::timeout_tie_last_cpl == 0)
+        tb_fail("no last completion met its piece's timeout (timeout_tie_last_cpl is 0)");
+      min_tx = 2 * reads;
+    endtask
+
+    // A remap requested while a read through the window has 128 of its piece's 2048 bytes. The
+    // flip waits for the rest, which follows the old translation, and a read after the flip goes
+    // to the new target.
+    task automatic test_remap_half_completed();
+      int status;
+      bring_up(layout);
+      set_timeout(50000, 20);
+      answer_pieces_self(1);
+      for (int p = 0; p < 2; p++) set_mrrs(p, 5);
+      for (int round = 0; round < 4; round++) begin
+        int side = round % 2;
+        int y = 1 - side;
+        int unsigned hits = ipn_cov_pkg::remap_half_completed;
+        longint issued;
+        longint flip_polls;
+        bit [127:0] header;
+        read(side, 64'h8000 + 64'h1000 * round, 512, 4'hF, 4'hF);
+        next_piece(y, header, issued);
+        send(y, piece_cpl(y, header, 0, 16));
+        send(y, piece_cpl(y, header, 16, 16));
+        wait_rx_idle(y);
+        cycles(30);
+        move_target(side);
+        program_window(side);
+        fork
+          commit(status);
+          begin
+            cycles(200);
+            for (int from = 32; from < 512; from += 16) send(y, piece_cpl(y, header, from, 16));
+          end
+        join
+        if (status[1]) tb_fail("remap refused");
+        wait_read_done(side);
+        read(side, 64'h20000 + 64'h1000 * round, 16, 4'hF, 4'hF);
+        next_piece(y, header, issued);
+        send(y, piece_cpl(y, header, 0, 16));
+        wait_read_done(side);
+        if (ipn_cov_pkg::remap_half_completed == hits)
+          tb_fail($sformatf("round %0d: no remap met a half completed piece (remap_half_completed)",
+                            round));
+      end
+      expect_no_failed_reads("remap");
+      min_tx = 8;
+    endtask
+
+    // A piece times out and its tag comes back from quarantine to a new piece. A completion of
+    // the old piece then arrives first and is unexpected, and the new piece's own completion is
+    // taken. The old piece asks 8 bytes at offset 8 and the new ones 4 bytes at offset 0, so the
+    // stale completion cannot pass for the new one.
+    task automatic test_reuse_after_timeout();
+      bring_up(layout);
+      set_timeout(50, 2);
+      answer_pieces_self(1);
+      for (int round = 0; round < 4; round++) begin
+        int p = round % 2;
+        int y = 1 - p;
+        int unsigned stale = ipn_cov_pkg::reuse_after_timeout_stale_cpl;
+        int unsigned first = ipn_cov_pkg::reuse_after_timeout_first_cpl;
+        longint failed;
+        longint issued;
+        bit [127:0] old_piece;
+        bit [127:0] header;
+        bit found = 0;
+        read(p, 64'h2008 + 64'h100 * round, 2, 4'hF, 4'hF);
+        next_piece(y, old_piece, issued);
+        wait_read_done(p);
+        failed = monitor.ports[p].reader_failed;
+        for (int tries = 0; tries < 700 && !found; tries++) begin
+          read(p, 64'h3000 + 64'(64 * (tries % 32)), 1, 4'hF, 4'h0);
+          next_piece(y, header, issued);
+          if (header[47:40] == old_piece[47:40]) begin
+            found = 1;
+          end else begin
+            send(y, piece_cpl(y, header, 0, 1));
+            wait_read_done(p);
+          end
+        end
+        if (!found) begin
+          tb_fail($sformatf("round %0d: tag %0d never came back from quarantine", round,
+                            old_piece[47:40]));
+          continue;
+        end
+        send(y, piece_cpl(y, old_piece, 0, 2));
+        cycles(20);
+        send(y, piece_cpl(y, header, 0, 1));
+        wait_read_done(p);
+        if (monitor.ports[p].reader_failed != failed)
+          tb_fail($sformatf("round %0d: the read on the reused tag failed", round));
+        if (ipn_cov_pkg::reuse_after_timeout_stale_cpl == stale)
+          tb_fail($sformatf("round %0d: reuse_after_timeout_stale_cpl not hit", round));
+        if (ipn_cov_pkg::reuse_after_timeout_first_cpl == first)
+          tb_fail($sformatf("round %0d: reuse_after_timeout_first_cpl not hit", round));
+        cycles(50);
+      end
+      min_tx = 4 * 2;
+      min_err = 4 * 2;
+    endtask
+
+    // One-way mode switched on while reads of the side about to become the receiver are open. Its
+    // pieces are issued on the sender, whose completer holds them. The entry waits until both
+    // trackers are empty, and every read ends with its data.
+    task automatic test_oneway_entry_reads_open();
+      watchdog_cycles = 300000;
+      bring_up(layout);
+      for (int round = 0; round < 2; round++) begin
+        int x = round == 0 ? sender : 1 - sender;
+        int y = 1 - x;
+        int unsigned hits = ipn_cov_pkg::oneway_entry_reads_open;
+        longint failed = monitor.ports[y].reader_failed;
+        longint live_at;
+        longint released_at;
+        memory[x].hold = 1;
+        for (int i = 0; i < 8; i++) random_read(y, 64, 64);
+        wait_rx_idle(y);
+        cycles(300);
+        if (reads_open(y) == 0) tb_fail("no read of the receiver open at the entry");
+        fork
+          begin
+            set_mode(1, x);
+            live_at = tb_cycle;
+          end
+          begin
+            cycles(600);
+            memory[x].hold = 0;
+            released_at = tb_cycle;
+          end
+        join
+        if (live_at <= released_at)
+          tb_fail($sformatf("one-way entry finished in cycle %0d, before the reads were answered in %0d",
+                            live_at, released_at));
+        if (reads_open(y) != 0 || monitor.ports[y].reader_failed != failed)
+          tb_fail($sformatf("%s requester: %0d reads open and %0d failed after the flip",
+                            port_name(y), reads_open(y), monitor.ports[y].reader_failed - failed));
+        if (ipn_cov_pkg::oneway_entry_reads_open == hits)
+          tb_fail($sformatf("round %0d: oneway_entry_reads_open not hit", round));
+        posted_stream(x, 10);
+        wait_both_idle(40000, test_name);
+        set_mode(0, x);
+      end
+      min_tx = 2 * 16;
+    endtask
+
+    // The egress MPS falls from 256 to 128 bytes while a commit waits for a read through the
+    // changed window, with 256-byte writes queued toward that port behind a TX stream that is
+    // not ready. Each piece samples MPS at its start, which the model checks piece by piece.
+    task automatic test_mps_shrink_commit_queued();
+      int status;
+      bring_up(layout);
+      for (int p = 0; p < 2; p++) memory[p].split_mode = 2;
+      for (int round = 0; round < 4; round++) begin
+        int side = round % 2;
+        int egress = 1 - side;
+        int unsigned hits = ipn_cov_pkg::mps_shrink_commit_queued;
+        memory[egress].hold = 1;
+        read(side, 64'h4000, 64, 4'hF, 4'hF);
+        cycles(100);
+        sink[egress].ready_percent = 0;
+        for (int i = 0; i < 12; i++)
+          send(side, mem_write(side, bar2_base[side] + 64'h10000 + 64'(256 * i), 64, 4'hF, 4'hF));
+        wait_rx_idle(side);
+        cycles(50);
+        move_target(side);
+        program_window(side);
+        commit_start();
+        cycles(60);
+        set_mps(egress, 0);
+        cycles(40);
+        sink[egress].ready_percent = 100;
+        cycles(300);
+        memory[egress].hold = 0;
+        commit_wait(status);
+        if (status[1]) tb_fail("commit refused");
+        wait_all_idle();
+        wait_reads(20000);
+        cycles(100);
+        set_mps(egress, 1);
+        cycles(16);
+        if (ipn_cov_pkg::mps_shrink_commit_queued == hits)
+          tb_fail($sformatf("round %0d: mps_shrink_commit_queued not hit", round));
+      end
+      min_tx = 4 * 12;
+    endtask
+
+    // RF19: containment with a read open, a completion of the read's piece that fails its commit
+    // (one DW beyond its Length, so malformed), and the exit from containment, swept in single
+    // cycles around each other and just before the piece's timeout. The read must get exactly one
+    // outcome and the completer port no Completion Timeout report for a piece the flush ended,
+    // both judged by the model, and the case must have been reached at least once.
+    task automatic test_rf19();
+      int x = sender;
+      int y = 1 - sender;
+      int trials = 0;
+      bit stop = 0;
+      watchdog_cycles = 3000000;
+      bring_up(layout);
+      set_timeout(50, 1);
+      axil.write_reg(REG_CONTAIN_MASK, 1 << 20);
+      answer_pieces_self(1);
+      for (int lead = 36; lead <= 52 && !stop; lead += 2)
+        for (int skew = -2; skew <= 6 && !stop; skew++)
+          for (int leave = 0; leave <= 10 && !stop; leave++) begin
+            longint issued;
+            longint at;
+            bit [127:0] header;
+            ipn_tlp bad;
+            int errors = ipn_model_error_count();
+            read(x, 64'h6000 + 64'h80 * (trials % 16), 32, 4'hF, 4'hF, 1);
+            next_piece(y, header, issued);
+            at = issued + lead;
+            while (tb_cycle < at) @(negedge mgmt.clk);
+            fork
+              begin
+                if (skew < 0) cycles(-skew);
+                send(x, mem_read(x, bar2_base[x] + (64'd1 << win_exp[x]), 1, 4'hF, 4'h0));
+              end
+              begin
+                if (skew > 0) cycles(skew);
+                bad = piece_cpl(y, header, 0, 32);
+                bad.extra_dws = 1;
+                send(y, bad);
+              end
+              begin
+                cycles(leave + (skew < 0 ? -skew : 0));
+                leave_containment();
+              end
+            join
+            wait_read_done(x);
+            wait_all_idle();
+            cycles(150);
+            leave_containment();
+            cycles(20);
+            trials++;
+            if (ipn_model_error_count() != errors) begin
+              tb_fail($sformatf("lead %0d skew %0d leave %0d: outcome not the model's", lead, skew,
+                                leave));
+              stop = 1;
+            end
+          end
+      if (ipn_cov_pkg::deferred_flush_expiry == 0)
+        tb_fail($sformatf("%0d trials, no piece flushed and timed out in one cycle (deferred_flush_expiry is 0)",
+                          trials));
+      min_tx = trials;
     endtask
   endclass
 
