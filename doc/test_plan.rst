@@ -120,6 +120,30 @@ Test                               What it drives
                                    completion ends at 128 bytes or the end (DR11)
 ``dr12``                           16-piece reads answered UR on their first piece: exactly
                                    one UR each, no unexpected completion, no stall (DR12)
+``timeout_tie_last_cpl``           The test plays the completer. Pieces of 128 bytes
+                                   answered in two completions, the second swept in single
+                                   cycles from 80 to 124 cycles after issue with a timeout
+                                   of 98 to 100 cycles (50 us at 2 cycles per microsecond).
+                                   Each read's outcome must be one the model allows, a read
+                                   whose last completion met the expiry in its cycle must
+                                   end with its data, and the test fails unless
+                                   ``timeout_tie_last_cpl`` counted one
+``reuse_after_timeout``            A piece of 8 bytes at offset 8 times out. One-DW reads
+                                   follow until a piece takes its tag again, then a stale
+                                   completion of the old piece arrives ahead of the new
+                                   piece's own. The stale one must be unexpected and the new
+                                   one taken, and the test fails unless
+                                   ``reuse_after_timeout_stale_cpl`` and
+                                   ``reuse_after_timeout_first_cpl`` both counted
+``rf19``                           Containment with a read open and its piece near its
+                                   50-cycle timeout: a read outside the window enters
+                                   containment (mask bit 20), a completion one DW longer
+                                   than its Length fails its commit, and the exit is
+                                   written, swept in single cycles against each other and
+                                   against the timeout. Each read must get one outcome and
+                                   the completer port no Completion Timeout report for a
+                                   piece the flush ended, and the test fails unless
+                                   ``deferred_flush_expiry`` counted one (RF19)
 ``model_orphan_retire``            The case of that name: write then two-piece read, a commit,
                                    UR on the first piece and data on the second
 ``model_rcb_64``                   The case of that name: 128 bytes answered as two 64-byte
@@ -245,43 +269,54 @@ The model takes the hold to be in force 160 cycles after the ``COMMIT`` write an
 held request to be decided within 400 cycles of the flip. The specification gives no
 number for either.
 
-==========================  ==============================================================
-Test                        What it drives
-==========================  ==============================================================
-``commit_read_remap``       A window remapped while 2 KB reads through it are half
-                            complete. The remaining pieces and completions follow the old
-                            translation back to the original requester, and reads sent
-                            during the commit wait and go to the new target
-``commit_mps``              Egress MPS falls from 256 to 128 bytes and rises again during
-                            commits, with 256-byte writes queued behind a TX stream ready
-                            35 percent of the time, so writes are split on both sides of
-                            the change
-``commit_dr1``              A commit touching both direct windows with reads outstanding
-                            both ways while one partner withholds posted credits, so the
-                            other partner's completions wait behind its own posted writes.
-                            No read may fail (DR1)
-``commit_lock``             Commits refused by the lock (host window onto a secure range,
-                            secure range changed) under reads and writes, each followed by
-                            an accepted commit
-``commit_containment``      A commit while contained, and containment entered while a
-                            commit waits for reads, which then end with CA
-``commit_reset_port``       Reset of the completer's port and of the requester's port
-                            while a commit waits for reads, then traffic in the first
-                            cycle after the reset
-``commit_reset_global``     Global reset while a commit waits for reads, then register and
-                            TLP accesses in the first cycle after it
-``commit_shadow_race``      Shadow and ``COMMIT`` writes back to back across the flip.
-                            Each must be refused while the commit runs and taken from the
-                            first cycle after it
-``commit_back_to_back``     A second commit written in the first cycle the first one
-                            allows, with reads and writes through the window both change
-``commit_random``           Random commits under reads and writes both ways: moves,
-                            resizes, policy changes, enables and disables, 40 per run
-``perf_reconfig``           ``commit_random`` with 500 commits (reconfiguration target).
-                            Prints the worst number of cycles from the last affected read
-                            draining to the flip, and fails when a commit is later than
-                            2,000 cycles or a TLP is lost, duplicated or misrouted
-==========================  ==============================================================
+============================  ==============================================================
+Test                          What it drives
+============================  ==============================================================
+``commit_read_remap``         A window remapped while 2 KB reads through it are half
+                              complete. The remaining pieces and completions follow the old
+                              translation back to the original requester, and reads sent
+                              during the commit wait and go to the new target
+``commit_mps``                Egress MPS falls from 256 to 128 bytes and rises again during
+                              commits, with 256-byte writes queued behind a TX stream ready
+                              35 percent of the time, so writes are split on both sides of
+                              the change
+``commit_dr1``                A commit touching both direct windows with reads outstanding
+                              both ways while one partner withholds posted credits, so the
+                              other partner's completions wait behind its own posted writes.
+                              No read may fail (DR1)
+``commit_lock``               Commits refused by the lock (host window onto a secure range,
+                              secure range changed) under reads and writes, each followed by
+                              an accepted commit
+``commit_containment``        A commit while contained, and containment entered while a
+                              commit waits for reads, which then end with CA
+``commit_reset_port``         Reset of the completer's port and of the requester's port
+                              while a commit waits for reads, then traffic in the first
+                              cycle after the reset
+``commit_reset_global``       Global reset while a commit waits for reads, then register and
+                              TLP accesses in the first cycle after it
+``commit_shadow_race``        Shadow and ``COMMIT`` writes back to back across the flip.
+                              Each must be refused while the commit runs and taken from the
+                              first cycle after it
+``commit_back_to_back``       A second commit written in the first cycle the first one
+                              allows, with reads and writes through the window both change
+``commit_random``             Random commits under reads and writes both ways: moves,
+                              resizes, policy changes, enables and disables, 40 per run
+``remap_half_completed``      The test plays the completer. A 2 KB read in one piece has 128
+                              bytes back when its window is remapped. The flip must wait for
+                              the rest, which follows the old translation, a read after the
+                              flip goes to the new target, and each round fails unless
+                              ``remap_half_completed`` counted
+``mps_shrink_commit_queued``  A commit waits for a held read through the window it changes
+                              while twelve 256-byte writes wait toward the egress port
+                              behind a TX stream that is not ready. The egress MPS falls to
+                              128 bytes, then the stream and the read are let go. The model
+                              checks each piece against the MPS it started under, and each
+                              round fails unless ``mps_shrink_commit_queued`` counted
+``perf_reconfig``             ``commit_random`` with 500 commits (reconfiguration target).
+                              Prints the worst number of cycles from the last affected read
+                              draining to the flip, and fails when a commit is later than
+                              2,000 cycles or a TLP is lost, duplicated or misrouted
+============================  ==============================================================
 
 Doorbell, MSI-X and audit log tests
 -----------------------------------
@@ -291,10 +326,12 @@ scratchpad and MSI-X unit is built. Each port's MSI-X table is programmed with i
 addresses (32-bit for even vectors, above 64 GB for odd ones), so an MSI-X write cannot be
 taken for forwarded data. The model checks every doorbell, scratchpad, table and PBA value a
 BAR0 read returns, every MSI-X write (entry, conditions, and that it leaves after the data
-its ring followed) and that no owed vector is left unsent. The audit log is not predicted by
-the model, so the audit tests compute the records they expect from the TLPs they send. For a
-completion timeout the header is that of the MRd piece, which the test takes from the pieces
-the port monitor saw leave.
+its ring followed) and that no owed vector is left unsent. The audit tests pop every record
+they read and hand it to the model, which predicts the records (see the model's README). A
+record must be the next one the model expects of its source, every field compared, and once
+the tests read ``LOG_STATUS`` as empty every record surely written must have been popped or
+counted as dropped. The stamp of each record must lie between ``TIME_US`` as read before the
+log was last found empty and ``TIME_US`` as read after the record.
 
 =============================  ==================================================================
 Test                           What it drives
@@ -318,8 +355,8 @@ Test                           What it drives
 ``doorbell_reset_secure``      vectors owed under Function Mask, a BAR0 read and a ring in the
                                first cycle after it, then the table programmed and rung again
 ``dr10``                       Both ports send malformed one-DW writes every cycle, 600 in all.
-                               The log keeps the first 256 in order per port with exact headers
-                               and fields, drops exactly 344 and the bridge carries traffic
+                               The log keeps the first 256 in order per port, each as the model
+                               has it, drops exactly 344 and the bridge carries traffic
                                afterwards (DR10)
 ``audit_pop``                  Pops of an empty log, one record after them, then the log read and
                                popped while both ports fill it. Every record is read once, in
@@ -340,21 +377,22 @@ Test                           What it drives
                                record (reason 15, type 14, the piece's port and epoch, its MRd
                                header) in issue order. Then each port overruns its credits while
                                the other withholds its own: one overflow record (reason 12, type
-                               17, posted) per overflow, in arrival order, for exactly the last
-                               writes sent, as many as ``OVERFLOW`` counts, and one containment
-                               entry. The port is reset afterwards to restart its credits
+                               17, posted) per overflow in arrival order, as many as ``OVERFLOW``
+                               counts, and one containment entry. The port is reset afterwards
+                               to restart its credits
 ``contain_more_causes``        Containment entered by Completion Timeout, Completer Abort (a
                                read through a lookup-table window that refuses non-posted
                                traffic) and Receiver Overflow from each port, after writes and
                                reads both ways. ``CONTAIN_STATUS`` shows the type, new reads get
                                CA, writes are dropped, BAR0 reads are answered, queued writes
-                               drain, one entry record is written, and after the exit the type
+                               drain, the model's records are written, and after the exit the type
                                stays while traffic passes again. After an overflow the port is
                                reset to restart its credits
 ``audit_reset_host``,          One reset while both ports fill the log and writes are held toward
 ``audit_reset_secure``,        the port. The other port's records all stay, the reset port's
-``audit_reset_global``         form an ordered subsequence, the discard records add up to
-                               ``RESET_DISCARD``, and a global reset leaves the log empty
+``audit_reset_global``         lose only those the model allows, the discard records add up to
+                               the discards the model counts, and a global reset leaves the log
+                               empty
 ``egress_all``                 One port's TX stream stalled for 600 cycles while the other port
                                sends writes and reads toward it and rings its doorbells, and the
                                port itself sends BAR0 reads and reads, so that its posted queue,
@@ -378,6 +416,11 @@ Test                           What it drives
                                flight; the flip waits until every orphan retired (R1)
 ``oneway_reads_outstanding``   Entry with reads outstanding from both sides, the newly blocked
                                side included; each ends with one outcome before the flip
+``oneway_entry_reads_open``    Reads of the side that becomes the receiver held by the sender's
+                               completer when the mode is switched on, in both directions. The
+                               flip must come after they are answered, every read must end with
+                               its data, and each round fails unless ``oneway_entry_reads_open``
+                               counted
 ``oneway_withheld``            The receiver's credits withheld; the sender's writes beyond the
                                room are dropped, its BAR0 writes take effect and its errors are
                                reported (R2)
