@@ -2593,6 +2593,7 @@ typedef struct {
 } piece_t;
 
 static void audit_timeout(const piece_t *piece, int choice, int alt);
+static void audit_timeout_maybe(const piece_t *piece);
 
 struct read_s {
   item_t item;
@@ -3048,6 +3049,22 @@ static void end_live_pieces(int port, long long at) {
   }
 }
 
+/* Containment lands up to CONTAIN_SLACK cycles after its cause, so a piece whose timeout window
+ * has opened by then may time out first. Its count, report and record are then optional. */
+static void contain_race_timeouts(int port, long long at) {
+  int tag;
+
+  for (tag = 0; tag < TAGS; tag++) {
+    piece_t *piece = rp.live[port][tag];
+
+    if (!piece || piece->tie_choice >= 0 || piece->deadline_lo > at + CONTAIN_SLACK) continue;
+    count_event(port, CNT_CPL_TIMEOUT, -1, 0, piece->deadline_lo,
+                at + CONTAIN_SLACK + EVENT_LATENCY, 1, 0);
+    float_error(port, ERR_CPL_TIMEOUT, piece->header, -1, 0, piece->deadline_lo)->optional = 1;
+    audit_timeout_maybe(piece);
+  }
+}
+
 static void read_contain(long long at) {
   int port;
   int i;
@@ -3067,7 +3084,10 @@ static void read_contain(long long at) {
       read->end_contained = read->ended;
     }
   }
-  for (port = 0; port < 2; port++) end_live_pieces(port, at);
+  for (port = 0; port < 2; port++) {
+    contain_race_timeouts(port, at);
+    end_live_pieces(port, at);
+  }
   update_next_deadline();
 }
 

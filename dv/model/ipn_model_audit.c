@@ -258,6 +258,19 @@ static void audit_timeout(const piece_t *piece, int choice, int alt) {
             piece->deadline_lo, piece->deadline_hi + AUDIT_TIMEOUT_SLACK, 0);
 }
 
+/* A timeout that may have come just before containment ended the piece */
+static void audit_timeout_maybe(const piece_t *piece) {
+  audit_lane_t *lane = &au.lane[2 * LANE_TIMEOUT + piece->port];
+  int i;
+
+  audit_timeout(piece, -1, 0);
+  for (i = lane->count - 1; i >= lane->head; i--)
+    if (lane->entry[i].key == piece->issued && lane->entry[i].choice < 0) {
+      lane->entry[i].optional = 1;
+      break;
+    }
+}
+
 /* Containment entered by a read path report (timeout, bridge CA) */
 static void audit_report(int port, int type, int choice, int alt, long long lo) {
   if (type == ERR_CPL_TIMEOUT || type == ERR_COMPLETER_ABORT)
