@@ -140,10 +140,13 @@ Test                               What it drives
                                    containment (mask bit 20), a completion one DW longer
                                    than its Length fails its commit, and the exit is
                                    written, swept in single cycles against each other and
-                                   against the timeout. Each read must get one outcome and
-                                   the completer port no Completion Timeout report for a
-                                   piece the flush ended, and the test fails unless
-                                   ``deferred_flush_expiry`` counted one (RF19)
+                                   against the timeout (125 trials). Each read must get one
+                                   completion. The model allows a timeout that may have come
+                                   before containment landed, so in a trial that
+                                   ``deferred_flush_expiry`` counted the test itself
+                                   requires that ``CPL_TIMEOUT`` of the completer port did
+                                   not grow. The test fails unless the point counted once
+                                   (RF19)
 ``model_orphan_retire``            The case of that name: write then two-piece read, a commit,
                                    UR on the first piece and data on the second
 ``model_rcb_64``                   The case of that name: 128 bytes answered as two 64-byte

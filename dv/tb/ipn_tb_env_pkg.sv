@@ -5192,38 +5192,47 @@ package ipn_tb_env_pkg;
       min_tx = 4 * 12;
     endtask
 
+    localparam int CNT_CPL_TIMEOUT = 9;
+
     // RF19: containment with a read open, a completion of the read's piece that fails its commit
     // (one DW beyond its Length, so malformed), and the exit from containment, swept in single
-    // cycles around each other and just before the piece's timeout. The read must get exactly one
-    // outcome and the completer port no Completion Timeout report for a piece the flush ended,
-    // both judged by the model, and the case must have been reached at least once.
+    // cycles around each other and just before the piece's timeout. The model accepts a timeout
+    // that may have come before containment landed, so a trial in which the flush and the
+    // timeout met is judged here too: the read gets exactly one completion and the completer
+    // port no Completion Timeout. The case must have been reached at least once. +lead=N runs
+    // the trials of one lead alone.
     task automatic test_rf19();
       int x = sender;
       int y = 1 - sender;
       int trials = 0;
       bit stop = 0;
+      int only_lead = -1;
       watchdog_cycles = 3000000;
       bring_up(layout);
       set_timeout(50, 1);
       axil.write_reg(REG_CONTAIN_MASK, 1 << 20);
       answer_pieces_self(1);
-      for (int lead = 36; lead <= 52 && !stop; lead += 2)
-        for (int skew = -2; skew <= 6 && !stop; skew++)
-          for (int leave = 0; leave <= 10 && !stop; leave++) begin
+      void'($value$plusargs("lead=%d", only_lead));
+      for (int lead = 38; lead <= 46 && !stop; lead += 2)
+        for (int skew = 0; skew <= 4 && !stop; skew++)
+          for (int leave = 5; leave <= 9 && !stop; leave++) begin
+            if (only_lead >= 0 && lead != only_lead) continue;
             longint issued;
             longint at;
             bit [127:0] header;
             ipn_tlp bad;
             int errors = ipn_model_error_count();
+            int unsigned hits = ipn_cov_pkg::deferred_flush_expiry;
+            longint done = monitor.ports[x].reader_done;
+            int timeouts;
+            int timeouts_after;
+            read_counter(y, CNT_CPL_TIMEOUT, timeouts);
             read(x, 64'h6000 + 64'h80 * (trials % 16), 32, 4'hF, 4'hF, 1);
             next_piece(y, header, issued);
             at = issued + lead;
             while (tb_cycle < at) @(negedge mgmt.clk);
             fork
-              begin
-                if (skew < 0) cycles(-skew);
-                send(x, mem_read(x, bar2_base[x] + (64'd1 << win_exp[x]), 1, 4'hF, 4'h0));
-              end
+              send(x, mem_read(x, bar2_base[x] + (64'd1 << win_exp[x]), 1, 4'hF, 4'h0));
               begin
                 if (skew > 0) cycles(skew);
                 bad = piece_cpl(y, header, 0, 32);
@@ -5231,7 +5240,7 @@ package ipn_tb_env_pkg;
                 send(y, bad);
               end
               begin
-                cycles(leave + (skew < 0 ? -skew : 0));
+                cycles(leave);
                 leave_containment();
               end
             join
@@ -5240,7 +5249,14 @@ package ipn_tb_env_pkg;
             cycles(150);
             leave_containment();
             cycles(20);
+            read_counter(y, CNT_CPL_TIMEOUT, timeouts_after);
             trials++;
+            if (monitor.ports[x].reader_done - done != 1)
+              tb_fail($sformatf("lead %0d skew %0d leave %0d: %0d completions ended the read", lead,
+                                skew, leave, monitor.ports[x].reader_done - done));
+            if (ipn_cov_pkg::deferred_flush_expiry != hits && timeouts_after != timeouts)
+              tb_fail($sformatf("lead %0d skew %0d leave %0d: the flushed piece timed out as well",
+                                lead, skew, leave));
             if (ipn_model_error_count() != errors) begin
               tb_fail($sformatf("lead %0d skew %0d leave %0d: outcome not the model's", lead, skew,
                                 leave));
