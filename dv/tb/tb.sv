@@ -14,6 +14,7 @@
 module tb;
   import ipn_tb_pkg::*;
   import ipn_tb_env_pkg::*;
+  import ipn_tests_pkg::*;
 
   logic clk = 1'b0;
 
@@ -60,7 +61,7 @@ module tb;
 
   initial begin
     build_read_path = `IPN_TB_READ_PATH_EN;
-    env = new(host_if, secure_if, mgmt);
+    env = make_env(host_if, secure_if, mgmt);
     env.run();
   end
 endmodule

@@ -1,0 +1,455 @@
+// Resets in mid-traffic
+class ipn_tests_reset extends ipn_env;
+
+  static function bit owns(string name);
+    return name inside {"reset_global", "reset_host", "reset_secure", "dr2", "read_reset_host",
+                        "read_reset_secure", "commit_reset_port", "commit_reset_global",
+                        "doorbell_reset_host", "doorbell_reset_secure", "audit_reset_host",
+                        "audit_reset_secure", "audit_reset_global", "oneway_reset_global",
+                        "oneway_reset_host", "oneway_reset_secure"};
+  endfunction
+
+  virtual task automatic run_test(string name);
+    case (name)
+      "reset_global": test_reset_global();
+      "reset_host": test_reset_port(PORT_HOST);
+      "reset_secure": test_reset_port(PORT_SECURE);
+      "dr2": test_dr2();
+      "read_reset_host": test_read_reset(PORT_HOST);
+      "read_reset_secure": test_read_reset(PORT_SECURE);
+      "commit_reset_port": test_commit_reset_port();
+      "commit_reset_global": test_commit_reset_global();
+      "doorbell_reset_host": test_doorbell_reset(PORT_HOST);
+      "doorbell_reset_secure": test_doorbell_reset(PORT_SECURE);
+      "audit_reset_host": test_audit_reset(PORT_HOST);
+      "audit_reset_secure": test_audit_reset(PORT_SECURE);
+      "audit_reset_global": test_audit_reset(2);
+      "oneway_reset_global": test_oneway_reset(2);
+      "oneway_reset_host": test_oneway_reset(PORT_HOST);
+      "oneway_reset_secure": test_oneway_reset(PORT_SECURE);
+      default: super.run_test(name);
+    endcase
+  endtask
+
+  // Global reset in mid-traffic, then an access in the first cycle after it
+  task automatic test_reset_global();
+    int data;
+    bring_up(layout);
+    for (int round = 0; round < 3; round++) begin
+      posted_both(200);
+      cycles($urandom_range(400, 50));
+      @(negedge mgmt.clk);
+      mgmt.rst_n <= 1'b0;
+      cycles($urandom_range(30, 8));
+      for (int p = 0; p < 2; p++) begin
+        rx[p].pending.delete();
+        send(p, bar0_read(p, 'hC, 1));
+        send(p, window_write(p));
+      end
+      mgmt.rst_n <= 1'b1;
+      axil.read(REG_ID, data);
+      axil.read(REG_COMMIT_STATUS, data);
+      wait_all_idle();
+      set_layout(layout);
+      commit_windows();
+    end
+    posted_both(200);
+    min_tx = 400;
+    min_rx = 400;
+  endtask
+
+  // One port reset in mid-traffic, then traffic through it in the first cycle after
+  task automatic test_reset_port(int port);
+    int other = 1 - port;
+    bring_up(layout);
+    for (int round = 0; round < 4; round++) begin
+      posted_both(150);
+      for (int i = 0; i < 10; i++) send(port, bar0_read(port, quiet_bar0_offset(), 1));
+      cycles($urandom_range(500, 20));
+      @(negedge mgmt.clk);
+      vif[port].rst_n <= 1'b0;
+      if (round % 2) sink[other].ready_percent = 20;
+      cycles($urandom_range(40, 1));
+      rx[port].pending.delete();
+      send(port, bar0_read(port, 'hC, 1));
+      send(port, window_write(port));
+      send(other, window_write(other));
+      vif[port].rst_n <= 1'b1;
+      sink[other].ready_percent = 100;
+      posted_stream(port, 50);
+      posted_stream(other, 50);
+      wait_all_idle();
+      cycles(300);
+    end
+    min_tx = 800;
+    min_rx = 1000;
+  endtask
+
+  // Port reset with full queues, then a full credit burst right after it
+  task automatic test_dr2();
+    bring_up(layout);
+    for (int round = 0; round < 4; round++) begin
+      int port = round % 2;
+      int other = 1 - port;
+      bit reset_ingress = round < 2;
+      int victim = reset_ingress ? port : other;
+      sink[other].withhold[CLASS_P] = 1;
+      for (int i = 0; i < 64; i++) send(port, window_write(port, 256, 64));
+      posted_stream(other, 30);
+      wait_rx_idle(port);
+      cycles(100);
+      @(negedge mgmt.clk);
+      vif[victim].rst_n <= 1'b0;
+      cycles($urandom_range(20, 2));
+      rx[victim].pending.delete();
+      for (int i = 0; i < 64; i++) send(port, window_write(port, 256, 64));
+      vif[victim].rst_n <= 1'b1;
+      cycles(50);
+      sink[other].withhold[CLASS_P] = 0;
+      wait_all_idle();
+      cycles(500);
+    end
+    min_tx = 4 * 64;
+    min_rx = 4 * 128;
+  endtask
+
+  // Port reset with reads outstanding both ways in mid-traffic, then an access in the first
+  // cycle after it
+  task automatic test_read_reset(int port);
+    int other = 1 - port;
+    bring_up(layout);
+    set_timeout(50, 20);
+    for (int p = 0; p < 2; p++) set_mrrs(p, 1);
+    for (int round = 0; round < 4; round++) begin
+      for (int p = 0; p < 2; p++) memory[p].delay_max = 40 + 100 * (round % 2);
+      fork
+        for (int i = 0; i < 40; i++) begin
+          random_read(0, 256, 64);
+          if (i % 4 == 0) send(0, window_write(0));
+        end
+        for (int i = 0; i < 40; i++) begin
+          random_read(1, 256, 64);
+          if (i % 4 == 0) send(1, window_write(1));
+        end
+      join
+      cycles($urandom_range(200, 10));
+      @(negedge mgmt.clk);
+      vif[port].rst_n <= 1'b0;
+      cycles($urandom_range(30, 2));
+      rx[port].pending.delete();
+      forget_reads(port);
+      send(port, reader_read(port, 64'h200, 4, 4'hF, 4'hF));
+      reads_sent[port]++;
+      send(port, bar0_read(port, 'hC, 1));
+      send(other, reader_read(other, 64'h400, 2, 4'hF, 4'hF));
+      reads_sent[other]++;
+      vif[port].rst_n <= 1'b1;
+      cycles(1);
+      wait_all_idle();
+      wait_reads(20000);
+      cycles(1200);
+    end
+    min_tx = 200;
+  endtask
+
+  // Port reset in the middle of a commit that waits for reads toward the reset port and
+  // from it, then traffic in the first cycle after the reset
+  task automatic test_commit_reset_port();
+    int status;
+    bring_up(layout);
+    for (int round = 0; round < 4; round++) begin
+      int requester = round % 2;
+      int completer = 1 - requester;
+      int reset_port = round < 2 ? completer : requester;
+      memory[completer].hold = 1;
+      for (int i = 0; i < 6; i++) random_read(requester, 256);
+      posted_stream(requester, 30);
+      cycles(200);
+      move_target(requester);
+      program_window(requester);
+      commit_start();
+      reset_point(40, 300);
+      vif[reset_port].rst_n <= 1'b0;
+      cycles($urandom_range(30, 4));
+      rx[reset_port].pending.delete();
+      send(reset_port, bar0_read(reset_port, 'hC, 1));
+      send(reset_port, window_write(reset_port));
+      send(1 - reset_port, window_write(1 - reset_port));
+      vif[reset_port].rst_n <= 1'b1;
+      if (reset_port == requester) forget_reads(requester);
+      cycles(20);
+      memory[completer].hold = 0;
+      commit_wait(status);
+      if (status[1]) tb_fail("commit refused");
+      posted_stream(0, 40);
+      posted_stream(1, 40);
+      wait_all_idle();
+      wait_reads(30000);
+      cycles(200);
+    end
+    min_tx = 300;
+  endtask
+
+  // Global reset in the middle of a commit, then an access in the first cycle after it
+  task automatic test_commit_reset_global();
+    int data;
+    bring_up(layout);
+    for (int round = 0; round < 3; round++) begin
+      memory[1].hold = 1;
+      for (int i = 0; i < 4; i++) random_read(0, 256);
+      posted_both(80);
+      move_target(0);
+      program_window(0);
+      commit_start();
+      reset_point(20, 200);
+      mgmt.rst_n <= 1'b0;
+      cycles($urandom_range(20, 4));
+      for (int p = 0; p < 2; p++) begin
+        rx[p].pending.delete();
+        send(p, bar0_read(p, 'hC, 1));
+        send(p, window_write(p));
+        send(p, window_read(p));
+      end
+      memory[1].hold = 0;
+      forget_reads(0);
+      mgmt.rst_n <= 1'b1;
+      axil.read(REG_COMMIT_STATUS, data);
+      axil.read(REG_ID, data);
+      wait_all_idle();
+      set_layout(layout);
+      for (int p = 0; p < 2; p++) program_window(p);
+      axil.write_reg(REG_IRQ_ENABLE, 1);
+      commit_expect(0);
+      posted_both(60);
+      wait_all_idle();
+      wait_reads(30000);
+    end
+    min_tx = 200;
+  endtask
+
+  // Port reset in mid-traffic with doorbells set and vectors owed, and an access in the first
+  // cycle after it
+  task automatic test_doorbell_reset(int port);
+    int other = 1 - port;
+    doorbell_bring_up();
+    for (int round = 0; round < 4; round++) begin
+      msix_config(port, 1, 1, 1);
+      send(port, bar0_write(port, BAR0_DB_MASK, 32'h0));
+      wait_all_idle();
+      cycles(40);
+      fork
+        posted_stream(other, 40);
+        posted_stream(port, 40);
+        for (int n = 0; n < 32; n++) send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << n));
+      join
+      cycles($urandom_range(300, 20));
+      @(negedge mgmt.clk);
+      vif[port].rst_n <= 1'b0;
+      cycles($urandom_range(30, 1));
+      rx[port].pending.delete();
+      send(port, bar0_read(port, BAR0_DB_STATUS, 2));
+      send(port, bar0_read(port, BAR0_MSIX_PBA, 1));
+      send(port, bar0_read(port, BAR0_MSIX_TABLE + 16 * round, 2));
+      send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << round));
+      vif[port].rst_n <= 1'b1;
+      msix_config(port, 1, 0, 1);
+      wait_all_idle();
+      cycles(200);
+      doorbell_reads(port);
+      msix_program(port);
+      send(port, bar0_write(port, BAR0_DB_MASK, 32'h0));
+      wait_all_idle();
+      cycles(100);
+      for (int n = 0; n < 32; n += 5) send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << n));
+      wait_all_idle();
+      cycles(300);
+      doorbell_reads(port);
+      send(port, bar0_write(port, BAR0_DB_STATUS, 32'hFFFF_FFFF));
+      wait_all_idle();
+      cycles(100);
+    end
+    min_tx = 4 * 40;
+    min_rx = 4 * 100;
+  endtask
+
+  // One reset while both ports fill the log, and an access in the first cycle after it. A port
+  // reset keeps the log, so the other port's records are all there and the reset port's form an
+  // ordered subsequence. Discard records add up to the port's RESET_DISCARD.
+  task automatic test_audit_reset(int which);
+    bring_up(layout);
+    axil.write_reg(REG_CONTAIN_MASK, 0);
+    audit_flush(1);
+    for (int round = 0; round < 3; round++) begin
+      ipn_tlp sent[2][$];
+      audit_record_t records[$];
+      audit_record_t expected;
+      int next[2];
+      int epoch;
+      int held;
+      int dropped;
+      int discard_before;
+      int discard_after;
+      int discarded = 0;
+      int port = which == 2 ? 0 : which;
+      int other = 1 - port;
+      live_epoch(epoch);
+      if (which < 2) axil.read(REG_COUNTERS + 'h80 * port + 'h30, discard_before);
+      for (int i = 0; i < 100; i++)
+        for (int p = 0; p < 2; p++) sent[p].push_back(audit_malformed(p));
+      sink[port].withhold[CLASS_P] = 1;
+      posted_stream(other, 40, 64);
+      wait_all_idle();
+      cycles(20);
+      fork
+        for (int i = 0; i < 100; i++)
+          for (int p = 0; p < 2; p++) send(p, sent[p][i]);
+        begin
+          cycles($urandom_range(90, 30));
+          @(negedge mgmt.clk);
+          if (which == 2) mgmt.rst_n <= 1'b0;
+          else vif[port].rst_n <= 1'b0;
+          cycles($urandom_range(20, 1));
+          rx[port].pending.delete();
+          if (which == 2) rx[other].pending.delete();
+          if (which == 2) begin
+            mgmt.rst_n <= 1'b1;
+          end else begin
+            send(port, bar0_read(port, 'hC, 1));
+            vif[port].rst_n <= 1'b1;
+          end
+        end
+      join
+      sink[port].withhold[CLASS_P] = 0;
+      audit_status(held, dropped);
+      if (which == 2) begin
+        // Everything is gone, the windows included
+        if (held != 0 || dropped != 0)
+          tb_fail($sformatf("after the global reset the log holds %0d with %0d drops", held,
+                            dropped));
+        wait_all_idle();
+        cycles(50);
+        bring_up(layout);
+        axil.write_reg(REG_CONTAIN_MASK, 0);
+        audit_flush(1);
+        continue;
+      end
+      wait_all_idle();
+      cycles(200);
+      axil.read(REG_COUNTERS + 'h80 * port + 'h30, discard_after);
+      audit_collect(records);
+      next = '{0, 0};
+      foreach (records[i]) begin
+        int record_port = records[i].word[4][9];
+        if (records[i].word[4][3:0] == 15) begin
+          expected.word = '{records[i].word[0] & 'hFF, 0, 0, 0,
+                            32'd15 | 32'(record_port) << 9 | 32'd1 << 11};
+          audit_compare("discard record", records[i], expected);
+          if (record_port != port) tb_fail("discard record of the port that was not reset");
+          if (records[i].word[0][7:0] == 0) tb_fail("discard record of no records");
+          discarded += records[i].word[0][7:0];
+          continue;
+        end
+        while (next[record_port] < sent[record_port].size() &&
+               records[i].word != audit_expect(sent[record_port][next[record_port]], record_port,
+                                               1, 18, epoch).word) begin
+          if (record_port == other)
+            tb_fail($sformatf("record of TLP %0d of port %s missing", next[record_port],
+                              port_name(record_port)));
+          next[record_port]++;
+        end
+        if (next[record_port] >= sent[record_port].size())
+          tb_fail($sformatf("record %0d matches no later TLP of port %s", i,
+                            port_name(record_port)));
+        next[record_port]++;
+      end
+      if (next[other] != sent[other].size())
+        tb_fail($sformatf("%0d of %0d records of port %s", next[other], sent[other].size(),
+                          port_name(other)));
+      if (discarded != discard_after - discard_before)
+        tb_fail($sformatf("discard records count %0d, RESET_DISCARD grew by %0d", discarded,
+                          discard_after - discard_before));
+    end
+    min_tx = 20;
+  endtask
+
+  // One reset while the mode is live in mid-traffic, and an access in the first cycle after
+  // it ends. which is a port, or 2 for the global reset.
+  task automatic test_oneway_reset(int which);
+    int data;
+    int x = sender;
+    int y = 1 - sender;
+    // With +reset_state the entry commit runs on under the traffic, and the reset meets it
+    bit in_commit = $test$plusargs("reset_state");
+    watchdog_cycles = 400000;
+    bring_up(layout);
+    for (int round = 0; round < 3; round++) begin
+      int lost[2] = '{0, 0};
+      set_pacer(4 + 4 * round, 64 + 64 * round, 64 << round);
+      if (in_commit) begin
+        axil.write_reg(REG_MODE, int'({x == PORT_SECURE, 1'b1}));
+        commit_start();
+      end else begin
+        set_mode(1, x);
+      end
+      posted_stream(x, 120);
+      posted_stream(y, 80);
+      for (int i = 0; i < 12; i++) begin
+        send(x, window_read(x));
+        send(y, window_read(y));
+        send(x, bar0_read(x, quiet_bar0_offset(), 1));
+        send(y, bar0_write(y, BAR0_SCRATCH + 4 * (i % 16), $urandom()));
+      end
+      reset_point(60, 600);
+      if (which == 2) mgmt.rst_n <= 1'b0;
+      else vif[which].rst_n <= 1'b0;
+      if (round == 1) sink[y].ready_percent = 20;
+      cycles($urandom_range(30, 2));
+      for (int p = 0; p < 2; p++)
+        if (which == 2 || which == p) begin
+          lost[p] = rx[p].pending.size();
+          rx[p].pending.delete();
+          send(p, bar0_read(p, BAR0_DROP_COUNT, 1));
+          send(p, window_write(p));
+        end
+      if (which != 2) send(1 - which, window_write(1 - which));
+      if (which == 2) begin
+        axil.idle();
+        mgmt.rst_n <= 1'b1;
+        axil.read(REG_ID, data);
+        axil.read(REG_COMMIT_STATUS, data);
+        forget_reads(0);
+        forget_reads(1);
+      end else begin
+        vif[which].rst_n <= 1'b1;
+        forget_reads(which);
+      end
+      sink[y].ready_percent = 100;
+      if (which == 2) begin
+        wait_both_idle(40000, test_name);
+        set_layout(layout);
+        commit_windows();
+        set_pacer(4, 64, 64);
+        set_mode(1, x);
+        // The global reset empties the queues of both controllers, while the paced sender
+        // still holds most of its stream, so the TLPs it took are made up with writes
+        posted_stream(x, lost[x]);
+        posted_stream(y, lost[y]);
+      end
+      posted_stream(x, 60);
+      posted_stream(y, 30);
+      for (int i = 0; i < 4; i++) send(x, window_read(x));
+      wait_both_idle(40000, test_name);
+      wait_credits_home(x, 30000, $sformatf("after the reset of round %0d", round));
+      set_mode(0, x);
+      posted_stream(x, 20);
+      posted_stream(y, 20);
+      // A port reset empties its own controller's queue as well. The TLPs it took are made
+      // up here, with the mode off, so that no later reset meets them.
+      if (which != 2) for (int p = 0; p < 2; p++) posted_stream(p, lost[p]);
+      wait_both_idle(40000, test_name);
+      cycles(300);
+    end
+    min_tx = 3 * 60;
+    min_rx = 3 * 300;
+  endtask
+endclass
