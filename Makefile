@@ -91,8 +91,8 @@ coverage:
 	python3 dv/run_tests.py --simulator verilator --coverage --jobs $(JOBS) \
 	  --builds $(COVERAGE_DIR)/builds --logs $(COVERAGE_DIR)/tests $(TEST_ARGS) || status=1; \
 	python3 dv/coverage/report.py --tests $(COVERAGE_DIR)/tests --minimum $(COVERAGE_MIN) \
-	  --expect $$(awk 'NR > 1 && $$2 == "pass" { print $$1 }' $(COVERAGE_DIR)/tests/results.tsv) \
-	  --uncovered $(COVERAGE_DIR)/uncovered.txt | tee $(COVERAGE_DIR)/summary.rpt || status=1; \
+	  --results $(COVERAGE_DIR)/tests/results.tsv --uncovered $(COVERAGE_DIR)/uncovered.txt \
+	  | tee $(COVERAGE_DIR)/summary.rpt || status=1; \
 	exit $$status
 
 # One-way isolation: the same sender against several receivers, the sender's outputs

@@ -13,6 +13,8 @@ import sys
 import threading
 import time
 
+import lists
+
 DEFAULT_TIMEOUT = 300
 
 # Verilator builds one binary per file list, top and C sources, and runs every test of it
@@ -25,57 +27,6 @@ VERILATOR_FLAGS = [
 VERILATOR_COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 VERILATOR_CFLAGS = "-O0"
 BUILD_TIMEOUT = 1800
-
-
-def read_rows(path):
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.split("#", 1)[0].strip()
-            if line:
-                yield number, line.split()
-
-
-def parse_tests(path, default_timeout):
-    tests = {}
-    for number, words in read_rows(path):
-        if len(words) < 5:
-            sys.exit(f"{path}:{number}: expected NAME FILELIST TOP CSOURCES SEED [PLUSARGS...]")
-        name, filelist, top, csources, seed = words[:5]
-        if name in tests:
-            sys.exit(f"{path}:{number}: test {name} is listed twice")
-        test = {
-            "name": name,
-            "filelist": filelist,
-            "top": top,
-            "csources": [] if csources == "-" else csources.split(","),
-            "seed": seed,
-            "dut": None,
-            "timeout": default_timeout,
-            "plusargs": [],
-        }
-        for word in words[5:]:
-            if word.startswith("+dut="):
-                test["dut"] = word[len("+dut="):]
-            elif word.startswith("timeout="):
-                test["timeout"] = float(word[len("timeout="):])
-            else:
-                test["plusargs"].append(word)
-        tests[name] = test
-    return tests
-
-
-def parse_known(path, simulator):
-    """Known failures; a row whose second word is simulator=NAME holds for that one alone."""
-    known = {}
-    if path and os.path.exists(path):
-        for _, words in read_rows(path):
-            name, rest = words[0], words[1:]
-            if rest and rest[0].startswith("simulator="):
-                if rest[0][len("simulator="):] != simulator:
-                    continue
-                rest = rest[1:]
-            known[name] = " ".join(rest) or "no reason given"
-    return known
 
 
 def has_line(text, prefix):
@@ -115,17 +66,10 @@ def build_key(test):
 
 def source_count(root, filelist):
     """Number of sources of a file list, nested lists included, to order the builds."""
-    count = 0
-    path = os.path.join(root, filelist)
-    if not os.path.isfile(path):
+    try:
+        return len(lists.read_filelist(filelist, root))
+    except (lists.ListError, OSError):
         return 0
-    for line in open(path):
-        line = line.split("//", 1)[0].strip()
-        if line.startswith("-f "):
-            count += source_count(root, line[3:].strip())
-        elif line and not line.startswith("+"):
-            count += 1
-    return count
 
 
 def build_name(key):
@@ -252,8 +196,8 @@ def main():
     if args.coverage and args.simulator != "verilator":
         sys.exit("--coverage needs --simulator verilator")
 
-    tests = parse_tests(args.list, args.timeout)
-    known = parse_known(args.known, args.simulator)
+    tests = lists.parse_tests(args.list, args.timeout)
+    known = lists.parse_known(args.known, args.simulator)
     if not tests:
         sys.exit(f"{args.list}: no tests")
     selected = list(tests.values())
@@ -313,10 +257,10 @@ def main():
             results.append((name, status, name in known, reason, seconds))
 
     results.sort()
-    with open(os.path.join(args.logs, "results.tsv"), "w") as table:
-        table.write("test\tstatus\tknown\tseconds\treason\n")
-        for name, status, listed, reason, seconds in results:
-            table.write(f"{name}\t{status}\t{'yes' if listed else 'no'}\t{seconds:.1f}\t{reason}\n")
+    lists.write_table(os.path.join(args.logs, "results.tsv"),
+                      ["test", "status", "known", "seconds", "reason"],
+                      [(name, status, "yes" if listed else "no", f"{seconds:.1f}", reason)
+                       for name, status, listed, reason, seconds in results])
 
     passed = [name for name, status, *_ in results if status == "pass"]
     expected = [name for name, status, listed, *_ in results if status != "pass" and listed]

@@ -8,6 +8,10 @@ import os
 import re
 import sys
 
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+import lists  # noqa: E402
+
 HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 BRANCH_ARMS = ("if", "else", "elsif", "cond_then", "cond_else")
@@ -16,24 +20,6 @@ COVER = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
 
 class Failure(Exception):
     pass
-
-
-def read_filelist(path, seen=None):
-    """Source files of a Verilog file list, following nested -f lists."""
-    seen = seen if seen is not None else []
-    if not os.path.isfile(path):
-        raise Failure(f"{path}: file list is missing")
-    for number, raw in enumerate(open(path), 1):
-        line = raw.split("//", 1)[0].split("#", 1)[0].strip()
-        if not line or line.startswith("+"):
-            continue
-        if line.startswith("-f "):
-            read_filelist(line[3:].strip(), seen)
-        elif line.endswith((".v", ".sv")):
-            seen.append(os.path.normpath(line))
-        else:
-            raise Failure(f"{path}:{number}: cannot read '{line}'")
-    return seen
 
 
 def parse_ranges(text):
@@ -118,15 +104,16 @@ def main():
                         help="file list of the bound cover modules")
     parser.add_argument("--minimum", type=float, default=90.0,
                         help="least total line and branch percentage")
-    parser.add_argument("--expect", nargs="*", default=[],
-                        help="tests whose coverage.dat must be present")
+    parser.add_argument("--results",
+                        help="the runner's results table; each test that passed must have "
+                        "its coverage.dat")
     parser.add_argument("--uncovered", help="write the uncovered lines and branches here")
     args = parser.parse_args()
 
-    rtl = read_filelist(args.filelist)
+    rtl = lists.read_filelist(args.filelist)
     if not rtl:
         raise Failure(f"{args.filelist}: no RTL files")
-    cover_files = read_filelist(args.covers)
+    cover_files = lists.read_filelist(args.covers)
     if not os.path.isfile(args.exclusions):
         raise Failure(f"{args.exclusions}: exclusion list is missing")
     rules = read_exclusions(args.exclusions)
@@ -135,7 +122,9 @@ def main():
     if not paths:
         raise Failure(f"{args.tests}: no coverage files")
     present = {os.path.basename(os.path.dirname(path)) for path in paths}
-    missing = [name for name in args.expect if name not in present]
+    expected = [row["test"] for row in lists.read_table(args.results)
+                if row["status"] == "pass"] if args.results else []
+    missing = [name for name in expected if name not in present]
     if missing:
         raise Failure("no coverage file from " + " ".join(missing))
     totals = collections.Counter()
@@ -258,7 +247,7 @@ def main():
 if __name__ == "__main__":
     try:
         sys.exit(main())
-    except (Failure, OSError, ValueError) as error:
+    except (Failure, lists.ListError, OSError, ValueError) as error:
         print(f"error: {error}")
         print("coverage: FAIL")
         sys.exit(1)

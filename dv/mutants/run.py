@@ -10,6 +10,7 @@ import sys
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+import lists  # noqa: E402
 import run_tests  # noqa: E402
 
 from draw import TABLE, read_table  # noqa: E402
@@ -103,7 +104,7 @@ def main():
     rows = [row for row in rows if row["state"] in wanted]
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
-    tests = run_tests.parse_tests(args.tests, args.timeout)
+    tests = lists.parse_tests(args.tests, args.timeout)
     os.makedirs(WORK, exist_ok=True)
 
     # Every test must pass on the unchanged RTL, or a kill would prove nothing.
@@ -127,11 +128,10 @@ def main():
             print(f"{row['id']}  {row['state']:8} {outcome:12} {row['file']}:{row['line']}  {reason}",
                   flush=True)
 
-    with open(os.path.join(WORK, "results.tsv"), "w") as table:
-        table.write("id\tstate\ttest\toutcome\treason\n")
-        for key in sorted(results):
-            row, outcome, reason = results[key]
-            table.write(f"{key}\t{row['state']}\t{row['test']}\t{outcome}\t{reason}\n")
+    lists.write_table(os.path.join(WORK, "results.tsv"),
+                      ["id", "state", "test", "outcome", "reason"],
+                      [(key, row["state"], row["test"], outcome, reason)
+                       for key, (row, outcome, reason) in sorted(results.items())])
 
     # Only a failed test is a kill; a build error or a time-out is not.
     killed = [key for key, (_, outcome, _) in results.items() if outcome == "killed"]
