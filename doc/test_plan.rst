@@ -12,6 +12,57 @@ the posted queue, the translator with the local completer, and the control regis
 with the error unit. The interface specification is the reference for every expected
 value.
 
+Testbench files
+---------------
+
+The top-level testbench keeps its environment apart from its tests. ``dv/tb/env`` holds the
+components, bring-up, resets, watchdog and end-of-test checks (``ipn_env_base.sv``) and the
+helpers that program commits, lookup-table windows, doorbells and MSI-X, the audit log and
+one-way mode (``ipn_env.sv``). Each feature has a file in ``dv/tb/tests`` with one task
+``test_<name>`` per test and the list of ``+test=`` names it owns. The testbench builds the
+environment of the feature that owns the name it is given, and a name that no feature owns
+fails the test. A new test therefore touches only its feature's file and
+``dv/tests/tests.list``.
+
+===========================  =======================================================================
+File                         Tests (``+test=`` names)
+===========================  =======================================================================
+``ipn_tests_posted.sv``      ``posted_basic``, ``mps``, ``bus_master``, ``backpressure``,
+                             ``credits``, ``dr7``, ``random``
+``ipn_tests_malformed.sv``   ``malformed``, ``poisoned``, ``unsupported``, ``outside_window``,
+                             ``policy``, ``secure_range``, ``local_cpl``
+``ipn_tests_read.sv``        ``read_basic``, ``read_outstanding``, ``read_mps_shrink``,
+                             ``read_bus_master``, ``read_containment``, ``dr9``, ``no_read``
+``ipn_tests_completion.sv``  ``read_completer``, ``read_timeout_tie``, ``read_tag_reuse``, ``dr8``,
+                             ``dr11``, ``dr12``, ``model_orphan_retire``, ``model_rcb_64``,
+                             ``model_tag_reuse_no_quarantine``
+``ipn_tests_commit.sv``      ``commit_remap``, ``commit_read_remap``, ``commit_mps``,
+                             ``commit_dr1``, ``commit_lock``, ``commit_containment``,
+                             ``commit_shadow_race``, ``commit_back_to_back``, ``commit_random``,
+                             ``model_commit_posted_hold``
+``ipn_tests_oneway.sv``      ``oneway_entry_orphan``, ``oneway_reads_outstanding``,
+                             ``oneway_withheld``, ``oneway_exit``, ``oneway_dr3``, ``oneway_dr5``,
+                             ``oneway_pacer``, ``oneway_overflow``, ``oneway_toggle``,
+                             ``oneway_after_overflow``, ``oneway_overflow_drained``,
+                             ``model_oneway_weak_drain``
+``ipn_tests_lut.sv``         ``lut_segments``, ``lut_sizes``, ``lut_invalid``, ``lut_boundary``,
+                             ``lut_remap``, ``lut_traffic``, ``lut_direct``, ``lut_lock``,
+                             ``lut_regs``
+``ipn_tests_doorbell.sv``    ``bar0``, ``bar0_stamp``, ``doorbell``, ``egress_all``, ``dr6``,
+                             ``scratch_race``, ``msix_mask``, ``msix_table``
+``ipn_tests_audit.sv``       ``overflow``, ``containment``, ``dr10``, ``audit_pop``,
+                             ``audit_errors``, ``contain_causes``, ``audit_timeout_overflow``,
+                             ``contain_more_causes``
+``ipn_tests_reset.sv``       ``reset_global``, ``reset_host``, ``reset_secure``, ``dr2``,
+                             ``read_reset_host``, ``read_reset_secure``, ``commit_reset_port``,
+                             ``commit_reset_global``, ``doorbell_reset_host``,
+                             ``doorbell_reset_secure``, ``audit_reset_host``,
+                             ``audit_reset_secure``, ``audit_reset_global``,
+                             ``oneway_reset_global``, ``oneway_reset_host``, ``oneway_reset_secure``
+``ipn_tests_perf.sv``        ``perf_throughput``, ``perf_latency``, ``perf_throughput_lut``,
+                             ``perf_read``
+===========================  =======================================================================
+
 Top-level tests
 ---------------
 
