@@ -411,6 +411,23 @@ class ipn_env extends ipn_env_base;
     commit_expect(0);
   endtask
 
+  // Switches one-way mode on from x while the completers held behind the ports set in ports
+  // are let go delay cycles later, and returns the cycles in which each happened
+  task automatic mode_releasing(int x, int delay, bit [1:0] ports, output longint live_at,
+                                output longint released_at);
+    fork
+      begin
+        set_mode(1, x);
+        live_at = tb_cycle;
+      end
+      begin
+        cycles(delay);
+        for (int p = 0; p < 2; p++) if (ports[p]) memory[p].hold = 0;
+        released_at = tb_cycle;
+      end
+    join
+  endtask
+
   task automatic set_pacer(int headers, int data, int interval);
     axil.write_reg(REG_PACER_CREDITS, (headers & 'hFF) | ((data & 'hFFF) << 12));
     axil.write_reg(REG_PACER_INTERVAL, interval);

@@ -95,17 +95,7 @@ class ipn_tests_oneway extends ipn_env;
         end
       wait_both_idle(40000, test_name);
       cycles(300);
-      fork
-        begin
-          set_mode(1, x);
-          live_at = tb_cycle;
-        end
-        begin
-          cycles(900);
-          for (int p = 0; p < 2; p++) memory[p].hold = 0;
-          released_at = tb_cycle;
-        end
-      join
+      mode_releasing(x, 900, 2'b11, live_at, released_at);
       if (live_at <= released_at)
         tb_fail($sformatf("one-way entry finished in cycle %0d, before the memories answered in %0d",
                           live_at, released_at));
@@ -657,17 +647,7 @@ class ipn_tests_oneway extends ipn_env;
       wait_rx_idle(y);
       cycles(300);
       if (reads_open(y) == 0) tb_fail("no read of the receiver open at the entry");
-      fork
-        begin
-          set_mode(1, x);
-          live_at = tb_cycle;
-        end
-        begin
-          cycles(600);
-          memory[x].hold = 0;
-          released_at = tb_cycle;
-        end
-      join
+      mode_releasing(x, 600, 2'b01 << x, live_at, released_at);
       if (live_at <= released_at)
         tb_fail($sformatf("one-way entry finished in cycle %0d, before the reads were answered in %0d",
                           live_at, released_at));
