@@ -1,4 +1,4 @@
-/* Audit log: the records each event writes, matched in order per source. Included by ipn_model.c. */
+/* Audit log: the records each event writes, matched in order per source */
 
 /* Records reach the log a little after the counters, behind the merge and slow queues */
 #define AUDIT_SLACK 64

@@ -465,6 +465,7 @@ class ipn_tests_commit extends ipn_env;
                           round));
     end
     expect_no_failed_reads("remap");
+    $display("COVER remap_half_completed %0d", ipn_cov_pkg::remap_half_completed);
     min_tx = 8;
   endtask
 
@@ -506,6 +507,7 @@ class ipn_tests_commit extends ipn_env;
       if (ipn_cov_pkg::mps_shrink_commit_queued == hits)
         tb_fail($sformatf("round %0d: mps_shrink_commit_queued not hit", round));
     end
+    $display("COVER mps_shrink_commit_queued %0d", ipn_cov_pkg::mps_shrink_commit_queued);
     min_tx = 4 * 12;
   endtask
 endclass

@@ -258,6 +258,7 @@ class ipn_tests_completion extends ipn_env;
       end
     if (ipn_cov_pkg::timeout_tie_last_cpl == 0)
       tb_fail("no last completion met its piece's timeout (timeout_tie_last_cpl is 0)");
+    $display("COVER timeout_tie_last_cpl %0d", ipn_cov_pkg::timeout_tie_last_cpl);
     min_tx = 2 * reads;
   endtask
 
@@ -311,6 +312,10 @@ class ipn_tests_completion extends ipn_env;
       cycles(50);
     end
     min_tx = 4 * 2;
+    $display("COVER reuse_after_timeout_stale_cpl %0d",
+             ipn_cov_pkg::reuse_after_timeout_stale_cpl);
+    $display("COVER reuse_after_timeout_first_cpl %0d",
+             ipn_cov_pkg::reuse_after_timeout_first_cpl);
     min_err = 4 * 2;
   endtask
 
@@ -384,8 +389,9 @@ class ipn_tests_completion extends ipn_env;
           end
         end
     if (ipn_cov_pkg::deferred_flush_expiry == 0)
-      tb_fail($sformatf("%0d trials, no piece flushed and timed out in one cycle (deferred_flush_expiry is 0)",
+      tb_fail($sformatf("%0d trials, none flushed a piece as it expired (deferred_flush_expiry)",
                         trials));
+    $display("COVER deferred_flush_expiry %0d", ipn_cov_pkg::deferred_flush_expiry);
     min_tx = trials;
   endtask
 endclass

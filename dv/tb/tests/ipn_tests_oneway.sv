@@ -649,8 +649,8 @@ class ipn_tests_oneway extends ipn_env;
       if (reads_open(y) == 0) tb_fail("no read of the receiver open at the entry");
       mode_releasing(x, 600, 2'b01 << x, live_at, released_at);
       if (live_at <= released_at)
-        tb_fail($sformatf("one-way entry finished in cycle %0d, before the reads were answered in %0d",
-                          live_at, released_at));
+        tb_fail($sformatf("one-way entry finished in cycle %0d, before the answers in %0d", live_at,
+                          released_at));
       if (reads_open(y) != 0 || monitor.ports[y].reader_failed != failed)
         tb_fail($sformatf("%s requester: %0d reads open and %0d failed after the flip",
                           port_name(y), reads_open(y), monitor.ports[y].reader_failed - failed));
@@ -660,6 +660,7 @@ class ipn_tests_oneway extends ipn_env;
       wait_both_idle(40000, test_name);
       set_mode(0, x);
     end
+    $display("COVER oneway_entry_reads_open %0d", ipn_cov_pkg::oneway_entry_reads_open);
     min_tx = 2 * 16;
   endtask
 endclass
