@@ -632,13 +632,13 @@ Cover point                          Meaning                                    
                                      the walker holds its piece expired, and the check passes it
                                      as the piece's last: it has data and brings the received
                                      bytes to the piece's byte count
-``deferred_flush_expiry``            The piece at the walker has expired and no completion of it  none yet
+``deferred_flush_expiry``            The piece at the walker has expired and no completion of it  ``top_rf19_1``
                                      is in intake, while its flush, deferred behind a completion
                                      that did not end the piece, lands after the containment or
                                      reset of Y has ended
 ``cpl_on_tag_back_from_quarantine``  A completion ends a piece whose tag had gone to quarantine   ``top_read_completer_1``
                                      (timeout or flush) and was handed out again
-``reuse_after_timeout_stale_cpl``    A tag that a timeout sent to quarantine leaves it and is     none yet
+``reuse_after_timeout_stale_cpl``    A tag that a timeout sent to quarantine leaves it and is     ``top_reuse_after_timeout_1``
                                      issued to a new piece, and while that piece holds it, a
                                      completion with the tag reaches the check whose byte count
                                      and lower address fit the timed-out request and are not
