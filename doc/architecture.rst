@@ -251,6 +251,10 @@ original requester, no larger than that side's MPS and ending only at 128-byte a
 boundaries or the end of the request, because the bridge is an endpoint with a read
 completion boundary of 128 bytes. The timeout runs on the oldest piece that is still
 missing data: every piece has the same timeout, so that piece always expires first.
+Containment or a reset of Y flushes every waiting piece, but the flush of a piece waits
+for a completion of it whose record has already come, so that completion lands first. The
+walker holds off a piece while its flush is pending, also when the flush lands after the
+containment or reset has ended, so a flushed piece is never timed out as well.
 
 Every original read ends with exactly one outcome, sent by the return engine: all its
 data, the completer's UR or CA, or CA from the bridge after a timeout, containment or a
