@@ -61,8 +61,11 @@ module ipn_posted_queue (
     output wire [`IPN_SEQ_W-1:0] retire_count,
 
     output wire                       release_valid,
-    output wire [ `IPN_REL_HDR_W-1:0] release_ph,
-    output wire [`IPN_REL_DATA_W-1:0] release_pd,
+    output wire                       release_retired,
+    output wire [ `IPN_REL_HDR_W-1:0] retired_ph,
+    output wire [`IPN_REL_DATA_W-1:0] retired_pd,
+    output wire [ `IPN_REL_HDR_W-1:0] quiet_ph,
+    output wire [`IPN_REL_DATA_W-1:0] quiet_pd,
 
     output wire       discard_valid,
     output wire [6:0] discard_count,
@@ -569,7 +572,8 @@ module ipn_posted_queue (
 
   // Both outcomes of a cycle are registered, and the retirement picks one of them after the
   // registers. TX ready decides the retirement late through the builder and the arbiter, and
-  // synthesis folded a select in front of the registers into the share's adder.
+  // synthesis folded a select in front of the registers into the share's adder. The pick is
+  // left to the receive credits, which form their sums for both values first.
   always @(posedge clk) begin
     if (!rst_n) begin
       retired_ph_reg <= 0;
@@ -618,8 +622,11 @@ module ipn_posted_queue (
   end
 
   assign release_valid        = release_valid_reg;
-  assign release_ph           = release_retired_reg ? retired_ph_reg : quiet_ph_reg;
-  assign release_pd           = release_retired_reg ? retired_pd_reg : quiet_pd_reg;
+  assign release_retired      = release_retired_reg;
+  assign retired_ph           = retired_ph_reg;
+  assign retired_pd           = retired_pd_reg;
+  assign quiet_ph             = quiet_ph_reg;
+  assign quiet_pd             = quiet_pd_reg;
   assign discard_valid        = discard_valid_reg;
   assign discard_count        = discard_count_reg;
   assign discard_cause_egress = discard_cause_egress_reg;

@@ -13,8 +13,11 @@ module ipn_rx_credit (
     input wire rst_n,
 
     input wire                            posted_release_valid,
-    input wire [      `IPN_REL_HDR_W-1:0] posted_release_ph,
-    input wire [     `IPN_REL_DATA_W-1:0] posted_release_pd,
+    input wire                            posted_release_retired,
+    input wire [      `IPN_REL_HDR_W-1:0] posted_retired_ph,
+    input wire [     `IPN_REL_DATA_W-1:0] posted_retired_pd,
+    input wire [      `IPN_REL_HDR_W-1:0] posted_quiet_ph,
+    input wire [     `IPN_REL_DATA_W-1:0] posted_quiet_pd,
     input wire                            np_release_valid,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] np_release_data_credits,
     input wire                            read_release_valid,
@@ -72,14 +75,17 @@ module ipn_rx_credit (
 
   // Posted inputs of this cycle
   // Missed credits are those of a one-way sender's TLP without room, which the queue never
-  // holds.
+  // holds. The queue's release comes with both of its values, and the counts take the
+  // retired flag only after their adders.
   wire             missed;
   wire [ HdrW-1:0] received_headers;
   wire [DataW-1:0] received_data;
   wire [ HdrW-1:0] missed_headers;
   wire [DataW-1:0] missed_data;
-  wire [ HdrW-1:0] queue_headers;
-  wire [DataW-1:0] queue_data;
+  wire [ HdrW-1:0] retired_headers;
+  wire [DataW-1:0] retired_data;
+  wire [ HdrW-1:0] quiet_headers;
+  wire [DataW-1:0] quiet_data;
 
   assign missed = arrival_valid_reg & ~arrival_queued_reg;
   assign received_headers = {{(HdrW - 1) {1'b0}}, arrival_valid_reg};
@@ -87,10 +93,14 @@ module ipn_rx_credit (
       {{(DataW - TlpDataW) {1'b0}}, arrival_credits_reg} : {DataW{1'b0}};
   assign missed_headers = {{(HdrW - 1) {1'b0}}, missed};
   assign missed_data = missed ? {{(DataW - TlpDataW) {1'b0}}, arrival_credits_reg} : {DataW{1'b0}};
-  assign queue_headers = posted_release_valid ?
-      {{(HdrW - RelHdrW) {1'b0}}, posted_release_ph} : {HdrW{1'b0}};
-  assign queue_data = posted_release_valid ?
-      {{(DataW - RelDataW) {1'b0}}, posted_release_pd} : {DataW{1'b0}};
+  assign retired_headers = posted_release_valid ?
+      {{(HdrW - RelHdrW) {1'b0}}, posted_retired_ph} : {HdrW{1'b0}};
+  assign retired_data = posted_release_valid ?
+      {{(DataW - RelDataW) {1'b0}}, posted_retired_pd} : {DataW{1'b0}};
+  assign quiet_headers = posted_release_valid ?
+      {{(HdrW - RelHdrW) {1'b0}}, posted_quiet_ph} : {HdrW{1'b0}};
+  assign quiet_data = posted_release_valid ?
+      {{(DataW - RelDataW) {1'b0}}, posted_quiet_pd} : {DataW{1'b0}};
 
   // Pacer interval
   // The count rests at 1 while the pacer does not run, so a start or a resume waits a whole
@@ -137,7 +147,9 @@ module ipn_rx_credit (
       .pacer_credits  (pacer_header_credits),
       .received       (received_headers),
       .missed         (missed_headers),
-      .queue          (queue_headers),
+      .retired        (posted_release_retired),
+      .queue_retired  (retired_headers),
+      .queue_quiet    (quiet_headers),
       .owed           (owed_headers),
       .exit_blocked   (exit_blocked_headers),
       .release_credits(posted_ph)
@@ -154,7 +166,9 @@ module ipn_rx_credit (
       .pacer_credits  (pacer_data_credits),
       .received       (received_data),
       .missed         (missed_data),
-      .queue          (queue_data),
+      .retired        (posted_release_retired),
+      .queue_retired  (retired_data),
+      .queue_quiet    (quiet_data),
       .owed           (owed_data),
       .exit_blocked   (exit_blocked_data),
       .release_credits(posted_pd)

@@ -439,8 +439,11 @@ module ipn_top #(
   wire [                       `IPN_TC_W-1:0] rec_wr_tc            [0:Ports-1];
   wire [                     `IPN_ATTR_W-1:0] rec_wr_attr          [0:Ports-1];
   wire                                        release_valid        [0:Ports-1];
-  wire [                  `IPN_REL_HDR_W-1:0] release_ph           [0:Ports-1];
-  wire [                 `IPN_REL_DATA_W-1:0] release_pd           [0:Ports-1];
+  wire                                        release_retired      [0:Ports-1];
+  wire [                  `IPN_REL_HDR_W-1:0] retired_ph           [0:Ports-1];
+  wire [                 `IPN_REL_DATA_W-1:0] retired_pd           [0:Ports-1];
+  wire [                  `IPN_REL_HDR_W-1:0] quiet_ph             [0:Ports-1];
+  wire [                 `IPN_REL_DATA_W-1:0] quiet_pd             [0:Ports-1];
   wire                                        np_push_valid        [0:Ports-1];
   wire [                     `IPN_ADDR_W-1:0] np_push_addr         [0:Ports-1];
   wire [                      `IPN_LEN_W-1:0] np_push_length       [0:Ports-1];
@@ -652,8 +655,11 @@ module ipn_top #(
           .outbound_rec_wr_tc           (rec_wr_tc[side]),
           .outbound_rec_wr_attr         (rec_wr_attr[side]),
           .outbound_release_valid       (release_valid[side]),
-          .outbound_release_ph          (release_ph[side]),
-          .outbound_release_pd          (release_pd[side]),
+          .outbound_release_retired     (release_retired[side]),
+          .outbound_retired_ph          (retired_ph[side]),
+          .outbound_retired_pd          (retired_pd[side]),
+          .outbound_quiet_ph            (quiet_ph[side]),
+          .outbound_quiet_pd            (quiet_pd[side]),
           .outbound_np_push_valid       (np_push_valid[side]),
           .outbound_np_push_addr        (np_push_addr[side]),
           .outbound_np_push_length      (np_push_length[side]),
@@ -743,8 +749,11 @@ module ipn_top #(
           .ingress_rec_wr_tc           (rec_wr_tc[side]),
           .ingress_rec_wr_attr         (rec_wr_attr[side]),
           .ingress_release_valid       (release_valid[side]),
-          .ingress_release_ph          (release_ph[side]),
-          .ingress_release_pd          (release_pd[side]),
+          .ingress_release_retired     (release_retired[side]),
+          .ingress_retired_ph          (retired_ph[side]),
+          .ingress_retired_pd          (retired_pd[side]),
+          .ingress_quiet_ph            (quiet_ph[side]),
+          .ingress_quiet_pd            (quiet_pd[side]),
           .arrival_count               (arrival_count[side]),
           .retire_count                (retire_count[side]),
           .return_arrival_count        (arrival_count[Far]),

@@ -6,8 +6,11 @@ module ipn_rx_credit_checker (
     input wire                             clk,
     input wire                             rst_n,
     input wire                             posted_release_valid,
-    input wire [       `IPN_REL_HDR_W-1:0] posted_release_ph,
-    input wire [      `IPN_REL_DATA_W-1:0] posted_release_pd,
+    input wire                             posted_release_retired,
+    input wire [       `IPN_REL_HDR_W-1:0] posted_retired_ph,
+    input wire [      `IPN_REL_DATA_W-1:0] posted_retired_pd,
+    input wire [       `IPN_REL_HDR_W-1:0] posted_quiet_ph,
+    input wire [      `IPN_REL_DATA_W-1:0] posted_quiet_pd,
     input wire                             np_release_valid,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] np_release_data_credits,
     input wire                             read_release_valid,
@@ -60,8 +63,10 @@ module ipn_rx_credit_checker (
     received_data = rx_posted_valid ? longint'(rx_posted_data_credits) : 0;
     entry_headers = (rx_posted_valid && rx_posted_queued) ? 1 : 0;
     entry_data = (rx_posted_valid && rx_posted_queued) ? longint'(rx_posted_data_credits) : 0;
-    queue_headers = posted_release_valid ? longint'(posted_release_ph) : 0;
-    queue_data = posted_release_valid ? longint'(posted_release_pd) : 0;
+    queue_headers = !posted_release_valid ? 0 :
+        longint'(posted_release_retired ? posted_retired_ph : posted_quiet_ph);
+    queue_data = !posted_release_valid ? 0 :
+        longint'(posted_release_retired ? posted_retired_pd : posted_quiet_pd);
   end
 
   // Sums since the port left reset, up to the previous cycle
@@ -318,8 +323,11 @@ bind ipn_rx_credit ipn_rx_credit_checker u_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .posted_release_valid   (posted_release_valid),
-    .posted_release_ph      (posted_release_ph),
-    .posted_release_pd      (posted_release_pd),
+    .posted_release_retired (posted_release_retired),
+    .posted_retired_ph      (posted_retired_ph),
+    .posted_retired_pd      (posted_retired_pd),
+    .posted_quiet_ph        (posted_quiet_ph),
+    .posted_quiet_pd        (posted_quiet_pd),
     .np_release_valid       (np_release_valid),
     .np_release_data_credits(np_release_data_credits),
     .read_release_valid     (read_release_valid),

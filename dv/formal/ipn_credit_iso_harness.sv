@@ -25,12 +25,18 @@ module ipn_credit_iso_harness #(
     // Receiver's side: the queue toward the receiver retires and has room as the receiver
     // drains it, so each copy has its own once the mode is live
     input wire                        release_valid_a,
-    input wire [  `IPN_REL_HDR_W-1:0] release_ph_a,
-    input wire [ `IPN_REL_DATA_W-1:0] release_pd_a,
+    input wire                        release_retired_a,
+    input wire [  `IPN_REL_HDR_W-1:0] retired_ph_a,
+    input wire [ `IPN_REL_DATA_W-1:0] retired_pd_a,
+    input wire [  `IPN_REL_HDR_W-1:0] quiet_ph_a,
+    input wire [ `IPN_REL_DATA_W-1:0] quiet_pd_a,
     input wire                        has_entry_a,
     input wire                        release_valid_b,
-    input wire [  `IPN_REL_HDR_W-1:0] release_ph_b,
-    input wire [ `IPN_REL_DATA_W-1:0] release_pd_b,
+    input wire                        release_retired_b,
+    input wire [  `IPN_REL_HDR_W-1:0] retired_ph_b,
+    input wire [ `IPN_REL_DATA_W-1:0] retired_pd_b,
+    input wire [  `IPN_REL_HDR_W-1:0] quiet_ph_b,
+    input wire [ `IPN_REL_DATA_W-1:0] quiet_pd_b,
     input wire                        has_entry_b
 );
 
@@ -55,8 +61,9 @@ module ipn_credit_iso_harness #(
       assume (oneway_sender);
     end
     if (!(rst_n && oneway_sender)) begin
-      assume (release_valid_a == release_valid_b && release_ph_a == release_ph_b &&
-              release_pd_a == release_pd_b && has_entry_a == has_entry_b);
+      assume (release_valid_a == release_valid_b && release_retired_a == release_retired_b &&
+              retired_ph_a == retired_ph_b && retired_pd_a == retired_pd_b &&
+              quiet_ph_a == quiet_ph_b && quiet_pd_a == quiet_pd_b && has_entry_a == has_entry_b);
     end
   end
 
@@ -106,8 +113,11 @@ module ipn_credit_iso_harness #(
       .clk                    (clk),
       .rst_n                  (rst_n),
       .posted_release_valid   (release_valid_a),
-      .posted_release_ph      (release_ph_a),
-      .posted_release_pd      (release_pd_a),
+      .posted_release_retired (release_retired_a),
+      .posted_retired_ph      (retired_ph_a),
+      .posted_retired_pd      (retired_pd_a),
+      .posted_quiet_ph        (quiet_ph_a),
+      .posted_quiet_pd        (quiet_pd_a),
       .np_release_valid       (np_release_valid),
       .np_release_data_credits(np_release_data_credits),
       .read_release_valid     (read_release_valid),
@@ -136,8 +146,11 @@ module ipn_credit_iso_harness #(
       .clk                    (clk),
       .rst_n                  (rst_n),
       .posted_release_valid   (release_valid_b),
-      .posted_release_ph      (release_ph_b),
-      .posted_release_pd      (release_pd_b),
+      .posted_release_retired (release_retired_b),
+      .posted_retired_ph      (retired_ph_b),
+      .posted_retired_pd      (retired_pd_b),
+      .posted_quiet_ph        (quiet_ph_b),
+      .posted_quiet_pd        (quiet_pd_b),
       .np_release_valid       (np_release_valid),
       .np_release_data_credits(np_release_data_credits),
       .read_release_valid     (read_release_valid),

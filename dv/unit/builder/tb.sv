@@ -154,6 +154,11 @@ module tb;
   wire  [         `IPN_DATA_W-1:0] pay_rd_data;
   wire  [          `IPN_SEQ_W-1:0] retire_count;
   wire                             release_valid;
+  wire                             release_retired;
+  wire  [      `IPN_REL_HDR_W-1:0] retired_ph;
+  wire  [     `IPN_REL_DATA_W-1:0] retired_pd;
+  wire  [      `IPN_REL_HDR_W-1:0] quiet_ph;
+  wire  [     `IPN_REL_DATA_W-1:0] quiet_pd;
   wire  [      `IPN_REL_HDR_W-1:0] release_ph;
   wire  [     `IPN_REL_DATA_W-1:0] release_pd;
   wire                             discard_valid;
@@ -259,6 +264,10 @@ module tb;
   wire                             tx_poison;
   wire                             bme_discard;
 
+  // Release that holds
+  assign release_ph = release_retired ? retired_ph : quiet_ph;
+  assign release_pd = release_retired ? retired_pd : quiet_pd;
+
   // Refused allocations are taken as those of a one-way sender, so they leave no credits
   // in the queue. The overflow groups are checked by the queue's checker in the top-level
   // tests.
@@ -304,8 +313,11 @@ module tb;
       .pay_rd_data         (pay_rd_data),
       .retire_count        (retire_count),
       .release_valid       (release_valid),
-      .release_ph          (release_ph),
-      .release_pd          (release_pd),
+      .release_retired     (release_retired),
+      .retired_ph          (retired_ph),
+      .retired_pd          (retired_pd),
+      .quiet_ph            (quiet_ph),
+      .quiet_pd            (quiet_pd),
       .discard_valid       (discard_valid),
       .discard_count       (discard_count),
       .discard_cause_egress(discard_cause_egress),

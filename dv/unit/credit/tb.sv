@@ -24,6 +24,9 @@ module tb;
   logic                            posted_release_valid = 1'b0;
   logic [      `IPN_REL_HDR_W-1:0] posted_release_ph = '0;
   logic [     `IPN_REL_DATA_W-1:0] posted_release_pd = '0;
+  logic                            posted_release_retired = 1'b0;
+  logic [      `IPN_REL_HDR_W-1:0] posted_other_ph = '0;
+  logic [     `IPN_REL_DATA_W-1:0] posted_other_pd = '0;
   logic                            np_release_valid = 1'b0;
   logic [`IPN_TLP_DATA_CRED_W-1:0] np_release_data_credits = '0;
   logic                            read_release_valid = 1'b0;
@@ -47,12 +50,27 @@ module tb;
   wire  [     `IPN_HDR_CRED_W-1:0] rx_init_cplh;
   wire  [    `IPN_DATA_CRED_W-1:0] rx_init_cpld;
 
+  // The queue offers its release in one of two slots and flags which. The other slot holds
+  // noise, so a count that reads the wrong one fails.
+  wire  [      `IPN_REL_HDR_W-1:0] posted_retired_ph;
+  wire  [     `IPN_REL_DATA_W-1:0] posted_retired_pd;
+  wire  [      `IPN_REL_HDR_W-1:0] posted_quiet_ph;
+  wire  [     `IPN_REL_DATA_W-1:0] posted_quiet_pd;
+
+  assign posted_retired_ph = posted_release_retired ? posted_release_ph : posted_other_ph;
+  assign posted_retired_pd = posted_release_retired ? posted_release_pd : posted_other_pd;
+  assign posted_quiet_ph   = posted_release_retired ? posted_other_ph : posted_release_ph;
+  assign posted_quiet_pd   = posted_release_retired ? posted_other_pd : posted_release_pd;
+
   ipn_rx_credit u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .posted_release_valid   (posted_release_valid),
-      .posted_release_ph      (posted_release_ph),
-      .posted_release_pd      (posted_release_pd),
+      .posted_release_retired (posted_release_retired),
+      .posted_retired_ph      (posted_retired_ph),
+      .posted_retired_pd      (posted_retired_pd),
+      .posted_quiet_ph        (posted_quiet_ph),
+      .posted_quiet_pd        (posted_quiet_pd),
       .np_release_valid       (np_release_valid),
       .np_release_data_credits(np_release_data_credits),
       .read_release_valid     (read_release_valid),
@@ -289,6 +307,9 @@ module tb;
     posted_release_valid <= 1'b0;
     posted_release_ph <= 8'($urandom);
     posted_release_pd <= 12'($urandom);
+    posted_release_retired <= 1'($urandom);
+    posted_other_ph <= 8'($urandom);
+    posted_other_pd <= 12'($urandom);
     if (rst_n && queue_credits.size() != 0) begin
       if (chance(lump_percent)) begin
         posted_release_valid <= 1'b1;
