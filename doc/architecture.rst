@@ -160,11 +160,14 @@ front group is released in the cycle after the last of them has retired and the 
 group one cycle later. The one-way sender's TLPs without room never join a group, because
 the pacer alone returns the sender's credits.
 
-The release register holds both outcomes of a cycle, with and without a record retiring,
-and the retirement picks one of them after the registers. The retirement hangs on TX ready
-through the builder and the arbiter, and when it selected in front of the register,
-synthesis folded the select into the adder of the group's share and a retiring record's
-credits, which left that path with the least slack of the unit.
+The queue registers both outcomes of a cycle, with and without a record retiring, and a
+flag that tells which one holds. The retirement hangs on TX ready through the builder and
+the arbiter, and when it selected in front of the register, synthesis folded the select
+into the adder of the group's share and a retiring record's credits, which left that path
+with the least slack of the unit. A select right after the registers was no better,
+because it then sat in front of the adders of the receive credits. The queue therefore
+passes both values and the flag to the receive credits, which pick one after their own
+adders.
 
 Egress
 ------
@@ -476,7 +479,9 @@ alone. The counts of each class (headers and data) sit in an ``ipn_rx_credit_cou
 their own, and the parent keeps the pacer's interval and the non-posted releases.
 ``oneway_sender`` is decoded from the live epoch and reaches the counts late, so each
 count forms its outcome in the mode and out of it from registers, and the mode bit only
-picks one of them. For the same reason the count the exit release starts from is kept in
+picks one of them. The queue's release comes as two values and a flag, so each count
+also forms every sum that takes the release for both values, and the flag picks one just
+before the registers. For the same reason the count the exit release starts from is kept in
 a register, loaded with the unqueued count in every cycle of the mode.
 
 Entry runs as extra steps of the commit sequencer. After the usual drain it waits for both
