@@ -254,9 +254,10 @@ module ipn_seg_tables #(
             if (fetch_valid_reg) begin
               live_valid_reg[copy_epoch_reg][fetch_index_reg] <= fetched_valid_reg;
             end
-            if (side_lookup_en[side]) begin
-              lookup_valid_reg <= live_valid_reg[lookup_epoch][lookup_index];
-            end
+            // Only the cycle after a lookup reads the valid bit, so it loads in every cycle.
+            // Its enable is the parser's record pop, which comes late, and synthesis folded
+            // it into the 128-way select.
+            lookup_valid_reg <= live_valid_reg[lookup_epoch][lookup_index];
           end
         end
 
