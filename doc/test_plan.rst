@@ -459,7 +459,8 @@ Test                     What it checks
                          its own shadow registers or segments, ``MODE`` or a secure range
                          were written since the last live commit, busy reads of affected
                          windows keep the commit from going live, and busy reads of other
-                         windows do not
+                         windows do not. ``TIME_US`` is read on both sides of a wrap of its
+                         lower 16 bits
 ``unit_cbuf``            Random row writes to both banks of the completion buffer and
                          random reads, against an array of rows. The read data must show the
                          row of the last read in every cycle until the next read, also while
