@@ -24,12 +24,16 @@ sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
 blackbox fakeregfile_*
 
 # The late allocation flag differs in the first cycle, so it and the credits it selects
-# are compared through the credit sum.
+# are compared through the credit sum. The credits register must not become a cut point
+# under any of its names, or its reset value of zero, which hides the flag's reset value,
+# is lost to a free input. The overflow groups read it as overflow_credits.
 [match ipn_posted_queue]
 gold-nomatch alloc_late_reg
 gate-nomatch alloc_late_reg
 gold-nomatch alloc_late_credits_reg
 gate-nomatch alloc_late_credits_reg
+gold-nomatch u_overflow_groups.overflow_credits
+gate-nomatch u_overflow_groups.overflow_credits
 
 [strategy sat]
 use sat
