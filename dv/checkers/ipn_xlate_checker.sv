@@ -25,6 +25,7 @@ module ipn_xlate_checker #(
     input logic [      `IPN_SEQ_W-1:0] rec_wr_seq,
     input logic [`IPN_PREC_KIND_W-1:0] rec_wr_kind,
     input logic                        reg_wr_valid,
+    input logic [`IPN_BAR0_OFFSET_W-3:0] reg_wr_offset,
     input logic                        np_valid,
     input logic [`IPN_NP_ACTION_W-1:0] np_action,
     input logic [     `IPN_KIND_W-1:0] np_kind,
@@ -42,12 +43,19 @@ module ipn_xlate_checker #(
 
   localparam integer Latency = 4;
   localparam integer SideBit = SIDE % 2;
+  localparam integer ScratchDw = {18'd0, `IPN_BAR0_SCRATCH} >> 2;
 
   // One-way role as a record samples it on entry
   logic entry_receiver_live;
+  logic entry_sender_live;
 
   assign entry_receiver_live = oneway_enable[live_epoch] &&
       (oneway_dir[live_epoch] != SideBit[0]);
+  assign entry_sender_live = oneway_enable[live_epoch] && (oneway_dir[live_epoch] == SideBit[0]);
+
+  logic [`IPN_BAR0_OFFSET_W-3:0] scratch_rel;
+
+  assign scratch_rel = reg_wr_offset - ScratchDw[`IPN_BAR0_OFFSET_W-3:0];
 
   // Input contract
   a_no_completion_kind :
@@ -94,6 +102,26 @@ module ipn_xlate_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_wr_valid && $past(entry_receiver_live || posted_filter, Latency) |->
       rec_wr_kind == `IPN_PREC_SKIP);
+
+  // The receiver reads nothing through the bridge, counts no overflow drop on the sender and
+  // writes no scratchpad, and the sender forwards no read (proofs roles_host and roles_secure)
+  a_receiver_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      np_valid && $past(entry_receiver_live, Latency) |-> np_action != `IPN_NP_FORWARD);
+
+  a_receiver_no_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_valid && $past(entry_receiver_live || (posted_filter && req_posted), Latency) |->
+      !((ev_reason == `IPN_REASON_OVERFLOW) && (ev_err_type == `IPN_ERR_NONE)));
+
+  a_receiver_no_scratchpad :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_wr_valid && $past(entry_receiver_live || (posted_filter && req_posted), Latency) |->
+      scratch_rel >= `IPN_SCRATCHPADS);
+
+  a_sender_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      np_valid && $past(entry_sender_live, Latency) |-> np_action != `IPN_NP_FORWARD);
 
   a_record_seq :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid |-> rec_wr_seq == $past(
@@ -228,6 +256,7 @@ bind ipn_xlate ipn_xlate_checker #(
     .rec_wr_seq      (rec_wr_seq),
     .rec_wr_kind     (rec_wr_kind),
     .reg_wr_valid    (reg_wr_valid),
+    .reg_wr_offset   (reg_wr_offset),
     .np_valid        (np_valid),
     .np_action       (np_action),
     .np_kind         (np_kind),
