@@ -160,34 +160,43 @@ FORMAL_JOBS ?= 3
 FORMAL_UNIT_TIMEOUT ?= 900
 FORMAL_ONLY ?=
 
-.PHONY: formal formal-proofs formal-mutants
-formal: formal-proofs formal-mutants
+# The sizes are reduced so that two copies of the bridge fit a bounded proof, and the
+# structural check of the isolation argument reads the same netlist. The posted queue keeps
+# 128 rows, because the egress split needs its row address to hold a whole TLP length in DWs.
+FORMAL_SIZES ?= PQ_ROWS=128 PQ_ROW_W=7 PQ_ENTRIES=8 PQ_ENTRY_W=3 INIT_PH=8 INIT_PD=512 \
+  NP_QUEUE_DEPTH=4 NPQ_IDX_W=2 INIT_NPH=4 INIT_NPD=4 PIECES=8 PIECE_W=3 GRANULES=32 \
+  GRANULE_W=5 CBUF_ROWS=128 CBUF_ROW_W=7 SEGMENTS=4 SEGMENT_W=2 SEG_ADDR_W=3 \
+  RAM_FLOP_MAX_BITS=1000000000
+
+.PHONY: formal formal-proofs formal-mutants formal-cone
+formal: formal-proofs formal-mutants formal-cone
 
 formal-proofs:
 	@$(call need_files,dv/formal/run_proofs.py dv/formal/proofs.tsv)
 	@$(call need,python3)
 	@$(call need,sby)
-	nice python3 dv/formal/run_proofs.py --jobs $(FORMAL_JOBS) --timeout $(FORMAL_UNIT_TIMEOUT) \
-	  --only "$(FORMAL_ONLY)" --out $(BUILD_DIR)/formal/units
+	nice python3 dv/formal/run_proofs.py units --jobs $(FORMAL_JOBS) \
+	  --timeout $(FORMAL_UNIT_TIMEOUT) --only "$(FORMAL_ONLY)" --out $(BUILD_DIR)/formal/units
 
 formal-mutants:
 	@$(call need_files,dv/formal/run_proofs.py dv/formal/proofs.tsv dv/formal/mutants.tsv)
 	@$(call need,python3)
 	@$(call need,sby)
-	nice python3 dv/formal/run_proofs.py --mutants dv/formal/mutants.tsv --jobs $(FORMAL_JOBS) \
+	nice python3 dv/formal/run_proofs.py mutants --jobs $(FORMAL_JOBS) \
 	  --timeout $(FORMAL_UNIT_TIMEOUT) --only "$(FORMAL_ONLY)" --out $(BUILD_DIR)/formal/mutants
 
+# Composition of the isolation proofs along the wiring of the bridge
+formal-cone:
+	@$(call need_files,dv/formal/run_proofs.py dv/formal/iso_cuts.tsv)
+	@$(call need,python3)
+	@$(call need,yosys)
+	nice python3 dv/formal/run_proofs.py cone --sizes "$(FORMAL_SIZES)" --jobs $(FORMAL_JOBS) \
+	  --timeout $(FORMAL_UNIT_TIMEOUT) --out $(BUILD_DIR)/formal/cone
+
 # Isolation proof of one-way mode on two copies of the bridge, bounded, outside CI
-# The sizes are reduced so that two copies of the bridge fit a bounded proof. The
-# posted queue keeps 128 rows, because the egress split needs its row address to hold
-# a whole TLP length in DWs.
 FORMAL_SENDERS ?= host,secure
 FORMAL_DEPTH ?= 68
 FORMAL_REACH_DEPTH ?= 70
-FORMAL_SIZES ?= PQ_ROWS=128 PQ_ROW_W=7 PQ_ENTRIES=8 PQ_ENTRY_W=3 INIT_PH=8 INIT_PD=512 \
-  NP_QUEUE_DEPTH=4 NPQ_IDX_W=2 INIT_NPH=4 INIT_NPD=4 PIECES=8 PIECE_W=3 GRANULES=32 \
-  GRANULE_W=5 CBUF_ROWS=128 CBUF_ROW_W=7 SEGMENTS=4 SEGMENT_W=2 SEG_ADDR_W=3 \
-  RAM_FLOP_MAX_BITS=1000000000
 FORMAL_PARAMS ?=
 FORMAL_ENGINE ?= smtbmc bitwuzla
 FORMAL_REACH_ENGINE ?= btor btormc
@@ -197,11 +206,10 @@ FORMAL_TIMEOUT ?= 1800
 
 .PHONY: formal-iso
 formal-iso:
-	@$(call need_files,dv/formal/run_iso.py dv/formal/iso_trace.py dv/formal/ipn_iso.sby \
-	  dv/formal/ipn_iso_harness.sv)
+	@$(call need_files,dv/formal/run_proofs.py dv/formal/ipn_iso_harness.sv)
 	@$(call need,python3)
 	@$(call need,sby)
-	nice python3 dv/formal/run_iso.py --senders $(FORMAL_SENDERS) --depth $(FORMAL_DEPTH) \
+	nice python3 dv/formal/run_proofs.py iso --senders $(FORMAL_SENDERS) --depth $(FORMAL_DEPTH) \
 	  --reach-depth $(FORMAL_REACH_DEPTH) --sizes "$(FORMAL_SIZES)" --params "$(FORMAL_PARAMS)" \
 	  --engine "$(FORMAL_ENGINE)" --reach-engine "$(FORMAL_REACH_ENGINE)" --name $(FORMAL_NAME) \
 	  --jobs $(FORMAL_ISO_JOBS) --timeout $(FORMAL_TIMEOUT) --out $(BUILD_DIR)/formal
