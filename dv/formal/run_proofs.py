@@ -749,7 +749,9 @@ def run_sender(args, sender):
         lines.append(f"  assertion failed at step {failed.group(1)}")
     for trace in re.finditer(r"counterexample trace[^:]*: (\S+\.vcd)", text):
         path = pathlib.Path(trace.group(1))
-        path = path if path.is_absolute() else out / path
+        if not path.is_absolute():
+            path = next((base / path for base in (pathlib.Path.cwd(), out, job.parent)
+                         if (base / path).is_file()), path)
         lines.append(f"  trace {path}")
         lines += ["  " + line for line in trace_differences(path)[:args.trace_lines]]
     if status == "PASS":
