@@ -300,12 +300,19 @@ def cone_netlists(args, out, cuts):
         lines = [f"read_rtlil {elaborated}"]
         lines += [f"connect -set {net} {value}" for net, value in mode_constants(sender, epoch)]
         # A cut takes every alias of its signal inside the unit that reads it, so that no
-        # reader keeps the old driver and no constant folds across the cut
+        # reader keeps the old driver and no constant folds across the cut. A unit's ports
+        # keep their names, which the check starts from.
         for cut in cuts:
+            signal = expand(cut["signal"], sender)
             if cut["module"] == "-":
-                signal = expand(cut["signal"], sender)
                 scope = signal.rsplit(".", 1)[0]
                 lines.append(f"cutpoint w:{signal} %a w:{scope}.* %i")
+                continue
+            for part, kind_ in unit_parts(cut):
+                prefix = f"{signal}.{part + '.' if part else ''}"
+                for direction in ("input", "output"):
+                    lines += [f"setattr -set keep 1 w:{prefix}{port}"
+                              for port in module_ports(kind_, direction)]
         lines += ["opt -full", "opt_clean", f"write_json -noscopeinfo {path}"]
         job = out / f"cone_{sender}_{epoch}"
         job.with_suffix(".ys").write_text("\n".join(lines) + "\n")
@@ -445,6 +452,11 @@ def port_side(name, sender):
     return "x" if bare.startswith(sender + "_") else "y"
 
 
+def unit_parts(cut):
+    """The instances of a unit cut, as (path under the cut's signal, module)."""
+    return [part.split(":") if ":" in part else ["", part] for part in cut["module"].split("+")]
+
+
 def module_ports(name, direction):
     """Ports of one direction of an RTL module, from its port list."""
     text = (ROOT / "rtl" / f"{name}.v").read_text()
@@ -472,8 +484,7 @@ def check_cone(netlist, sender, cuts, proved):
             # The proof covers these outputs, given the inputs of its units that are not
             # free. A unit is an instance under the cut's signal (module column: path:module,
             # joined by +), or the signal itself.
-            units = [part.split(":") if ":" in part else ["", part]
-                     for part in cut["module"].split("+")]
+            units = unit_parts(cut)
             prefix = where + "."
 
             def path(name):
@@ -487,8 +498,10 @@ def check_cone(netlist, sender, cuts, proved):
             inputs = set()
             for unit, kind_ in units:
                 for port in module_ports(kind_, "input"):
-                    inputs.update(b for b in bits_of(path(f"{unit}.{port}" if unit else port))
-                                  if b not in free and b not in inside)
+                    name = path(f"{unit}.{port}" if unit else port)
+                    if name not in nets:
+                        problems.append(f"{name}: a unit's input is not in the netlist")
+                    inputs.update(b for b in bits_of(name) if b not in free and b not in inside)
             covered = 0
             for port in cut["outputs"].split(","):
                 for b in bits_of(path(port)):
