@@ -48,14 +48,18 @@ def pairs(text, separator=None):
     return result
 
 
-def rtl_files():
-    """The RTL and the macro models, which a smaller IPN_RAM_FLOP_MAX_BITS brings in."""
+def rtl_files(rtl=None):
+    """The RTL and the macro models, which a smaller IPN_RAM_FLOP_MAX_BITS brings in. A
+    copy of rtl/ (with a planted fault) stands in for rtl/ when given."""
     files = []
     for listing in (ROOT / "rtl" / "ipn.f", ROOT / "dv" / "macros" / "macros.f"):
         for line in listing.read_text().splitlines():
             line = line.split("//")[0].split("#")[0].strip()
             if line and not line.startswith("+"):
-                files.append(str(ROOT / line))
+                path = ROOT / line
+                if rtl and line.startswith("rtl/"):
+                    path = pathlib.Path(rtl) / line[len("rtl/"):]
+                files.append(str(path))
     return files
 
 
@@ -286,8 +290,9 @@ def cone_netlists(args, out, cuts):
     defines = " ".join(f"-D IPN_{name}={value}" for name, value in pairs(args.sizes))
     elaborated = out / "elaborated.il"
     script = out / "elaborate.ys"
-    script.write_text(f"read_slang {defines} -I {ROOT / 'rtl'} --top ipn_top "
-                      f"{' '.join(rtl_files())}\nprep -top ipn_top\nflatten\nopt_clean\n"
+    rtl = pathlib.Path(args.rtl).resolve() if args.rtl else ROOT / "rtl"
+    script.write_text(f"read_slang {defines} -I {rtl} --top ipn_top "
+                      f"{' '.join(rtl_files(args.rtl))}\nprep -top ipn_top\nflatten\nopt_clean\n"
                       f"write_rtlil {elaborated}\n")
     code, seconds = run_process(["yosys", "-q", "-l", str(out / "elaborate.log"), str(script)],
                                 out / "elaborate.out", args.timeout)
@@ -809,6 +814,7 @@ def main():
     cone.add_argument("--cuts", default=str(FORMAL / "iso_cuts.tsv"))
     cone.add_argument("--proofs", default=str(FORMAL / "proofs.tsv"))
     cone.add_argument("--sizes", default="", help="size defines, NAME=VALUE without IPN_")
+    cone.add_argument("--rtl", default="", help="a copy of rtl/ to check instead")
     cone.add_argument("--jobs", type=int, default=3)
     cone.add_argument("--timeout", type=int, default=900)
     cone.add_argument("--out", default=str(ROOT / "build" / "formal" / "cone"))
