@@ -341,11 +341,10 @@ FLOPS = {"$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$adff", "$adffe", "$ald
 
 
 def bit_graph(module):
-    """For every driven bit, the bits it depends on and the cell that drives it. Bitwise
+    """For every driven bit, the bits it depends on. Bitwise
     cells, multiplexers, flops and memories are followed bit by bit, every other cell
     from all its inputs to all its outputs."""
     deps = {}
-    driver = {}
     # Word selects by a pointer times a constant record width. A shift amount is a product
     # (or its negation) moved up by a few constant zero bits.
     def scaled(bits, products):
@@ -409,7 +408,6 @@ def bit_graph(module):
                     deps[out_bit] = (common + control +
                                      [conn["WR_DATA"][w * width + index] for w in range(writes)] +
                                      [conn["WR_EN"][w * width + index] for w in range(writes)])
-                    driver[out_bit] = name
             continue
         for port, direction in cell["port_directions"].items():
             if direction != "output":
@@ -446,8 +444,7 @@ def bit_graph(module):
                 else:
                     sources = sum((conn.get(p, []) for p in inputs), [])
                 deps[out_bit] = sources
-                driver[out_bit] = name
-    return deps, driver
+    return deps
 
 
 def port_side(name, sender):
@@ -472,7 +469,7 @@ def check_cone(netlist, sender, cuts, proved):
     """Follows every bit of the sender's port outputs back to the inputs. Returns the
     receiver's inputs reached (with one path each), and the cuts reached."""
     module = json.load(open(netlist))["modules"]["ipn_top"]
-    deps, driver = bit_graph(module)
+    deps = bit_graph(module)
     nets = module["netnames"]
     def bits_of(name):
         return [b for b in nets[name]["bits"] if isinstance(b, int)] if name in nets else []
