@@ -160,6 +160,15 @@ front group is released in the cycle after the last of them has retired and the 
 group one cycle later. The one-way sender's TLPs without room never join a group, because
 the pacer alone returns the sender's credits.
 
+The queue registers both outcomes of a cycle, with and without a record retiring, and a
+flag that tells which one holds. The retirement hangs on TX ready through the builder and
+the arbiter, and when it selected in front of the register, synthesis folded the select
+into the adder of the group's share and a retiring record's credits, which left that path
+with the least slack of the unit. A select right after the registers was no better,
+because it then sat in front of the adders of the receive credits. The queue therefore
+passes both values and the flag to the receive credits, which pick one after their own
+adders.
+
 Egress
 ------
 
@@ -251,6 +260,10 @@ original requester, no larger than that side's MPS and ending only at 128-byte a
 boundaries or the end of the request, because the bridge is an endpoint with a read
 completion boundary of 128 bytes. The timeout runs on the oldest piece that is still
 missing data: every piece has the same timeout, so that piece always expires first.
+Containment or a reset of Y flushes every waiting piece, but the flush of a piece waits
+for a completion of it whose record has already come, so that completion lands first. The
+walker holds off a piece while its flush is pending, also when the flush lands after the
+containment or reset has ended, so a flushed piece is never timed out as well.
 
 Every original read ends with exactly one outcome, sent by the return engine: all its
 data, the completer's UR or CA, or CA from the bridge after a timeout, containment or a
@@ -393,7 +406,9 @@ Control plane and commit
 ------------------------
 
 ``ipn_ctrl_regs`` decodes AXI writes and holds the plain registers, the microsecond time
-and the interrupt status. It has two children of its own. ``ipn_shadow_set`` holds the
+and the interrupt status. The time counts in two 16-bit halves. The upper half keeps its
+successor ready in a register and loads it when the lower half wraps, so no carry runs
+through all 32 bits in one cycle. It has two children of its own. ``ipn_shadow_set`` holds the
 shadow set (windows, policies, one-way mode and direction, secure ranges) and its two live
 banks in flops, and knows their layout, so it also answers which shadow words exist and
 which commit scope a write touches. ``ipn_ctrl_read`` is the read channel. The AXI read
@@ -468,7 +483,9 @@ alone. The counts of each class (headers and data) sit in an ``ipn_rx_credit_cou
 their own, and the parent keeps the pacer's interval and the non-posted releases.
 ``oneway_sender`` is decoded from the live epoch and reaches the counts late, so each
 count forms its outcome in the mode and out of it from registers, and the mode bit only
-picks one of them. For the same reason the count the exit release starts from is kept in
+picks one of them. The queue's release comes as two values and a flag, so each count
+also forms every sum that takes the release for both values, and the flag picks one just
+before the registers. For the same reason the count the exit release starts from is kept in
 a register, loaded with the unqueued count in every cycle of the mode.
 
 Entry runs as extra steps of the commit sequencer. After the usual drain it waits for both
