@@ -550,10 +550,8 @@ Test                     What it checks
                          forwarded read must name its window and epoch for the commit drain.
                          A third instance runs a build without the lookup-table window. Two
                          closing phases send writes of a sender without queue room that are
-                         forwarded, register writes, rings, malformed and reported
-``ctrl_unit_regs``,      Register map, commit and lock check, counters, error requests and
-``ctrl_unit_errors``     containment against a model
-                         random configuration and epoch flips
+                         forwarded, register writes, rings, malformed and reported window
+                         misses, so every seed sees each of these outcomes
 ``ctrl_unit_regs``,      Register map, segment tables, commit and lock check, counters,
 ``ctrl_unit_errors``     error requests and containment against a model. The commit's hold
                          and drain are seen at the ports: each window is held exactly when
