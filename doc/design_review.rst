@@ -6,8 +6,9 @@ the plan. Each finding below was shown with a concrete failing case, and the pla
 fixed before the RTL was written. A second reading of the plan added the findings R1 to
 R5, and a reading of the first RTL added RF1 to RF4. The one-way engine's design and its
 isolation runs added RF5 to RF8, and the sign-off work (structure, timing, proofs,
-coverage, mutants, tests and layout) added RF9 to RF19. The last column names the test or
-run that covers each finding, and every one of them exists. RF19 is open and listed in the README.
+coverage, mutants, tests and layout) added RF9 to RF19, and its closing work added RF20 to
+RF23. The last column names the test or run that covers each finding, and every one of them
+exists.
 
 .. list-table::
    :header-rows: 1
@@ -339,12 +340,72 @@ run that covers each finding, and every one of them exists. RF19 is open and lis
      - ``make pnr`` (router DRC count).
    * - RF19
      - A piece issued during containment whose completion fails its commit, with the flush
-       ending while the piece table still holds it back, can be flushed and timed out in the
-       same cycle. It gets a second abort and a spurious Completion Timeout report. The
-       timeout walker's hold covers a failing commit and a flush, not the deferred flush.
+       ending while the piece table still holds it back, could be flushed and timed out in
+       the same cycle. It got a second abort and a spurious Completion Timeout report. The
+       timeout walker's hold covered a failing commit and a flush, not the deferred flush.
      - low
-     - None yet. The walker's hold would also take the piece table's deferred flush; the RTL
-       was frozen for layout when the proof found the case. The piece must have waited its
-       whole timeout, and no test reaches it.
-     - ``make formal`` (``tracker_outcome``, which finds it without its assumption) and the
-       tracker checker's ``a_one_outcome``.
+     - The walker's hold also takes the piece table's flush of the piece at the walker, a
+       deferred one included, read at the walker's pointer like its waiting flag. A piece
+       whose flush is deferred is never timed out. The flush is its only outcome, and the
+       walker then sends its tag to quarantine.
+     - ``make formal`` (``tracker_outcome``, unbounded by k-induction with no assumption on
+       flushes, and its planted fault F27, the old hold), the tracker checker's
+       ``a_one_outcome``, ``top_rf19_1`` and ``top_rf19_2``, which reach the case from the
+       ports (cover point ``deferred_flush_expiry``), and mutant M095.
+   * - RF20
+     - Two paths kept less than 10% of the period in the default build: the 32-bit
+       microsecond increment (+182 ps) and TX ready into the posted queue's release
+       registers (+202 ps), which synthesis folded into the overflow share's adder. With
+       both fixed, unchanged logic of the error requests came out at +65 ps in the next
+       run, and the release select, now after the registers, left the path into the receive
+       credits' adders at +171 ps.
+     - medium
+     - The time counts in two 16-bit halves, with the upper half's successor kept in a
+       register. The posted queue registers both release outcomes, and the receive credits
+       form their sums for each and pick with the registered retirement flag before their
+       own registers. The segment lookup's valid bit loads in every cycle, which takes the
+       parser's late pop off its select. Synthesis builds under 235 ps of extra setup
+       uncertainty and reports against the SDC as written.
+     - ``make synth`` of both builds, ``ctrl_unit_regs`` across a ``TIME_US`` wrap with the
+       checker's ``a_time_step`` and ``a_time_high_next``, ``unit_credit_*`` with random
+       retirement flags, ``make formal`` (``credit_iso``, ``pq_order``, ``pq_progress``) and
+       the mutant rows of the three files.
+   * - RF21
+     - The specification's corner cases had no exact cover point. The remap point saw a read
+       open during the drain rather than one half completed at the request, the tag reuse
+       point could not tell a tag freed by a timeout from one freed by a flush, the timeout
+       point could not tell whether the completion was the piece's last, and the one-way
+       entry and MPS cases had no point of their own. A test could pass without reaching its
+       case.
+     - medium
+     - Exact points ``timeout_tie_last_cpl``, ``remap_half_completed``,
+       ``reuse_after_timeout_stale_cpl``, ``reuse_after_timeout_first_cpl``,
+       ``oneway_entry_reads_open``, ``mps_shrink_commit_queued`` and
+       ``deferred_flush_expiry``, each also counted for a directed test that fails when its
+       count stays zero and checks the outcome against the model.
+     - ``top_timeout_tie_last_cpl_*``, ``top_remap_half_completed_*``,
+       ``top_reuse_after_timeout_*``, ``top_oneway_entry_reads_open_*``,
+       ``top_mps_shrink_commit_queued_*``, ``top_rf19_*`` and ``make coverage``.
+   * - RF22
+     - ``unit_xlate_1`` and ``unit_splitter_dead_2`` failed under Verilator only, because
+       their random stimulus missed a case that their own checks require (a write of a
+       sender without queue room, and a Bus Master Enable drop on a single-DW rest). The
+       splitter test also failed in the simulator on seeds 3, 20 and 34 of 1 to 40.
+     - low
+     - The translator test ends with two phases that send every outcome of such a write.
+       The splitter test, from halfway, lowers a 4 KB MRRS, shapes reads and forces the drop
+       when its draws gave none.
+     - Both tests under both simulators, and seed sweeps (splitter 1 to 40, translator 1 to
+       30) under each.
+   * - RF23
+     - The reference model predicted no audit records, so each audit test worked out its
+       expected records from the TLPs it sent and, for a completion timeout, from the read
+       pieces it saw on TX.
+       The model also refused a legitimate timeout of a piece whose timeout window had opened
+       before containment landed.
+     - medium
+     - The model predicts every record, with its fields and its order within each source,
+       and the audit tests check what they pop against it. A timeout racing containment is
+       accepted, with its count, report and record optional.
+     - ``top_dr10_1``, ``top_audit_*``, ``top_contain_causes_*``,
+       ``top_contain_more_causes_*`` and the model's self-test with planted audit faults.
