@@ -59,6 +59,7 @@ SYNTH_MACRO_LIBS ?= $(foreach macro,$(MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC ?= syn/$(TOP).sdc
 SYNTH_PARAMS ?=
+SYNTH_DEFINES ?=
 SYNTH_RESETS ?= rst_n host_rst_n secure_rst_n
 SYNTH_THREADS ?= $(JOBS)
 
@@ -70,7 +71,7 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
 	@$(call need_files,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS))
 	@mkdir -p $(SYNTH_DIR)
-	SYN_TOP='$(TOP)' SYN_FILELIST='$(RTL_LIST)' SYN_PARAMS='$(SYNTH_PARAMS)' \
+	SYN_TOP='$(TOP)' SYN_FILELIST='$(RTL_LIST)' SYN_PARAMS='$(SYNTH_PARAMS)' SYN_DEFINES='$(SYNTH_DEFINES)' \
 	SYN_LIBS='$(SYNTH_LIBS)' SYN_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' SYN_DONT_USE='$(SYNTH_DONT_USE)' \
 	SYN_SDC='$(SYNTH_SDC)' SYN_RESETS='$(SYNTH_RESETS)' SYN_OUT='$(SYNTH_DIR)' SYN_THREADS='$(SYNTH_THREADS)' SYN_STAGES='$(SYN_STAGES)' \
 	  gatesyn tools/synth.tcl 2>&1 | tee $(SYNTH_DIR)/synth.log

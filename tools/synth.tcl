@@ -74,6 +74,9 @@ foreach folder $includes {
 foreach parameter [optional SYN_PARAMS] {
   lappend options -parameter $parameter
 }
+foreach define [optional SYN_DEFINES] {
+  lappend options -define $define
+}
 read_rtl {*}$options {*}$sources
 
 set_design_rules -same_polarity -no_loops
