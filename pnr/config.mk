@@ -27,10 +27,13 @@ export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
-# The register files have about 200 pins on M4 along their long sides. With a 2 um
-# halo the router found them hemmed in by the next macro and the supply straps, so
-# each macro keeps 6 um clear around it.
+# The register files have about 200 pins on M4 along one long side, and each macro
+# keeps 6 um clear around it.
 export MACRO_PLACE_HALO = 6 6
+
+# The 128x64 register file's own M4 rails start 0.024 um past its pins, closer than a
+# via's pad reaches, so vias are kept off its pin edge and its pins are reached on M4
+export PRE_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/macro_pin_access.tcl
 
 # The resets are timed from clock tree synthesis on, once placement has buffered them
 export PRE_CTS_TCL = $(PNR_ROOT)/pnr/reset_timing.tcl
