@@ -23,7 +23,7 @@ def read_signoff(path):
                 figures.setdefault(key, []).append(value)
                 continue
             if key == "parasitics":
-                if value not in ("extracted", "global_route"):
+                if value != "extracted":
                     sys.exit(f"report.py: unknown parasitics '{value}' in {path}")
                 figures[key] = value
                 continue
@@ -68,8 +68,7 @@ def main():
     figures = read_signoff(sys.argv[1])
     drc = count_drc(os.path.join(sys.argv[2], "5_route_drc.rpt"))
 
-    rows = [("Parasitics", "extracted" if figures["parasitics"] == "extracted"
-             else "estimated from the global route (extraction failed)"),
+    rows = [("Parasitics", figures["parasitics"]),
             ("Standard cells (without fill and taps)", f"{figures['cells']:,.0f}"),
             ("Design area", f"{figures['area']:,.0f} um^2"),
             ("Utilization", f"{figures['utilization']:.1f}%"),
@@ -84,8 +83,6 @@ def main():
         print(f"{name:<{width}}  {value}")
 
     failures = []
-    if figures["parasitics"] != "extracted":
-        failures.append("no extracted parasitics")
     if figures["unrouted_nets"] > 0:
         failures.append("unrouted nets")
     if drc > 0:

@@ -4,14 +4,16 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 
 set block [ord::get_db_block]
-# Extracted parasitics where the flow wrote them, else the global route's estimate
-if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
-  read_spef $::env(RESULTS_DIR)/6_final.spef
-  puts "@@ parasitics extracted"
-} else {
-  estimate_parasitics -global_routing
-  puts "@@ parasitics global_route"
+
+# Extracted parasitics only
+# The flow extracts the final layout and writes no SPEF where extraction fails, and an
+# estimate would pass a layout that cannot be built, so a missing file stops here.
+set spef $::env(RESULTS_DIR)/6_final.spef
+if {![file exists $spef]} {
+  error "signoff.tcl: $spef is missing, so the layout was not extracted"
 }
+read_spef $spef
+puts "@@ parasitics extracted"
 
 # Timing per corner
 foreach corner $::env(CORNERS) {
