@@ -30,6 +30,7 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # The register files have about 200 pins on M4 along one long side, and each macro
 # keeps 6 um clear around it.
 export MACRO_PLACE_HALO = 6 6
+export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/pnr/macro_placement.tcl
 
 # The 128x64 register file's own M4 rails start 0.024 um past its pins, closer than a
 # via's pad reaches, so vias are kept off its pin edge and its pins are reached on M4
