@@ -22,10 +22,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-PNR_UTILIZATION ?= 40
-export CORE_UTILIZATION = $(PNR_UTILIZATION)
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
+# The die is the one that 40% utilization gave the full-size build. It is given as an area
+# because the kept macro arrangement must fit, and a netlist a few cells smaller shrinks a
+# die drawn from utilization.
+export DIE_AREA = 0 0 532.208 532.208
+export CORE_AREA = 2.052 2.16 530.172 530.01
 export PLACE_DENSITY_LB_ADDON = 0.10
 # The register files have about 200 pins on M4 along one long side, and each macro
 # keeps 6 um clear around it.
