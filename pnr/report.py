@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Sign-off summary of a layout: reads the log of pnr/signoff.tcl and the router's DRC report."""
+"""Sign-off summary of a layout: reads the log of pnr/signoff.tcl and the reports of the router and the rule check."""
 
 import os
 import re
@@ -52,7 +52,7 @@ def read_signoff(path):
 
 def count_drc(path):
     if not os.path.exists(path):
-        sys.exit(f"report.py: the router's DRC report {path} is missing")
+        sys.exit(f"report.py: the DRC report {path} is missing")
     count = 0
     for line in open(path):
         if line.startswith("violation type:"):
@@ -67,13 +67,15 @@ def main():
         sys.exit("usage: report.py SIGNOFF_LOG REPORTS_DIR")
     figures = read_signoff(sys.argv[1])
     drc = count_drc(os.path.join(sys.argv[2], "5_route_drc.rpt"))
+    signoff_drc = count_drc(os.path.join(sys.argv[2], "6_signoff_drc.rpt"))
 
     rows = [("Parasitics", figures["parasitics"]),
             ("Standard cells (without fill and taps)", f"{figures['cells']:,.0f}"),
             ("Design area", f"{figures['area']:,.0f} um^2"),
             ("Utilization", f"{figures['utilization']:.1f}%"),
             ("Unrouted nets", f"{figures['unrouted_nets']:.0f}"),
-            ("Router DRC violations", f"{drc}")]
+            ("Router DRC violations", f"{drc}"),
+            ("Rule check of the final layout", f"{signoff_drc} violations")]
     for corner in CORNERS:
         rows += [(f"Worst setup slack, {corner}", f"{figures[f'setup_wns_{corner}']:+.1f} ps"),
                  (f"Total negative setup slack, {corner}", f"{figures[f'setup_tns_{corner}']:.1f} ps"),
@@ -87,6 +89,8 @@ def main():
         failures.append("unrouted nets")
     if drc > 0:
         failures.append("router DRC violations")
+    if signoff_drc > 0:
+        failures.append("violations in the rule check of the final layout")
     for corner in CORNERS:
         if figures[f"setup_wns_{corner}"] < 0:
             failures.append(f"negative setup slack at {corner}")

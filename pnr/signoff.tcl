@@ -59,4 +59,12 @@ foreach net [$block getNets] {
   }
 }
 puts "@@ unrouted_nets $unrouted"
+
+# Rule check of the drawn layout
+# The via keep-outs at the register files' pin edges are routing rules of ours and no
+# metal, so they are taken out first and the check sees only what is built.
+foreach obstruction [$block getObstructions] {
+  odb::dbObstruction_destroy $obstruction
+}
+drt::check_drc -output_file $::env(REPORTS_DIR)/6_signoff_drc.rpt
 puts "@@ done"
