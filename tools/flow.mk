@@ -60,6 +60,7 @@ SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_SDC ?= syn/$(TOP).sdc
 SYNTH_MARGIN_SDC ?= syn/$(TOP)_margin.sdc
 SYNTH_PARAMS ?=
+SYNTH_DEFINES ?=
 SYNTH_RESETS ?= rst_n host_rst_n secure_rst_n
 SYNTH_THREADS ?= $(JOBS)
 
@@ -71,7 +72,7 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
 	@$(call need_files,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS))
 	@mkdir -p $(SYNTH_DIR)
-	SYN_TOP='$(TOP)' SYN_FILELIST='$(RTL_LIST)' SYN_PARAMS='$(SYNTH_PARAMS)' \
+	SYN_TOP='$(TOP)' SYN_FILELIST='$(RTL_LIST)' SYN_PARAMS='$(SYNTH_PARAMS)' SYN_DEFINES='$(SYNTH_DEFINES)' \
 	SYN_LIBS='$(SYNTH_LIBS)' SYN_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' SYN_DONT_USE='$(SYNTH_DONT_USE)' \
 	SYN_SDC='$(SYNTH_SDC)' SYN_MARGIN_SDC='$(SYNTH_MARGIN_SDC)' SYN_RESETS='$(SYNTH_RESETS)' SYN_OUT='$(SYNTH_DIR)' SYN_THREADS='$(SYNTH_THREADS)' SYN_STAGES='$(SYN_STAGES)' \
 	  gatesyn tools/synth.tcl 2>&1 | tee $(SYNTH_DIR)/synth.log
@@ -99,7 +100,7 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   NUM_CORES=$(PNR_THREADS) SYNTH_PARAMS='$(SYNTH_PARAMS)' \
   DETAILED_ROUTE_ARGS='$(PNR_ROUTE_ARGS)'
 
-# The router's off-track option left slightly fewer violations at the register files' pins
+# The layouts that routed clean used the router's off-track option
 PNR_ROUTE_ARGS ?= -droute_end_iter 64 -verbose 1 -spread_off_track
 
 .PHONY: pnr pnr-synth pnr-layout pnr-report
