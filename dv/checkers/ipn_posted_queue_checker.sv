@@ -50,6 +50,7 @@ module ipn_posted_queue_checker (
     input wire [                       6:0] discard_count,
     input wire                              head_matches,
     input wire                              send_empty,
+    input wire                              doorbell_valid,
     input wire                              alloc_fire,
     input wire [`IPN_ADDR_W+`IPN_LEN_W+2*`IPN_BE_W+`IPN_TC_W+`IPN_ATTR_W-1:0] rec_data,
     input wire [`IPN_ADDR_W+`IPN_LEN_W+2*`IPN_BE_W+`IPN_TC_W+`IPN_ATTR_W-1:0] head_rec
@@ -136,6 +137,13 @@ module ipn_posted_queue_checker (
   a_send_empty_skip_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       send_empty && !(rec_fire && (rec_wr_kind != `IPN_PREC_SKIP)) |=> send_empty);
+
+  // A queue that holds only skip markers offers no head and rings no doorbell. With the
+  // property above, this keeps the queue toward a one-way sender quiet.
+  a_empty_no_head :
+  assert property (@(posedge clk) disable iff (!rst_n) send_empty |-> !head_valid);
+  a_empty_no_doorbell :
+  assert property (@(posedge clk) disable iff (!rst_n) send_empty |=> !doorbell_valid);
 
   // Entries flushed before their record was written, kept by arrival number. A new
   // allocation of an arrival number clears what an earlier flush left of it.
@@ -409,6 +417,7 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
             fifo_rec_reg[fifo_rd_ptr_reg], fifo_kind_reg[fifo_rd_ptr_reg],
             fifo_rows_reg[fifo_rd_ptr_reg], fifo_credits_reg[fifo_rd_ptr_reg]}),
     .send_empty   (send_empty),
+    .doorbell_valid(doorbell_valid),
     .alloc_fire   (alloc_fire),
     .rec_data     (rec_data),
     .head_rec     (head_rec_reg)

@@ -1,4 +1,4 @@
-// Posted queue proofs: order, record integrity, flush accounting and head progress
+// Posted queue proofs: order, record integrity, flush accounting, head progress and skip markers
 
 `include "ipn_defs.vh"
 
@@ -7,6 +7,8 @@ module ipn_pq_harness #(
     parameter integer PROGRESS = 0,
     // Cycles from a written oldest record to its retirement, with an egress that is always ready
     parameter integer HEAD_BOUND = 2,
+    // 1: from a cycle with no write or ring queued on, only skip markers are written
+    parameter integer SKIP_ONLY = 0,
     // 0 leaves out the helper invariants, which only the induction needs
     parameter integer INVARIANTS = 1
 ) (
@@ -30,7 +32,8 @@ module ipn_pq_harness #(
 
     input wire head_retire_in,
     input wire head_discard_in,
-    input wire [`IPN_SEQ_W-1:0] watch_seq_in
+    input wire [`IPN_SEQ_W-1:0] watch_seq_in,
+    input wire live_in
 );
 
   localparam integer Entries = `IPN_PQ_ENTRIES;
@@ -85,6 +88,33 @@ module ipn_pq_harness #(
     end
   end
 
+  // Skip markers only
+  // The harness picks the cycle freely, as long as the queue then holds no write or ring.
+  // This is the queue toward a one-way sender from the flip on.
+  wire send_empty;
+  reg  live_reg;
+  wire live_start = live_in && !live_reg && rst_n;
+  wire live = live_start || live_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_reg <= 1'b0;
+    end else if (live_start) begin
+      live_reg <= 1'b1;
+    end
+  end
+
+  always @* begin
+    if (SKIP_ONLY != 0) begin
+      if (live_start) begin
+        assume (send_empty);
+      end
+      if (live && rec_wr_valid) begin
+        assume (rec_wr_kind == `IPN_PREC_SKIP);
+      end
+    end
+  end
+
   // Egress: takes only a forwarded head, and a discard is a retirement
   wire head_valid;
   wire head_retire = (PROGRESS != 0) ? head_valid : head_retire_in & head_valid;
@@ -106,7 +136,7 @@ module ipn_pq_harness #(
   wire [`IPN_ATTR_W-1:0] head_attr;
   wire discard_valid;
   wire [6:0] discard_count;
-  wire send_empty;
+  wire doorbell_valid;
 
   wire retire_fire = dut.retire_fire;
   wire [`IPN_PREC_KIND_W-1:0] head_kind = dut.head_kind_reg;
@@ -311,6 +341,15 @@ module ipn_pq_harness #(
       assert (!discard_valid || (discard_count == {{(6 - EntryW) {1'b0}}, discard_expect_reg}));
       a_flush_send_empty : assert (send_empty == (sendable_reg == 0));
 
+      // Skip markers only: no head and no ring reach the egress
+      if ((SKIP_ONLY != 0) && live) begin
+        a_skip_send_empty : assert (send_empty);
+        a_skip_no_head : assert (!head_valid);
+      end
+      if ((SKIP_ONLY != 0) && live_reg) begin
+        a_skip_no_doorbell : assert (!doorbell_valid);
+      end
+
       // Progress
       if (PROGRESS != 0) begin
         a_head_progress : assert (head_wait_reg <= HEAD_BOUND);
@@ -367,7 +406,7 @@ module ipn_pq_harness #(
       .discard_valid       (discard_valid),
       .discard_count       (discard_count),
       .discard_cause_egress(),
-      .doorbell_valid      (),
+      .doorbell_valid      (doorbell_valid),
       .doorbell_bits       (),
       .send_empty          (send_empty)
   );
