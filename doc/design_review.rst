@@ -279,10 +279,15 @@ exists.
        progress were checked in simulation only.
      - medium
      - ``make formal`` runs unit proofs by induction in CI, each with planted faults that it
-       must catch, and the receive credits are proved isolated on two copies without a
-       bound. The bridge-level proof stays bounded (``make formal-iso``).
-     - ``make formal`` (``dv/formal/README.rst``). The gaps are in the README's known
-       issues.
+       must catch. The sender's translator and the receive credits are proved isolated on
+       two copies without a bound, the translator's one-way roles and the quiet queue toward
+       the sender on one copy, and a structural check on the flattened bridge shows that
+       every path from the receiver's inputs to the sender's port crosses a proved cut or
+       one listed as open. The egress pair and both read paths are still open cuts, and
+       the bridge-level proof stays bounded (``make formal-iso``).
+     - ``make formal`` (``xlate_host``, ``xlate_secure``, ``roles_host``, ``roles_secure``,
+       ``credit_iso``, ``pq_skip`` and ``formal-cone``; ``dv/formal/README.rst``). The open
+       cuts are in the README's known issues.
    * - RF12
      - The simulator counts no line or branch coverage, so the coverage target of the
        requirements could not be measured.
