@@ -338,11 +338,21 @@ exists.
        arrives at the tree's expected insertion delay.
      - ``make pnr`` (clock tree report and hold slack at both corners).
    * - RF18
-     - The second layout left 12,741 router DRC violations, mostly on M4 around the
-       register files, whose pins were hemmed in by the next macro and the supply straps.
+     - The second and third layouts left 12,741 and 8,550 router DRC violations. Nearly all
+       were Fixed Spacing on M4 at the pins of ``fakeregfile_128x64``, whose own M4 supply
+       rails start 0.024 um past its M4 pins while its M4 obstruction starts only at 0.1 um.
+       The router dropped M4 to M5 vias on and beside the pins, and their pads came within
+       the rails' spacing. Extraction refused the shorts, so the layout was timed with the
+       global route's estimate.
      - high
-     - Each macro keeps a 6 um halo, and the core is filled to 40%.
-     - ``make pnr`` (router DRC count).
+     - Before detailed routing, V4 is blocked over the strip between the pins and the
+       obstruction of each 128 by 64 register file (``pnr/macro_pin_access.tcl``), so every
+       pin is reached by an M4 wire from outside. The sign-off times with extracted
+       parasitics only and checks the final layout's rules with the keep-outs taken out.
+       Hold at BC still misses by 13.3 ps on output ports after two attempts, which is
+       listed in the README's known issues.
+     - ``make pnr`` (0 router violations, 0 in the final rule check, extracted timing at
+       both corners) and the reduced-size build described in ``tools/README.rst``.
    * - RF19
      - A piece issued during containment whose completion fails its commit, with the flush
        ending while the piece table still holds it back, could be flushed and timed out in
