@@ -24,7 +24,7 @@ need = command -v $(1) >/dev/null || { echo "error: $(1) is not installed" >&2; 
 need_files = for file in $(1); do \
   test -f $$file || { echo "error: $$file is missing" >&2; exit 1; }; done
 
-.PHONY: all lint lint-style test elab model synth mutants mutants-ci clean list-builds
+.PHONY: all lint lint-style lint-size test elab model synth mutants mutants-ci clean list-builds
 all: lint test elab
 
 include tools/flow.mk
@@ -33,7 +33,7 @@ list-builds:
 	@echo $(BUILDS)
 
 # Lint
-lint: $(addprefix lint-,$(BUILDS)) lint-style
+lint: $(addprefix lint-,$(BUILDS)) lint-style lint-size
 
 lint-%:
 	@test -n "$(filter $*,$(BUILDS))" || { echo "error: no build named $*" >&2; exit 1; }
@@ -47,6 +47,12 @@ lint-%:
 	  -f $(RTL_LIST) -f $(MACRO_LIST)
 
 RTL_TEXT = $(wildcard rtl/*.v rtl/*.vh)
+
+# Lines of logic per module: outside comments, port lists, declarations and instance
+# connections, against the guide of about 600
+lint-size:
+	@$(call need,python3)
+	python3 rtl/lint/logic_lines.py --limit 600 $(wildcard rtl/*.v)
 
 lint-style:
 	@$(call need_files,rtl/lint/verible.rules)
