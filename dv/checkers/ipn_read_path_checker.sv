@@ -35,9 +35,29 @@ module ipn_read_path_checker (
     input wire [`IPN_REQ_SERIAL_W-1:0] head_serial,
     input wire                         ring_live,
 
-    input wire ev_cpl_valid,
-    input wire ev_timeout_valid,
-    input wire ev_abort_valid
+    input wire                       ev_cpl_valid,
+    input wire [`IPN_ERR_TYPE_W-1:0] ev_cpl_err_type,
+    input wire [  `IPN_REASON_W-1:0] ev_cpl_reason,
+    input wire                       ev_cpl_epoch,
+    input wire                       ev_timeout_valid,
+    input wire                       ev_abort_valid,
+
+    input wire                             np_push_valid,
+    input wire                             np_release_valid,
+    input wire                             empty,
+    input wire [          `IPN_BCNT_W-1:0] rcpl_byte_count,
+    input wire [         `IPN_LADDR_W-1:0] rcpl_lower_addr,
+    input wire [           `IPN_RID_W-1:0] rcpl_requester_id,
+    input wire [           `IPN_TAG_W-1:0] rcpl_tag,
+    input wire [            `IPN_TC_W-1:0] rcpl_tc,
+    input wire [          `IPN_ATTR_W-1:0] rcpl_attr,
+    input wire [      `IPN_RCPL_LEN_W-1:0] rcpl_length,
+    input wire [      `IPN_CBUF_ROW_W-1:0] rcpl_row,
+    input wire [       `IPN_DW_LANE_W-1:0] rcpl_dw,
+    input wire                             rcpl_poison,
+    input wire [`IPN_RCPL_DATA_CRED_W-1:0] rcpl_data_credits,
+    input wire [           `IPN_HDR_W-1:0] ev_abort_header,
+    input wire                             ev_abort_epoch
 );
 
   // Piece handshake held until issued
@@ -83,6 +103,29 @@ module ipn_read_path_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       close_valid && head_last && !outcome |-> outcome_seen_reg[head_serial] || head_orphan);
 
+  // Quiet once empty with no read pushed
+  reg push_past_reg;
+
+  always @(posedge clk) push_past_reg <= np_push_valid;
+
+  wire quiet = empty && !np_push_valid && !push_past_reg;
+
+  a_empty_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiet |-> !piece_valid && !rcpl_valid && !np_release_valid && !ev_abort_valid &&
+      !ev_timeout_valid);
+  a_empty_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet |=> empty);
+  a_empty_fields_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiet |=> $stable({rcpl_status, rcpl_byte_count, rcpl_lower_addr, rcpl_requester_id,
+                         rcpl_tag, rcpl_tc, rcpl_attr, rcpl_length, rcpl_row, rcpl_dw,
+                         rcpl_poison, rcpl_data_credits, ev_abort_header, ev_abort_epoch}));
+  a_empty_cpl_unexpected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiet |=> !ev_cpl_valid || ((ev_cpl_err_type == `IPN_ERR_UNEXPECTED_CPL) &&
+      (ev_cpl_reason == `IPN_REASON_UNEXPECTED_CPL) && !ev_cpl_epoch));
+
   // Events are pulses of one cycle each at most per stream, so nothing is checked on them
   // beyond their reset value
   a_events_quiet_in_reset :
@@ -120,6 +163,25 @@ bind ipn_read_path ipn_read_path_checker u_checker (
     .head_serial     (ret_serial),
     .ring_live       (u_tracker.u_ring.return_reg != u_tracker.u_ring.tail_reg),
     .ev_cpl_valid    (ev_cpl_valid),
+    .ev_cpl_err_type (ev_cpl_err_type),
+    .ev_cpl_reason   (ev_cpl_reason),
+    .ev_cpl_epoch    (ev_cpl_epoch),
     .ev_timeout_valid(ev_timeout_valid),
-    .ev_abort_valid  (ev_abort_valid)
+    .ev_abort_valid  (ev_abort_valid),
+    .np_push_valid   (np_push_valid),
+    .np_release_valid(np_release_valid),
+    .empty           (empty),
+    .rcpl_byte_count (rcpl_byte_count),
+    .rcpl_lower_addr (rcpl_lower_addr),
+    .rcpl_requester_id(rcpl_requester_id),
+    .rcpl_tag        (rcpl_tag),
+    .rcpl_tc         (rcpl_tc),
+    .rcpl_attr       (rcpl_attr),
+    .rcpl_length     (rcpl_length),
+    .rcpl_row        (rcpl_row),
+    .rcpl_dw         (rcpl_dw),
+    .rcpl_poison     (rcpl_poison),
+    .rcpl_data_credits(rcpl_data_credits),
+    .ev_abort_header (ev_abort_header),
+    .ev_abort_epoch  (ev_abort_epoch)
 );
