@@ -492,7 +492,8 @@ def check_cone(netlist, sender, cuts, proved):
             def path(name):
                 return prefix + name
 
-            free = {b for port in cut["free"].split(",") for b in bits_of(path(port))}
+            free_names = {path(port) for port in cut["free"].split(",")}
+            free = {b for name in free_names for b in bits_of(name)}
             inside = set()
             for unit, kind_ in units:
                 for port in module_ports(kind_, "output"):
@@ -501,7 +502,8 @@ def check_cone(netlist, sender, cuts, proved):
             for unit, kind_ in units:
                 for port in module_ports(kind_, "input"):
                     name = path(f"{unit}.{port}" if unit else port)
-                    if name not in nets:
+                    # A free input that nothing reads may be gone after flattening
+                    if name not in nets and name not in free_names:
                         problems.append(f"{name}: a unit's input is not in the netlist")
                     inputs.update(b for b in bits_of(name) if b not in free and b not in inside)
             covered = 0
