@@ -1,4 +1,4 @@
-// One read path with the helper invariants that the read path proofs share
+// One read path with the quiet window and the helper invariants that the read path proofs share
 
 `include "ipn_defs.vh"
 
@@ -8,8 +8,9 @@ module ipn_read_path_quiet #(
     // 1 takes the invariants as given, because reads_quiet proves them for one copy
     parameter integer GIVEN = 0
 ) (
-    // From the first cycle of the quiet window on
-    input wire quiet,
+    // Starts the quiet window in the next cycle, which is then high from that cycle on
+    input  wire quiet_in,
+    output wire quiet,
 
     input  wire                             clk,
     input  wire                             rst_n,
@@ -98,6 +99,28 @@ module ipn_read_path_quiet #(
   localparam integer CtxDepth = 8;
 
   ipn_read_path dut (.*);
+
+  // The quiet window starts at a cycle of the solver's choosing at which the path reports
+  // empty. No read is pushed from the cycle before it on, because empty reports that cycle.
+  reg quiet_reg;
+  reg quiet_first_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_reg       <= 1'b0;
+      quiet_first_reg <= 1'b0;
+    end else begin
+      quiet_reg       <= quiet_reg | quiet_in;
+      quiet_first_reg <= quiet_in & ~quiet_reg;
+    end
+  end
+
+  always @* begin
+    if (quiet_in || quiet_reg) assume (!np_push_valid);
+    if (quiet_first_reg) assume (empty);
+  end
+
+  assign quiet = quiet_reg;
 
   wire [IndexW:0] tail_ptr = dut.u_tracker.tail_ptr;
   wire [IndexW:0] return_ptr = dut.u_tracker.return_ptr;

@@ -68,30 +68,11 @@ module ipn_read_quiet_harness #(
   wire req_rst_n = rst_n & req_port_rst_n;
   wire cpl_rst_n = rst_n & cpl_port_rst_n;
 
-  // The quiet window starts at a cycle of the solver's choosing at which the path reports
-  // empty. No read is pushed from the cycle before it on, because empty reports that cycle.
-  reg  quiet_reg;
-  reg  quiet_first_reg;
+  wire quiet;
   reg  quiet_past_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      quiet_reg       <= 1'b0;
-      quiet_first_reg <= 1'b0;
-      quiet_past_reg  <= 1'b0;
-    end else begin
-      quiet_reg       <= quiet_reg | quiet_in;
-      quiet_first_reg <= quiet_in & ~quiet_reg;
-      quiet_past_reg  <= quiet_reg;
-    end
-  end
-
   wire empty;
 
-  always @* begin
-    if (quiet_in || quiet_reg) assume (!np_push_valid);
-    if (quiet_first_reg) assume (empty);
-  end
+  always @(posedge clk) quiet_past_reg <= rst_n & quiet;
 
   wire                             np_release_valid;
   wire                             piece_valid;
@@ -132,13 +113,12 @@ module ipn_read_quiet_harness #(
   ipn_read_path_quiet #(
       .INVARIANTS(INVARIANTS)
   ) u_path (
-      .*,
-      .quiet(quiet_reg)
+      .*
   );
 
   always @(posedge clk) begin
     if (rst_n && (INVARIANTS != 0)) begin
-      a_inv_window : assert (!quiet_past_reg || quiet_reg);
+      a_inv_window : assert (!quiet_past_reg || quiet);
     end
   end
 
@@ -170,7 +150,7 @@ module ipn_read_quiet_harness #(
   // Properties: from the window's first cycle on, no piece, returned completion, credit
   // release, abort or timeout, and the path stays empty
   always @(posedge clk) begin
-    if (rst_n && quiet_reg) begin
+    if (rst_n && quiet) begin
       a_quiet_outputs :
       assert (empty && !piece_valid && !ev_timeout_valid && !rcpl_valid &&
                                 !np_release_valid && !ev_abort_valid);
