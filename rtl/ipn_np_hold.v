@@ -3,7 +3,7 @@
 // FIFO and posted requests go past them. Once a request waits, every later non-posted
 // request of the port waits behind it, so non-posted requests keep their arrival order.
 // Waiting requests re-enter translation after the flip, in cycles without a new record
-// from the parser, and are decided under the new set.
+// from the parser, and are decided under the new set. A receiver overflow never waits.
 
 `include "ipn_defs.vh"
 
@@ -108,10 +108,11 @@ module ipn_np_hold (
   // A request waits when its own window is held, or when an earlier one already waits
   assign window_held = (req_bar_hit[`IPN_BAR_HIT_BAR2] && hold[`IPN_WIN_DIRECT]) ||
       (req_bar_hit[`IPN_BAR_HIT_BAR4] && hold[`IPN_WIN_LUT]);
-  // Malformed requests are answered by no one, so they never need to wait. A partner
-  // that exceeds its non-posted credits finds the FIFO full and is decided at once.
+  // Malformed requests and receiver overflows are answered by no one, so they never need
+  // to wait. The parser's credit check keeps the FIFO from filling, and the checker asserts
+  // that no request to hold finds it full.
   assign queue_full = full_reg;
-  assign push = req_valid && !req_posted && !req_malformed && !queue_full &&
+  assign push = req_valid && !req_posted && !req_malformed && req_has_entry && !queue_full &&
       (window_held || !queue_empty);
 
   // Held requests go on only after every hold of this side has dropped, and only in a
@@ -202,7 +203,7 @@ module ipn_np_hold (
   assign fwd_immediate = pass ? req_immediate : 64'd0;
   assign fwd_poisoned = pass ? req_poisoned : head_record[RecPoisoned];
   assign fwd_malformed = pass ? req_malformed : head_record[RecMalformed];
-  assign fwd_has_entry = pass ? req_has_entry : 1'b0;
+  assign fwd_has_entry = pass ? req_has_entry : 1'b1;
   assign fwd_sender_full = pass ? req_sender_full : 1'b0;
   assign fwd_seq = pass ? req_seq : {`IPN_SEQ_W{1'b0}};
   assign fwd_data_credits = pass ? req_data_credits : head_record[RecCredits+:`IPN_TLP_DATA_CRED_W];

@@ -262,6 +262,9 @@ module ipn_port #(
   wire                            rx_posted_valid;
   wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits;
   wire                            rx_posted_queued;
+  wire                            rx_np_valid;
+  wire [`IPN_TLP_DATA_CRED_W-1:0] rx_np_data_credits;
+  wire                            rx_np_room;
 
   // Translator decisions
   wire                            reg_wr_valid;
@@ -417,7 +420,10 @@ module ipn_port #(
       .cpl_beat_byte_valid   (cpl_beat_byte_valid),
       .rx_posted_valid       (rx_posted_valid),
       .rx_posted_data_credits(rx_posted_data_credits),
-      .rx_posted_queued      (rx_posted_queued)
+      .rx_posted_queued      (rx_posted_queued),
+      .rx_np_valid           (rx_np_valid),
+      .rx_np_data_credits    (rx_np_data_credits),
+      .rx_np_room            (rx_np_room)
   );
 
   wire                            held_valid;
@@ -641,6 +647,9 @@ module ipn_port #(
       .rx_posted_valid        (rx_posted_valid),
       .rx_posted_data_credits (rx_posted_data_credits),
       .rx_posted_queued       (rx_posted_queued),
+      .rx_np_valid            (rx_np_valid),
+      .rx_np_data_credits     (rx_np_data_credits),
+      .rx_np_room             (rx_np_room),
       .oneway_sender          (oneway_sender),
       .pacer_stop             (pacer_stop),
       .pacer_header_credits   (pacer_credits[7:0]),

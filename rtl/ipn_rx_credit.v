@@ -4,7 +4,9 @@
 // While the port is the sender of live one-way mode, a pacer releases them instead from a
 // count of the credits the partner is owed, and the queue's releases are absorbed into that
 // count. When the mode ends we return everything owed except what the queue still holds.
-// Each class keeps its posted counts in an ipn_rx_credit_count of its own.
+// Each class keeps its posted counts in an ipn_rx_credit_count of its own. Non-posted
+// credits are counted as received less released, and a request that finds them spent is a
+// receiver overflow whose credits we release at once.
 
 `include "ipn_defs.vh"
 
@@ -12,18 +14,21 @@ module ipn_rx_credit (
     input wire clk,
     input wire rst_n,
 
-    input wire                            posted_release_valid,
-    input wire                            posted_release_retired,
-    input wire [      `IPN_REL_HDR_W-1:0] posted_retired_ph,
-    input wire [     `IPN_REL_DATA_W-1:0] posted_retired_pd,
-    input wire [      `IPN_REL_HDR_W-1:0] posted_quiet_ph,
-    input wire [     `IPN_REL_DATA_W-1:0] posted_quiet_pd,
-    input wire                            np_release_valid,
-    input wire [`IPN_TLP_DATA_CRED_W-1:0] np_release_data_credits,
-    input wire                            read_release_valid,
-    input wire                            rx_posted_valid,
-    input wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
-    input wire                            rx_posted_queued,
+    input  wire                            posted_release_valid,
+    input  wire                            posted_release_retired,
+    input  wire [      `IPN_REL_HDR_W-1:0] posted_retired_ph,
+    input  wire [     `IPN_REL_DATA_W-1:0] posted_retired_pd,
+    input  wire [      `IPN_REL_HDR_W-1:0] posted_quiet_ph,
+    input  wire [     `IPN_REL_DATA_W-1:0] posted_quiet_pd,
+    input  wire                            np_release_valid,
+    input  wire [`IPN_TLP_DATA_CRED_W-1:0] np_release_data_credits,
+    input  wire                            read_release_valid,
+    input  wire                            rx_posted_valid,
+    input  wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
+    input  wire                            rx_posted_queued,
+    input  wire                            rx_np_valid,
+    input  wire [`IPN_TLP_DATA_CRED_W-1:0] rx_np_data_credits,
+    output wire                            rx_np_room,
 
     // one-way pacer
     input  wire                       oneway_sender,
@@ -177,21 +182,77 @@ module ipn_rx_credit (
   // Leaving the mode waits until the queue's free space covers every credit the partner holds
   assign exit_ready = ~oneway_sender | ~(exit_blocked_headers | exit_blocked_data);
 
+  // Non-posted credits held
+  // Every start beat of the class counts, overflows included, and the releases count in the
+  // cycle the partner sees them. The flags are registered so that the parser's start beat
+  // meets only a compare.
+  reg  [ RelHdrW-1:0] release_nph_reg;
+  reg  [RelDataW-1:0] release_npd_reg;
+  reg  [    HdrW-1:0] np_headers_reg;
+  reg  [   DataW-1:0] np_data_reg;
+  reg                 np_headers_full_reg;
+  reg                 np_data_over_reg;
+  reg  [   DataW-1:0] np_data_free_reg;
+  wire [    HdrW-1:0] np_headers_next;
+  wire [   DataW-1:0] np_data_next;
+
+  assign np_headers_next = np_headers_reg + {{(HdrW - 1) {1'b0}}, rx_np_valid} -
+      {{(HdrW - RelHdrW) {1'b0}}, release_nph_reg};
+  assign np_data_next = np_data_reg +
+      (rx_np_valid ? {{(DataW - TlpDataW) {1'b0}}, rx_np_data_credits} : {DataW{1'b0}}) -
+      {{(DataW - RelDataW) {1'b0}}, release_npd_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      np_headers_reg      <= {HdrW{1'b0}};
+      np_data_reg         <= {DataW{1'b0}};
+      np_headers_full_reg <= 1'b0;
+      np_data_over_reg    <= 1'b0;
+      np_data_free_reg    <= `IPN_INIT_NPD;
+    end else begin
+      np_headers_reg <= np_headers_next;
+      np_data_reg <= np_data_next;
+      np_headers_full_reg <= (np_headers_next >= `IPN_INIT_NPH);
+      np_data_over_reg <= (np_data_next > `IPN_INIT_NPD);
+      np_data_free_reg    <= (np_data_next >= `IPN_INIT_NPD) ? {DataW{1'b0}} :
+          `IPN_INIT_NPD - np_data_next;
+    end
+  end
+
+  assign rx_np_room = !np_headers_full_reg && !np_data_over_reg &&
+      ({{(DataW - TlpDataW) {1'b0}}, rx_np_data_credits} <= np_data_free_reg);
+
+  // Overflows
+  reg                np_overflow_reg;
+  reg [TlpDataW-1:0] np_overflow_credits_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      np_overflow_reg <= 1'b0;
+    end else begin
+      np_overflow_reg <= rx_np_valid && !rx_np_room;
+    end
+  end
+
+  always @(posedge clk) begin
+    np_overflow_credits_reg <= rx_np_data_credits;
+  end
+
   // Non-posted release path
   // A forwarded read releases its header from the read path, a local completion from the
-  // local completer, and both may come in one cycle. Reads carry no data.
+  // local completer and an overflow from here, all possibly in one cycle. Reads carry no
+  // data.
   wire [ RelHdrW-1:0] np_ph_next;
   wire [RelDataW-1:0] np_pd_next;
 
   assign np_ph_next = {{(RelHdrW - 1) {1'b0}}, np_release_valid} +
-      {{(RelHdrW - 1) {1'b0}}, read_release_valid};
-  assign np_pd_next = np_release_valid ?
-      {{(RelDataW - TlpDataW) {1'b0}}, np_release_data_credits} : {RelDataW{1'b0}};
+      {{(RelHdrW - 1) {1'b0}}, read_release_valid} + {{(RelHdrW - 1) {1'b0}}, np_overflow_reg};
+  assign np_pd_next = (np_release_valid ?
+      {{(RelDataW - TlpDataW) {1'b0}}, np_release_data_credits} : {RelDataW{1'b0}}) +
+      (np_overflow_reg ? {{(RelDataW - TlpDataW) {1'b0}}, np_overflow_credits_reg} :
+      {RelDataW{1'b0}});
 
   // Release registers
-  reg [ RelHdrW-1:0] release_nph_reg;
-  reg [RelDataW-1:0] release_npd_reg;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       release_nph_reg <= {RelHdrW{1'b0}};

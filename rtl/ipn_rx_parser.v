@@ -4,7 +4,8 @@
 // DW lane 0 of 64-byte rows and written one row per cycle, with one spare row register
 // for the end beats that complete two rows. Request and completion records wait in
 // small FIFOs (ipn_rx_records) so that a truncated TLP and a new single-beat TLP can end
-// in one cycle.
+// in one cycle. A request's has-entry flag says it found room, posted space for a posted
+// TLP and non-posted credits for a non-posted one.
 
 `include "ipn_defs.vh"
 
@@ -74,7 +75,10 @@ module ipn_rx_parser (
 
     output wire                            rx_posted_valid,
     output wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
-    output wire                            rx_posted_queued
+    output wire                            rx_posted_queued,
+    output wire                            rx_np_valid,
+    output wire [`IPN_TLP_DATA_CRED_W-1:0] rx_np_data_credits,
+    input  wire                            rx_np_room
 );
 
   localparam integer CarryWidth = `IPN_DATA_W - 3 * 32;
@@ -229,6 +233,7 @@ module ipn_rx_parser (
   wire new_posted = (new_kind == `IPN_KIND_MWR) | (new_kind == `IPN_KIND_MSG) |
       (new_kind == `IPN_KIND_MSG_VENDOR1);
   wire new_cpl = (new_kind == `IPN_KIND_CPL);
+  wire new_np = ~new_posted & ~new_cpl & (new_kind != `IPN_KIND_RESERVED);
   wire new_memory = (new_kind == `IPN_KIND_MWR) | (new_kind == `IPN_KIND_MRD) |
       (new_kind == `IPN_KIND_MRD_LOCKED);
 
@@ -253,7 +258,7 @@ module ipn_rx_parser (
   wire [`IPN_TLP_DATA_CRED_W-1:0] new_credits = with_data ? credit_count :
       {`IPN_TLP_DATA_CRED_W{1'b0}};
   wire [`IPN_MAX_ROWS_W-1:0] new_rows = with_data ? row_count : {`IPN_MAX_ROWS_W{1'b0}};
-  wire new_entry = new_posted & alloc_ok;
+  wire new_entry = new_posted ? alloc_ok : ~(new_np & ~rx_np_room);
 
   // A one-way sender's TLP without room is decided by the table, also when the mode has
   // ended by the time it reaches the translator, so the role is taken with the room.
@@ -270,6 +275,11 @@ module ipn_rx_parser (
   // sender's come back from the pacer alone.
   assign alloc_sender = oneway_sender;
   assign rx_posted_queued = new_posted & ~new_sender_full;
+
+  // A non-posted request beyond our credits is a receiver overflow, of the sender too,
+  // because its count moves only with its own requests and their releases
+  assign rx_np_valid = beat_start & new_np;
+  assign rx_np_data_credits = new_credits;
 
   // Immediate payload
   wire [15:0] lane_valid;

@@ -181,7 +181,7 @@ module ipn_xlate #(
   wire entry_vendor1;
 
   assign entry_memory = (req_kind == `IPN_KIND_MWR) || (req_kind == `IPN_KIND_MRD);
-  assign entry_overflow = req_posted && !req_has_entry;
+  assign entry_overflow = !req_has_entry;
   assign entry_malformed = req_malformed || (req_kind == `IPN_KIND_RESERVED);
   assign entry_poisoned = req_poisoned && req_header[30];
   assign entry_unsupported = !entry_memory || (req_at != 2'b00);

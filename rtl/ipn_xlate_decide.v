@@ -248,8 +248,9 @@ module ipn_xlate_decide #(
     end else begin
       rec_wr_valid_reg <= check_valid && check_posted && !check_overflow;
       reg_wr_valid_reg <= check_valid && decision_reg_wr;
-      np_valid_reg     <= check_valid && !check_posted && (check_kind != `IPN_KIND_RESERVED);
-      ev_valid_reg     <= check_valid;
+      np_valid_reg     <= check_valid && !check_posted && !check_overflow &&
+          (check_kind != `IPN_KIND_RESERVED);
+      ev_valid_reg <= check_valid;
     end
   end
 

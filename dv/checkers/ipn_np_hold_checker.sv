@@ -8,9 +8,13 @@ module ipn_np_hold_checker (
     input wire [  `IPN_WINDOWS-1:0]   hold,
     input wire                        req_valid,
     input wire                        req_posted,
+    input wire                        req_malformed,
+    input wire                        req_has_entry,
+    input wire                        window_held,
     input wire                        fwd_valid,
     input wire                        fwd_posted,
     input wire                        fwd_malformed,
+    input wire                        fwd_has_entry,
     input wire [`IPN_BAR_HIT_W-1:0]   fwd_bar_hit,
     input wire                        push,
     input wire                        pop,
@@ -37,11 +41,21 @@ module ipn_np_hold_checker (
     $error("a_posted_passes");
   end
 
-  // No request of a held window is decided while its window is held, unless the
-  // partner overran its credits and the FIFO was full
+  // The parser's credit check leaves room for every request that must wait
+  a_room_to_hold:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_posted && !req_malformed && req_has_entry &&
+      (window_held || !held_empty) |-> !queue_full)
+  else begin
+    failures++;
+    $error("a_room_to_hold");
+  end
+
+  // No request of a held window is decided while its window is held, except a receiver
+  // overflow
   a_held_window_not_decided:
   assert property (@(posedge clk) disable iff (!rst_n)
-      fwd_valid && !fwd_posted && !fwd_malformed && !queue_full |->
+      fwd_valid && !fwd_posted && !fwd_malformed && fwd_has_entry |->
       !((fwd_bar_hit[`IPN_BAR_HIT_BAR2] && hold[`IPN_WIN_DIRECT]) ||
         (fwd_bar_hit[`IPN_BAR_HIT_BAR4] && hold[`IPN_WIN_LUT])))
   else begin
@@ -81,9 +95,13 @@ bind ipn_np_hold ipn_np_hold_checker u_checker (
     .hold         (hold),
     .req_valid    (req_valid),
     .req_posted   (req_posted),
+    .req_malformed(req_malformed),
+    .req_has_entry(req_has_entry),
+    .window_held  (window_held),
     .fwd_valid    (fwd_valid),
     .fwd_posted   (fwd_posted),
     .fwd_malformed(fwd_malformed),
+    .fwd_has_entry(fwd_has_entry),
     .fwd_bar_hit  (fwd_bar_hit),
     .push         (push),
     .pop          (pop),

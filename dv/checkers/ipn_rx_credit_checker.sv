@@ -17,6 +17,9 @@ module ipn_rx_credit_checker (
     input wire                             rx_posted_valid,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
     input wire                             rx_posted_queued,
+    input wire                             rx_np_valid,
+    input wire [`IPN_TLP_DATA_CRED_W-1:0] rx_np_data_credits,
+    input wire                             rx_np_room,
     input wire                             oneway_sender,
     input wire                             pacer_stop,
     input wire [       `IPN_REL_HDR_W-1:0] pacer_header_credits,
@@ -287,20 +290,68 @@ module ipn_rx_credit_checker (
     failures++;
     $error("a_zero_in_reset");
   end
+  // Non-posted credits held: every start beat of the class less every release already out
+  logic   np_overflow;
+  longint np_received_headers;
+  longint np_received_data;
+  longint np_released_headers;
+  longint np_released_data;
+  longint np_held_headers;
+  longint np_held_data;
+
+  assign np_overflow = rx_np_valid && !rx_np_room;
+
+  always_comb begin
+    np_held_headers = np_received_headers - np_released_headers;
+    np_held_data    = np_received_data - np_released_data;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      np_received_headers <= 0;
+      np_received_data    <= 0;
+      np_released_headers <= 0;
+      np_released_data    <= 0;
+    end else begin
+      np_received_headers <= np_received_headers + (rx_np_valid ? 1 : 0);
+      np_received_data    <= np_received_data + (rx_np_valid ? longint'(rx_np_data_credits) : 0);
+      np_released_headers <= np_released_headers + longint'(rx_release_nph);
+      np_released_data    <= np_released_data + longint'(rx_release_npd);
+    end
+  end
+
+  a_np_held_not_negative:
+  assert property (@(posedge clk) disable iff (!rst_n) np_held_headers >= 0 && np_held_data >= 0)
+  else begin
+    failures++;
+    $error("a_np_held_not_negative: %0d headers, %0d data", np_held_headers, np_held_data);
+  end
+  a_np_room:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_np_valid |-> rx_np_room == (np_held_headers < longint'(`IPN_INIT_NPH) &&
+      np_held_data + longint'(rx_np_data_credits) <= longint'(`IPN_INIT_NPD)))
+  else begin
+    failures++;
+    $error("a_np_room: room %0d with %0d headers and %0d data held, %0d needed", rx_np_room,
+           np_held_headers, np_held_data, rx_np_data_credits);
+  end
+
+  // An overflow's credits go back in the cycle after the next, beside the other releases
   a_np_follows:
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n |=> rx_release_nph == ($past(np_release_valid) ? 1 : 0) +
-      ($past(read_release_valid) ? 1 : 0) &&
-      rx_release_npd == ($past(np_release_valid) ? $past(np_release_data_credits) : 0))
+      ($past(read_release_valid) ? 1 : 0) + ($past(np_overflow, 2) ? 1 : 0) &&
+      rx_release_npd == ($past(np_release_valid) ? $past(np_release_data_credits) : 0) +
+      ($past(np_overflow, 2) ? $past(rx_np_data_credits, 2) : 0))
   else begin
     failures++;
     $error("a_np_follows");
   end
 
-  // One local and one forwarded non-posted request per cycle at most, data only local
+  // One local, one forwarded and one overflowing request per cycle at most, data not forwarded
   a_np_bounds:
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_release_nph <= 2 && rx_release_npd <= 256 && (rx_release_npd == 0 || rx_release_nph >= 1))
+      rx_release_nph <= 3 && rx_release_npd <= 512 && (rx_release_npd == 0 || rx_release_nph >= 1))
   else begin
     failures++;
     $error("a_np_bounds");
@@ -334,6 +385,9 @@ bind ipn_rx_credit ipn_rx_credit_checker u_checker (
     .rx_posted_valid        (arrival_valid_reg),
     .rx_posted_data_credits (arrival_credits_reg),
     .rx_posted_queued       (arrival_queued_reg),
+    .rx_np_valid            (rx_np_valid),
+    .rx_np_data_credits     (rx_np_data_credits),
+    .rx_np_room             (rx_np_room),
     .oneway_sender          (oneway_sender),
     .pacer_stop             (pacer_stop),
     .pacer_header_credits   (pacer_header_credits),

@@ -11,6 +11,7 @@ module ipn_rx_parser_checker (
     input wire [`IPN_TLP_DATA_CRED_W-1:0] alloc_data_credits,
     input wire                            rx_posted_valid,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
+    input wire                            rx_np_valid,
     input wire                            pay_wr_valid,
     input wire [      `IPN_PQ_ROW_W-1:0] pay_wr_row,
     input wire                            req_valid,
@@ -79,13 +80,20 @@ module ipn_rx_parser_checker (
     failures++;
     $error("a_rx_posted_with_alloc");
   end
-
-  // Request records
-  a_entry_only_posted:
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_has_entry |-> req_posted)
+  a_np_or_posted:
+  assert property (@(posedge clk) disable iff (!rst_n) !(rx_np_valid && alloc_valid))
   else begin
     failures++;
-    $error("a_entry_only_posted");
+    $error("a_np_or_posted");
+  end
+
+  // Request records
+  a_no_entry_only_requests:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_has_entry |-> req_kind != `IPN_KIND_RESERVED)
+  else begin
+    failures++;
+    $error("a_no_entry_only_requests");
   end
   a_no_completion_request:
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_kind != `IPN_KIND_CPL)
@@ -139,6 +147,7 @@ bind ipn_rx_parser ipn_rx_parser_checker u_checker (
     .alloc_data_credits    (alloc_data_credits),
     .rx_posted_valid       (rx_posted_valid),
     .rx_posted_data_credits(rx_posted_data_credits),
+    .rx_np_valid           (rx_np_valid),
     .pay_wr_valid          (pay_wr_valid),
     .pay_wr_row            (pay_wr_row),
     .req_valid             (req_valid),

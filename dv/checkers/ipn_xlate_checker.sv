@@ -66,8 +66,9 @@ module ipn_xlate_checker #(
       req_valid && req_posted |->
       req_kind inside {`IPN_KIND_MWR, `IPN_KIND_MSG, `IPN_KIND_MSG_VENDOR1});
 
-  a_np_without_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_posted |-> !req_has_entry);
+  a_reserved_with_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && (req_kind == `IPN_KIND_RESERVED) |-> req_has_entry);
 
   a_sender_full_without_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -141,7 +142,15 @@ module ipn_xlate_checker #(
   a_np_for_every_request :
   assert property (@(posedge clk) disable iff (!rst_n) ev_valid && !ev_posted && ($past(
       req_kind, Latency
-  ) != `IPN_KIND_RESERVED) |-> np_valid);
+  ) != `IPN_KIND_RESERVED) && $past(
+      req_has_entry, Latency
+  ) |-> np_valid);
+
+  // A non-posted request beyond the credits is reported, never answered or forwarded
+  a_np_overflow_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_valid && !ev_posted && !$past(
+      req_has_entry, Latency
+  ) |-> !np_valid && !ev_forwarded && (ev_err_type == `IPN_ERR_RECEIVER_OVERFLOW));
 
   // A sender's register write without an entry still executes, a ring of it as an overflow drop
   a_register_write_is_posted :
@@ -199,12 +208,12 @@ module ipn_xlate_checker #(
           `IPN_ERR_COMPLETER_ABORT, `IPN_ERR_RECEIVER_OVERFLOW, `IPN_ERR_MALFORMED,
           `IPN_ERR_UNSUPPORTED});
 
-  // Overflow is a receiver overflow, except for a TLP that found no room while its port was the
-  // one-way sender, which is a silent drop whatever the mode at its decision
-  a_overflow_posted :
+  // Overflow is a receiver overflow, except for a posted TLP that found no room while its port
+  // was the one-way sender, which is a silent drop whatever the mode at its decision
+  a_overflow_without_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_valid && (ev_reason == `IPN_REASON_OVERFLOW) |->
-      ev_posted && !rec_wr_valid && !ev_forwarded && !$past(req_has_entry, Latency) &&
+      !rec_wr_valid && !np_valid && !ev_forwarded && !$past(req_has_entry, Latency) &&
       (ev_err_type == ($past(req_sender_full, Latency) ? `IPN_ERR_NONE :
                                                           `IPN_ERR_RECEIVER_OVERFLOW)));
 

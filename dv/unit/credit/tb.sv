@@ -1,4 +1,5 @@
-// Unit testbench of the receive credits: posted releases, the one-way pacer and the exit
+// Unit testbench of the receive credits: posted releases, the one-way pacer, the exit and the
+// non-posted overflow check
 
 `include "ipn_defs.vh"
 
@@ -8,6 +9,7 @@ module tb;
   localparam int Data = 1;
   localparam longint FieldMax[2] = '{(1 << `IPN_REL_HDR_W) - 1, (1 << `IPN_REL_DATA_W) - 1};
   localparam longint Advertised[2] = '{`IPN_INIT_PH, `IPN_INIT_PD};
+  localparam longint NpAdvertised[2] = '{`IPN_INIT_NPH, `IPN_INIT_NPD};
   localparam int QueueEntries = `IPN_PQ_ENTRIES;
   localparam int Intervals[6] = '{0, 1, 2, 256, 7, 1000};
 
@@ -33,6 +35,9 @@ module tb;
   logic                            rx_posted_valid = 1'b0;
   logic [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits = '0;
   logic                            rx_posted_queued = 1'b0;
+  logic                            rx_np_valid = 1'b0;
+  logic [`IPN_TLP_DATA_CRED_W-1:0] rx_np_data_credits = '0;
+  wire                             rx_np_room;
   logic                            oneway_sender = 1'b0;
   logic                            pacer_stop = 1'b0;
   logic [      `IPN_REL_HDR_W-1:0] pacer_header_credits = 8'd4;
@@ -77,6 +82,9 @@ module tb;
       .rx_posted_valid        (rx_posted_valid),
       .rx_posted_data_credits (rx_posted_data_credits),
       .rx_posted_queued       (rx_posted_queued),
+      .rx_np_valid            (rx_np_valid),
+      .rx_np_data_credits     (rx_np_data_credits),
+      .rx_np_room             (rx_np_room),
       .oneway_sender          (oneway_sender),
       .pacer_stop             (pacer_stop),
       .pacer_header_credits   (pacer_header_credits),
@@ -123,6 +131,9 @@ module tb;
   // smaller of its fields and the owed count once per interval. The first cycle out of the
   // mode returns everything owed beyond the queued records, as far as the fields carry. If
   // the queue held more than was owed, the queue's releases are kept back by that much.
+  // A non-posted request finds room while fewer than the advertised headers, and its data
+  // within the advertised data, are received and not yet released on the outputs. Without
+  // room its credits come back two cycles later.
 
   longint owed[2];
   longint queued[2];
@@ -152,6 +163,14 @@ module tb;
   bit     arrival_valid;
   bit     arrival_queued;
   int     arrival_credits;
+  longint np_held[2];
+  bit     np_overflow_before;
+  int     np_overflow_credits;
+  int     np_local[$];
+  int     np_reads;
+  int     np_accepted;
+  int     np_refused_headers;
+  int     np_refused_data;
 
   function automatic void model_reset();
     for (int c = 0; c < 2; c++) begin
@@ -166,6 +185,10 @@ module tb;
     was_running = 0;
     elapsed = 0;
     arrival_valid = 0;
+    np_held = '{0, 0};
+    np_overflow_before = 0;
+    np_local.delete();
+    np_reads = 0;
   endfunction
 
   always @(posedge clk) begin
@@ -245,8 +268,35 @@ module tb;
           exit_left[c] = queue_release[c] + lump[c] - due[c];
         end
       end
-      due_nph = (np_release_valid ? 1 : 0) + (read_release_valid ? 1 : 0);
-      due_npd = np_release_valid ? longint'(np_release_data_credits) : 0;
+      due_nph = (np_release_valid ? 1 : 0) + (read_release_valid ? 1 : 0) +
+          (np_overflow_before ? 1 : 0);
+      due_npd = (np_release_valid ? longint'(np_release_data_credits) : 0) +
+          (np_overflow_before ? np_overflow_credits : 0);
+
+      // non-posted arrival of this cycle
+      np_overflow_before = 0;
+      if (rx_np_valid) begin
+        bit room;
+        room = np_held[Headers] < NpAdvertised[Headers] &&
+            np_held[Data] + longint'(rx_np_data_credits) <= NpAdvertised[Data];
+        if (rx_np_room != room)
+          fail($sformatf("non-posted room %0d with %0d/%0d held and %0d needed, expected %0d",
+                         rx_np_room, np_held[Headers], np_held[Data], rx_np_data_credits, room));
+        if (room) begin
+          np_accepted++;
+          if (rx_np_data_credits == 0 && chance(50)) np_reads++;
+          else np_local.push_back(int'(rx_np_data_credits));
+        end else begin
+          if (np_held[Headers] >= NpAdvertised[Headers]) np_refused_headers++;
+          else np_refused_data++;
+          np_overflow_before = 1;
+          np_overflow_credits = int'(rx_np_data_credits);
+        end
+        np_held[Headers] += 1;
+        np_held[Data] += longint'(rx_np_data_credits);
+      end
+      np_held[Headers] -= longint'(rx_release_nph);
+      np_held[Data] -= longint'(rx_release_npd);
 
       if (arrival_valid && !arrival_queued) begin
         if (oneway_sender) misses_sender++;
@@ -286,6 +336,17 @@ module tb;
     end
     queue_credits.delete();
     queue_data = 0;
+  endfunction
+
+  int     np_percent = 30;
+  int     np_release_percent = 30;
+
+  function automatic int pick_np_credits();
+    int pick = $urandom % 100;
+    if (pick < 60) return 0;
+    if (pick < 90) return 1 + $urandom % 2;
+    if (pick < 98) return 8;
+    return 256;
   endfunction
 
   function automatic int pick_credits();
@@ -351,9 +412,21 @@ module tb;
       end
     end
 
-    np_release_valid <= chance(20);
-    np_release_data_credits <= 9'($urandom % 257);
-    read_release_valid <= chance(20);
+    // non-posted requests with no regard to credits, released one local and one forwarded
+    // at a time
+    rx_np_valid <= rst_n && chance(np_percent);
+    rx_np_data_credits <= pick_np_credits();
+    np_release_valid <= 1'b0;
+    np_release_data_credits <= 9'($urandom);
+    read_release_valid <= 1'b0;
+    if (rst_n && np_local.size() != 0 && chance(np_release_percent)) begin
+      np_release_valid <= 1'b1;
+      np_release_data_credits <= 9'(np_local.pop_front());
+    end
+    if (rst_n && np_reads != 0 && chance(np_release_percent)) begin
+      read_release_valid <= 1'b1;
+      np_reads--;
+    end
   end
 
   // ------------------------------------------------------------------
@@ -452,6 +525,8 @@ module tb;
       lump_percent = chance(30) ? 2 : 0;
       refuse_percent = (phase % 3 == 1) ? 1 : 0;
       big_percent = 10;
+      np_percent = 10 + $urandom % 60;
+      np_release_percent = 10 + $urandom % 60;
       wait_cycles(300 + $urandom % 500);
 
       // into the mode
@@ -501,6 +576,10 @@ module tb;
     drain_percent = 100;
     wait_cycles(200);
 
+    $display("non-posted: %0d with room, %0d without a header, %0d without data", np_accepted,
+             np_refused_headers, np_refused_data);
+    if (np_accepted == 0 || np_refused_headers == 0 || np_refused_data == 0)
+      fail("a case of the non-posted check was never seen");
     $display("grants: %0d by the field, %0d by the owed count, %0d of zero fields", grants_by_field,
              grants_by_owed, grants_of_zero_field);
     foreach (Intervals[i])

@@ -172,6 +172,9 @@ module tb;
   wire                            rx_posted_valid;
   wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits;
   wire                            rx_posted_queued;
+  wire                            rx_np_valid;
+  wire [`IPN_TLP_DATA_CRED_W-1:0] rx_np_data_credits;
+  wire                            rx_np_room;
 
   ipn_rx_parser dut (
       .clk                   (clk),
@@ -231,7 +234,10 @@ module tb;
       .cpl_beat_byte_valid   (cpl_beat_byte_valid),
       .rx_posted_valid       (rx_posted_valid),
       .rx_posted_data_credits(rx_posted_data_credits),
-      .rx_posted_queued      (rx_posted_queued)
+      .rx_posted_queued      (rx_posted_queued),
+      .rx_np_valid           (rx_np_valid),
+      .rx_np_data_credits    (rx_np_data_credits),
+      .rx_np_room            (rx_np_room)
   );
 
   // Credit unit, fed with the releases of the records the testbench retires
@@ -266,6 +272,9 @@ module tb;
       .rx_posted_valid        (rx_posted_valid),
       .rx_posted_data_credits (rx_posted_data_credits),
       .rx_posted_queued       (rx_posted_queued),
+      .rx_np_valid            (rx_np_valid),
+      .rx_np_data_credits     (rx_np_data_credits),
+      .rx_np_room             (rx_np_room),
       .oneway_sender          (1'b0),
       .pacer_stop             (1'b0),
       .pacer_header_credits   (8'd0),
@@ -294,6 +303,13 @@ module tb;
   reg oneway_sender = 1'b0;
   bit sender_full_expected[$];
   int sender_full_seen = 0;
+
+  // Non-posted requests: the room at each start beat, and the credits of those with room,
+  // released when the testbench lets them go
+  bit np_room_expected[$];
+  int np_held_credits[$];
+  int np_release_percent = 100;
+  int np_overflows_seen = 0;
 
   assign alloc_ok = alloc_valid & ~refuse_reg;
   assign alloc_seq = arrival_count_reg;
@@ -368,11 +384,20 @@ module tb;
         credits_driven[0] += 1;
         credits_driven[1] += req_data_credits;
       end
-      if (req_valid && !req_posted && req_kind != `IPN_KIND_RESERVED) begin
+      // Non-posted records with room come back when the testbench lets them go, overflows
+      // from the credit unit itself
+      if (req_valid && !req_posted && req_kind != `IPN_KIND_RESERVED && req_has_entry)
+        np_held_credits.push_back(int'(req_data_credits));
+      if (np_held_credits.size() != 0 && ($urandom % 100) < np_release_percent) begin
+        automatic int credits = np_held_credits.pop_front();
         np_release_valid <= 1'b1;
-        np_release_data_credits <= req_data_credits;
+        np_release_data_credits <= 9'(credits);
         credits_driven[2] += 1;
-        credits_driven[3] += req_data_credits;
+        credits_driven[3] += credits;
+      end
+      if (rx_np_valid && !rx_np_room) begin
+        credits_driven[2] += 1;
+        credits_driven[3] += rx_np_data_credits;
       end
       credits_delayed = credits_driven;
     end
@@ -383,6 +408,8 @@ module tb;
         error("output valid while in reset");
       void'(pm_port_reset(cycle, int'(arrival_count_reg)));
       sender_full_expected.delete();
+      np_room_expected.delete();
+      np_held_credits.delete();
       for (int r = 0; r < 256; r++) begin
         row_owned[r]   = 1'b0;
         row_written[r] = 1'b0;
@@ -414,6 +441,10 @@ module tb;
           refusals_seen++;
         end
       end
+      if (rx_np_valid) begin
+        if (rx_posted_valid) error("rx_np_valid with rx_posted_valid");
+        np_room_expected.push_back(rx_np_room);
+      end
       if (rx_posted_valid) begin
         if (pm_rx_posted(cycle, int'(rx_posted_data_credits)))
           error("rx_posted_data_credits differs from the model");
@@ -431,6 +462,14 @@ module tb;
       if (req_valid) begin
         if (!req_posted) begin
           if (req_sender_full) error("non-posted record marked as the sender's without room");
+          if (req_kind == `IPN_KIND_RESERVED) begin
+            if (!req_has_entry) error("reserved record without an entry");
+          end else if (np_room_expected.size() == 0) begin
+            error("non-posted record without a start beat");
+          end else if (req_has_entry != np_room_expected.pop_front()) begin
+            error("non-posted entry flag differs from the room at the start beat");
+          end
+          if (!req_has_entry) np_overflows_seen++;
         end else if (sender_full_expected.size() == 0) begin
           error("posted record without an allocation");
         end else if (req_sender_full != sender_full_expected.pop_front()) begin
@@ -803,6 +842,11 @@ module tb;
         credit.u_checker.failures;
     $display("tb: %0d request records, %0d completion records, %0d completion beats checked",
              requests_checked, completions_checked, beats_checked);
+    $display("tb: %0d non-posted records without room", np_overflows_seen);
+    if (np_overflows_seen == 0) begin
+      errors++;
+      $display("tb: no non-posted record went without room");
+    end
     $display("tb: %0d payload rows compared, %0d malformed, %0d poisoned, %0d refusals (%0d to the one-way sender), %0d resets",
              rows_checked, malformed_seen, poisoned_seen, refusals_seen, sender_full_seen,
              resets_done);
@@ -887,12 +931,14 @@ module tb;
       if ((n % 500) == 0) begin
         gap_percent = $urandom % 40;
         refuse_percent = $urandom % 30;
+        np_release_percent = ((n / 500) % 3 == 1) ? 2 : 100;
       end
       if (($urandom % 200) == 0) set_mps($urandom % 8);
       if (($urandom % 100) == 0) send_orphan();
       build_tlp(random_kind(), random_fault(15));
       send_tlp();
     end
+    np_release_percent = 100;
     idle(8);
 
     // Port resets in the middle of TLPs, then a TLP in the first cycle after each
