@@ -300,6 +300,7 @@ typedef struct {
   int overflow_choices;
   int overflow_twoway;
   int overflow_oneway;
+  int np_overflow;
   int choice;
   int lost_possible;
   int held;
@@ -496,6 +497,7 @@ static void print_difference(const uint32_t *expected, int expected_ndw, const u
 static void decode(tlp_t *tlp);
 static int malformed_static(const tlp_t *tlp);
 static int data_credits(const tlp_t *tlp);
+static void np_credit_reset(int port);
 static void decide_all(tlp_t *tlp);
 static int skip_posted(posted_t *record, int dry_run);
 static int tx_posted(int port, long long start, long long end, const uint32_t *dws, int ndw,

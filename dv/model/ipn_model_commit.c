@@ -58,7 +58,7 @@ static int held_tag(const tlp_t *tlp) {
 /* Requests that may wait behind a waiting request of their port */
 static int may_chain(const tlp_t *tlp) {
   return tlp->cls == CLASS_NP && tlp->kind != KIND_RESERVED && tlp->fmt != 4 &&
-         !malformed_static(tlp);
+         !malformed_static(tlp) && !tlp->np_overflow;
 }
 
 /* A non-posted request waits when it hits an affected window's BAR, or behind one that waits,

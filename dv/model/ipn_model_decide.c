@@ -454,6 +454,15 @@ static void decide(const tlp_t *tlp, const context_t *ctx, outcome_t *out) {
     goto contain;
   }
 
+  /* A non-posted request beyond the advertised credits, the sender's too. Its credits are
+   * released as a dropped request's. */
+  if (tlp->cls == CLASS_NP && ctx->overflow) {
+    out->reason = REASON_OVERFLOW;
+    out->err_type = ERR_RECEIVER_OVERFLOW;
+    count(out, port, CNT_OVERFLOW);
+    goto contain;
+  }
+
   /* Malformed */
   if (tlp->kind == KIND_RESERVED || tlp->fmt == 4) {
     memset(out->credits, 0, sizeof(out->credits));

@@ -14,6 +14,61 @@ static int posted_in_use(int port, int credit) {
 
 static void rx_read_completion(tlp_t *tlp);
 
+/* Non-posted credits held by a port as the bridge counts them: the requests of the class
+ * whose start beat came earlier, overflows included, less the releases seen up to the start
+ * beat of the request being checked. The log keeps the recent releases for that. */
+#define NP_HEADERS 32
+#define NP_DATA 32
+#define NP_LOG 256
+
+static struct {
+  long long received[2][2];
+  long long released[2][2];
+  struct {
+    long long cycle;
+    int amount[2];
+  } log[2][NP_LOG];
+  int logged[2];
+} npc;
+
+static void np_credit_reset(int port) {
+  memset(npc.received[port], 0, sizeof(npc.received[port]));
+  memset(npc.released[port], 0, sizeof(npc.released[port]));
+  npc.logged[port] = 0;
+}
+
+static void np_credit_release(int port, long long cycle, int nph, int npd) {
+  int slot = npc.logged[port]++ % NP_LOG;
+
+  npc.log[port][slot].cycle = cycle;
+  npc.log[port][slot].amount[0] = nph;
+  npc.log[port][slot].amount[1] = npd;
+  npc.released[port][0] += nph;
+  npc.released[port][1] += npd;
+}
+
+static void np_credit_check(tlp_t *tlp) {
+  int port = tlp->port;
+  int need = data_credits(tlp);
+  long long released[2];
+  int i;
+
+  released[0] = npc.released[port][0];
+  released[1] = npc.released[port][1];
+  for (i = npc.logged[port] - 1; i >= 0 && i >= npc.logged[port] - NP_LOG; i--) {
+    if (npc.log[port][i % NP_LOG].cycle <= tlp->start) break;
+    released[0] -= npc.log[port][i % NP_LOG].amount[0];
+    released[1] -= npc.log[port][i % NP_LOG].amount[1];
+  }
+  if (i >= 0 && i < npc.logged[port] - NP_LOG)
+    model_error("port %s cycle %lld: too many releases to count the non-posted credits held",
+                port_names[port], tlp->end);
+  tlp->np_overflow = npc.received[port][0] - released[0] >= NP_HEADERS ||
+                     npc.received[port][1] - released[1] + need > NP_DATA;
+  npc.received[port][0] += 1;
+  npc.received[port][1] += need;
+}
+
 void ipn_model_rx_tlp(int port, long long start_cycle, long long cycle, const uint32_t *dws,
                       int ndw, int bar_hit, int poison) {
   tlp_t *tlp = (tlp_t *)calloc(1, sizeof(*tlp));
@@ -54,6 +109,9 @@ void ipn_model_rx_tlp(int port, long long start_cycle, long long cycle, const ui
     tlp->overflow_twoway = ph > 64 || pd > 1024;
     ow_rx_posted(tlp);
     if (tlp->overflow_twoway || tlp->overflow_oneway) tlp->overflow_choices = 3;
+  } else if (tlp->cls == CLASS_NP) {
+    np_credit_check(tlp);
+    if (tlp->np_overflow) tlp->overflow_choices = 2;
   }
 
   if (m.recent_count == m.recent_capacity) {
@@ -201,6 +259,7 @@ void ipn_model_rx_release(int port, long long cycle, int ph, int pd, int nph, in
   amount[CRED_NPH] = nph;
   amount[CRED_NPD] = npd;
   for (i = 0; i < CRED_COUNT; i++) m.released[port][i] += amount[i];
+  if (nph || npd) np_credit_release(port, cycle, nph, npd);
   ow_release(port, cycle, ph, pd);
   if (m.release_checks[port] == 64) check_releases(port, NEVER);
   m.release_check[port][m.release_checks[port]].cycle = cycle;

@@ -48,6 +48,7 @@ static void reset_state(long long cycle) {
       tally_reset(&m.credit[port][i]);
       m.released[port][i] = 0;
     }
+    np_credit_reset(port);
     m.release_checks[port] = 0;
     tally_reset(&m.drop_count[port]);
     free_queue(&m.posted[port], 1);
@@ -273,6 +274,7 @@ void ipn_model_port_reset(int port, long long cycle) {
     tally_reset(&m.credit[port][i]);
     m.released[port][i] = 0;
   }
+  np_credit_reset(port);
   if (cycle == m.reset_first[port]) {
     read_port_reset(port, cycle);
     revisit();

@@ -215,6 +215,7 @@ int main(void) {
   test_reset_cut();
   test_overflow_credits(65);
   test_overflow_credits(64);
+  test_np_overflow();
   test_registers();
   test_lookup_window();
   test_one_way();

@@ -231,11 +231,13 @@ static void test_read_limits(void) {
   int i;
   int refused = 0;
 
-  /* 130 one-DW reads: the 129th live piece and a reused live tag are refused */
+  /* 130 one-DW reads: the 129th live piece and a reused live tag are refused. Each read's
+   * credit comes back as it leaves the queue, so none is beyond the credits. */
   start_reads(1, 2);
   for (i = 0; i < 130; i++) {
     n = build_mrd(dw, HOST_BAR2 + 0x100ull * (uint64_t)i, 1, 0xF, 0, 0x0300, i);
     ipn_model_rx_tlp(HOST, now, now, dw, n, 2, 0);
+    ipn_model_rx_release(HOST, now, 0, 0, 1, 0);
     now++;
   }
   now += 20;

@@ -442,6 +442,47 @@ static void test_overflow_credits(int released) {
     check(ipn_model_final_check(now) == before + 2, "overflow credits kept found");
 }
 
+/* A read beyond the advertised non-posted credits is a receiver overflow without a completion,
+ * and its credits come back with those of the reads before it */
+static void test_np_overflow(void) {
+  uint32_t in[8];
+  uint32_t out[8];
+  uint32_t header[4];
+  int before;
+  int k;
+  int n;
+
+  start();
+  before = ipn_model_error_count();
+  for (k = 0; k < 33; k++) {
+    n = build_mrd(in, HOST_BAR2 + 0x1000, 1, 0xF, 0, 0x0300, k);
+    ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+    now += 2;
+  }
+  now += 10;
+  for (k = 0; k < 32; k++) {
+    n = build_mrd(in, HOST_BAR2 + 0x1000, 1, 0xF, 0, 0x0300, k);
+    memcpy(header, in, 3 * sizeof(uint32_t));
+    header[3] = 0;
+    check(ipn_model_err_req(HOST, now, 20, header) == IPN_MODEL_OK, "UR of a read with credit");
+    n = build_cpl(out, HOST_RID, 1, 4, 0x0300, k, 0, NULL, 0);
+    check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "UR completion of a read");
+    now += 2;
+  }
+  n = build_mrd(in, HOST_BAR2 + 0x1000, 1, 0xF, 0, 0x0300, 32);
+  memcpy(header, in, 3 * sizeof(uint32_t));
+  header[3] = 0;
+  check(ipn_model_err_req(HOST, now, 17, header) == IPN_MODEL_OK, "non-posted overflow reported");
+  n = build_cpl(out, HOST_RID, 1, 4, 0x0300, 32, 0, NULL, 0);
+  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_MISMATCH,
+        "completion of the overflow found");
+  ipn_model_rx_release(HOST, now + 1, 0, 0, 3, 0);
+  ipn_model_rx_release(HOST, now + 2, 0, 0, 30, 0);
+  now += 100;
+  check(accepts(0x0228, 1), "OVERFLOW counts the read beyond the credits");
+  check(ipn_model_final_check(now) == before + 1, "non-posted overflow ends with the planted fault");
+}
+
 static void test_credits(void) {
   uint32_t in[16];
   int n;

@@ -3,7 +3,8 @@ class ipn_tests_audit extends ipn_env;
 
   static function bit owns(string name);
     return name inside {"overflow", "containment", "dr10", "audit_pop", "audit_errors",
-                        "contain_causes", "audit_timeout_overflow", "contain_more_causes"};
+                        "contain_causes", "audit_timeout_overflow", "contain_more_causes",
+                        "np_overflow"};
   endfunction
 
   virtual task automatic run_test(string name);
@@ -16,6 +17,7 @@ class ipn_tests_audit extends ipn_env;
       "contain_causes": test_contain_causes();
       "audit_timeout_overflow": test_audit_timeout_overflow();
       "contain_more_causes": test_contain_more_causes();
+      "np_overflow": test_np_overflow();
       default: super.run_test(name);
     endcase
   endtask
@@ -47,6 +49,94 @@ class ipn_tests_audit extends ipn_env;
     posted_both(40);
     min_tx = 64 + 2 + 40;
     min_err = 1;
+  endtask
+
+  // Overflow records of each port since the last collection, against its OVERFLOW counter,
+  // which is cleared for the next round
+  task automatic check_overflow_records(string what, bit [1:0] ports, output int overflows[2]);
+    audit_record_t records[$];
+    int recorded[2] = '{0, 0};
+    audit_collect(records, what);
+    foreach (records[i])
+      if (records[i].word[4][3:0] == 12) recorded[records[i].word[4][9]]++;
+    for (int p = 0; p < 2; p++) begin
+      read_counter(p, CNT_OVERFLOW, overflows[p]);
+      if (ports[p] && overflows[p] == 0)
+        tb_fail($sformatf("%s: no request of %s went beyond the credits", what, port_name(p)));
+      if (recorded[p] != overflows[p])
+        tb_fail($sformatf("%s: %0d overflow records of %s for %0d overflows", what, recorded[p],
+                          port_name(p), overflows[p]));
+      axil.write_reg(REG_COUNTERS + 'h80 * p + 4 * CNT_OVERFLOW, 0);
+    end
+  endtask
+
+  // A partner that overruns its non-posted credits. In two-way mode both TX streams stall, so
+  // X's reads and BAR0 reads keep every credit. Then a commit enters one-way mode and holds both sides'
+  // requests to the windows while the receiver's reads are open, and both partners overrun
+  // their credits while the requests wait. Every request beyond the credits is reported and counted as a receiver
+  // overflow and gets no completion, and the model checks every other outcome.
+  task automatic test_np_overflow();
+    int x = sender;
+    int y = 1 - sender;
+    int overflows[2];
+    longint live_at;
+    longint released_at;
+    longint overrun_at;
+    watchdog_cycles = 300000;
+    bring_up(layout);
+    audit_flush();
+    for (int p = 0; p < 2; p++) axil.write_reg(REG_COUNTERS + 'h80 * p + 4 * CNT_OVERFLOW, 0);
+
+    // Two-way
+    for (int p = 0; p < 2; p++) sink[p].ready_percent = 0;
+    rx[x].ignore_credits = 1;
+    for (int i = 0; i < 44; i++) send(x, (i % 4 == 3) ? bar0_read(x, 'hC, 1) : window_read(x));
+    wait_rx_idle(x);
+    rx[x].ignore_credits = 0;
+    cycles(100);
+    check_overflow_records("two-way", 2'b01 << x, overflows);
+    $display("np_overflow: %0d of 44 requests beyond the credits in two-way mode", overflows[x]);
+    expect_contained("two-way", 17);
+    for (int p = 0; p < 2; p++) sink[p].ready_percent = 100;
+    wait_quiet_from_now(300);
+    leave_containment();
+    posted_both(20);
+    wait_all_idle();
+
+    // Entry into one-way mode, held open by reads of Y that X's completer holds
+    memory[x].hold = 1;
+    for (int i = 0; i < 4; i++) random_read(y, 64, 64);
+    wait_rx_idle(y);
+    cycles(300);
+    fork
+      mode_releasing(x, 1500, 2'b01 << x, live_at, released_at);
+      begin
+        // past the onset of the hold
+        cycles(500);
+        overrun_at = tb_cycle;
+        for (int p = 0; p < 2; p++) rx[p].ignore_credits = 1;
+        for (int i = 0; i < 40; i++) for (int p = 0; p < 2; p++) send(p, window_read(p));
+        for (int p = 0; p < 2; p++) wait_rx_idle(p);
+        for (int p = 0; p < 2; p++) rx[p].ignore_credits = 0;
+      end
+    join
+    // The overflows enter containment, which ends the open reads and lets the entry finish
+    if (live_at <= overrun_at)
+      tb_fail($sformatf("one-way entry finished in cycle %0d, before the overrun in %0d", live_at,
+                        overrun_at));
+    wait_all_idle();
+    cycles(300);
+    check_overflow_records("one-way entry", 2'b11, overflows);
+    for (int p = 0; p < 2; p++)
+      $display("np_overflow: %0d of 40 requests of %s beyond the credits at the entry",
+               overflows[p], port_name(p));
+    expect_contained("one-way entry", 17);
+    leave_containment();
+    wait_reads(20000);
+    set_mode(0, x);
+    posted_both(20);
+    min_tx = 32 + 40;
+    min_err = 3;
   endtask
 
   // Containment entered by a malformed TLP, requests refused, then left
