@@ -33,6 +33,7 @@ module ipn_np_hold (
     input wire                            req_malformed,
     input wire                            req_has_entry,
     input wire                            req_sender_full,
+    input wire                            req_np_overflow,
     input wire [          `IPN_SEQ_W-1:0] req_seq,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits,
     input wire [          `IPN_SEQ_W-1:0] req_stamp,
@@ -57,6 +58,7 @@ module ipn_np_hold (
     output wire                            fwd_malformed,
     output wire                            fwd_has_entry,
     output wire                            fwd_sender_full,
+    output wire                            fwd_np_overflow,
     output wire [          `IPN_SEQ_W-1:0] fwd_seq,
     output wire [`IPN_TLP_DATA_CRED_W-1:0] fwd_data_credits,
     output wire [          `IPN_SEQ_W-1:0] fwd_stamp
@@ -112,7 +114,7 @@ module ipn_np_hold (
   // to wait. The parser's credit check keeps the FIFO from filling, and the checker asserts
   // that no request to hold finds it full.
   assign queue_full = full_reg;
-  assign push = req_valid && !req_posted && !req_malformed && req_has_entry && !queue_full &&
+  assign push = req_valid && !req_posted && !req_malformed && !req_np_overflow && !queue_full &&
       (window_held || !queue_empty);
 
   // Held requests go on only after every hold of this side has dropped, and only in a
@@ -203,8 +205,9 @@ module ipn_np_hold (
   assign fwd_immediate = pass ? req_immediate : 64'd0;
   assign fwd_poisoned = pass ? req_poisoned : head_record[RecPoisoned];
   assign fwd_malformed = pass ? req_malformed : head_record[RecMalformed];
-  assign fwd_has_entry = pass ? req_has_entry : 1'b1;
+  assign fwd_has_entry = pass ? req_has_entry : 1'b0;
   assign fwd_sender_full = pass ? req_sender_full : 1'b0;
+  assign fwd_np_overflow = pass ? req_np_overflow : 1'b0;
   assign fwd_seq = pass ? req_seq : {`IPN_SEQ_W{1'b0}};
   assign fwd_data_credits = pass ? req_data_credits : head_record[RecCredits+:`IPN_TLP_DATA_CRED_W];
   assign fwd_stamp = pass ? req_stamp : head_record[RecStamp+:`IPN_SEQ_W];

@@ -255,6 +255,7 @@ module ipn_port #(
   wire                            req_malformed;
   wire                            req_has_entry;
   wire                            req_sender_full;
+  wire                            req_np_overflow;
   wire [          `IPN_SEQ_W-1:0] req_seq;
   wire [       `IPN_PQ_ROW_W-1:0] req_row;
   wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits;
@@ -404,6 +405,7 @@ module ipn_port #(
       .req_malformed         (req_malformed),
       .req_has_entry         (req_has_entry),
       .req_sender_full       (req_sender_full),
+      .req_np_overflow       (req_np_overflow),
       .req_seq               (req_seq),
       .req_row               (req_row),
       .req_data_credits      (req_data_credits),
@@ -445,6 +447,7 @@ module ipn_port #(
   wire                            held_malformed;
   wire                            held_has_entry;
   wire                            held_sender_full;
+  wire                            held_np_overflow;
   wire [          `IPN_SEQ_W-1:0] held_seq;
   wire [`IPN_TLP_DATA_CRED_W-1:0] held_data_credits;
   wire [          `IPN_SEQ_W-1:0] held_stamp;
@@ -473,6 +476,7 @@ module ipn_port #(
       .req_malformed   (req_malformed),
       .req_has_entry   (req_has_entry),
       .req_sender_full (req_sender_full),
+      .req_np_overflow (req_np_overflow),
       .req_seq         (req_seq),
       .req_data_credits(req_data_credits),
       .req_stamp       (req_stamp),
@@ -495,6 +499,7 @@ module ipn_port #(
       .fwd_malformed   (held_malformed),
       .fwd_has_entry   (held_has_entry),
       .fwd_sender_full (held_sender_full),
+      .fwd_np_overflow (held_np_overflow),
       .fwd_seq         (held_seq),
       .fwd_data_credits(held_data_credits),
       .fwd_stamp       (held_stamp)
@@ -527,6 +532,7 @@ module ipn_port #(
       .req_malformed      (held_malformed),
       .req_has_entry      (held_has_entry),
       .req_sender_full    (held_sender_full),
+      .req_np_overflow    (held_np_overflow),
       .req_seq            (held_seq),
       .req_stamp          (held_stamp),
       .req_data_credits   (held_data_credits),

@@ -4,8 +4,7 @@
 // DW lane 0 of 64-byte rows and written one row per cycle, with one spare row register
 // for the end beats that complete two rows. Request and completion records wait in
 // small FIFOs (ipn_rx_records) so that a truncated TLP and a new single-beat TLP can end
-// in one cycle. A request's has-entry flag says it found room, posted space for a posted
-// TLP and non-posted credits for a non-posted one.
+// in one cycle.
 
 `include "ipn_defs.vh"
 
@@ -56,6 +55,7 @@ module ipn_rx_parser (
     output wire                            req_malformed,
     output wire                            req_has_entry,
     output wire                            req_sender_full,
+    output wire                            req_np_overflow,
     output wire [          `IPN_SEQ_W-1:0] req_seq,
     output wire [       `IPN_PQ_ROW_W-1:0] req_row,
     output wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits,
@@ -114,7 +114,8 @@ module ipn_rx_parser (
   localparam integer RecKind = RecHeader + `IPN_HDR_W;
   localparam integer RecPosted = RecKind + `IPN_KIND_W;
   localparam integer RecSenderFull = RecPosted + 1;
-  localparam integer RecWidth = RecSenderFull + 1;
+  localparam integer RecNpOverflow = RecSenderFull + 1;
+  localparam integer RecWidth = RecNpOverflow + 1;
 
   // Completion record layout
   localparam integer CplRecMalformed = 0;
@@ -171,6 +172,7 @@ module ipn_rx_parser (
   reg                             ctx_poison_reg;
   reg                             ctx_entry_reg;
   reg                             ctx_sender_full_reg;
+  reg                             ctx_np_overflow_reg;
   reg  [          `IPN_SEQ_W-1:0] ctx_seq_reg;
   reg  [       `IPN_PQ_ROW_W-1:0] ctx_row_reg;
   reg  [     `IPN_MAX_ROWS_W-1:0] ctx_rows_reg;
@@ -258,7 +260,7 @@ module ipn_rx_parser (
   wire [`IPN_TLP_DATA_CRED_W-1:0] new_credits = with_data ? credit_count :
       {`IPN_TLP_DATA_CRED_W{1'b0}};
   wire [`IPN_MAX_ROWS_W-1:0] new_rows = with_data ? row_count : {`IPN_MAX_ROWS_W{1'b0}};
-  wire new_entry = new_posted ? alloc_ok : ~(new_np & ~rx_np_room);
+  wire new_entry = new_posted & alloc_ok;
 
   // A one-way sender's TLP without room is decided by the table, also when the mode has
   // ended by the time it reaches the translator, so the role is taken with the room.
@@ -277,7 +279,11 @@ module ipn_rx_parser (
   assign rx_posted_queued = new_posted & ~new_sender_full;
 
   // A non-posted request beyond our credits is a receiver overflow, of the sender too,
-  // because its count moves only with its own requests and their releases
+  // because its count moves only with its own requests and their releases. The flag has a
+  // record bit of its own, because the entry bit of a posted record carries the room that
+  // the receiver drains, and the commit hold must not read that.
+  wire new_np_overflow = new_np & ~rx_np_room;
+
   assign rx_np_valid = beat_start & new_np;
   assign rx_np_data_credits = new_credits;
 
@@ -482,6 +488,7 @@ module ipn_rx_parser (
       ctx_expected_reg    <= new_expected;
       ctx_entry_reg       <= new_entry;
       ctx_sender_full_reg <= new_sender_full;
+      ctx_np_overflow_reg <= new_np_overflow;
       ctx_seq_reg         <= alloc_seq;
       ctx_row_reg         <= alloc_row;
       ctx_rows_reg        <= new_rows;
@@ -500,6 +507,7 @@ module ipn_rx_parser (
 
   // Records of the truncated TLP and of the TLP ending on this beat
   wire [RecWidth-1:0] old_record = {
+    ctx_np_overflow_reg,
     ctx_sender_full_reg,
     ctx_posted_reg,
     ctx_kind_reg,
@@ -516,6 +524,7 @@ module ipn_rx_parser (
     ctx_id_reg
   };
   wire [RecWidth-1:0] cur_record = beat_start ? {
+    new_np_overflow,
     new_sender_full,
     new_posted,
     new_kind,
@@ -531,6 +540,7 @@ module ipn_rx_parser (
     posted_arrival_count,
     id_reg
   } : {
+    ctx_np_overflow_reg,
     ctx_sender_full_reg,
     ctx_posted_reg,
     ctx_kind_reg,
@@ -602,6 +612,7 @@ module ipn_rx_parser (
   assign req_malformed = req_head[RecMalformed];
   assign req_has_entry = req_head[RecEntry];
   assign req_sender_full = req_head[RecSenderFull];
+  assign req_np_overflow = req_head[RecNpOverflow];
   assign req_seq = req_head[RecSeq+:`IPN_SEQ_W];
   assign req_row = req_head[RecRow+:`IPN_PQ_ROW_W];
   assign req_data_credits = req_head[RecCredits+:`IPN_TLP_DATA_CRED_W];

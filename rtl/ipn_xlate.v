@@ -40,6 +40,7 @@ module ipn_xlate #(
     input wire                            req_malformed,
     input wire                            req_has_entry,
     input wire                            req_sender_full,
+    input wire                            req_np_overflow,
     input wire [          `IPN_SEQ_W-1:0] req_seq,
     input wire [          `IPN_SEQ_W-1:0] req_stamp,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits,
@@ -174,6 +175,7 @@ module ipn_xlate #(
 
   // request class checks
   wire entry_memory;
+  wire entry_sender_full;
   wire entry_overflow;
   wire entry_malformed;
   wire entry_poisoned;
@@ -181,7 +183,10 @@ module ipn_xlate #(
   wire entry_vendor1;
 
   assign entry_memory = (req_kind == `IPN_KIND_MWR) || (req_kind == `IPN_KIND_MRD);
-  assign entry_overflow = !req_has_entry;
+  // The entry bits of a posted record carry the receiver's room, so a non-posted record
+  // reads only its own overflow flag
+  assign entry_sender_full = req_posted && req_sender_full;
+  assign entry_overflow = req_posted ? !req_has_entry : req_np_overflow;
   assign entry_malformed = req_malformed || (req_kind == `IPN_KIND_RESERVED);
   assign entry_poisoned = req_poisoned && req_header[30];
   assign entry_unsupported = !entry_memory || (req_at != 2'b00);
@@ -309,7 +314,7 @@ module ipn_xlate #(
   wire [FlagsWidth-1:0] entry_flags;
 
   assign entry_flags = {
-    req_sender_full,
+    entry_sender_full,
     entry_overflow,
     entry_malformed,
     entry_poisoned,

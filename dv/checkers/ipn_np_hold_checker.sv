@@ -9,12 +9,12 @@ module ipn_np_hold_checker (
     input wire                        req_valid,
     input wire                        req_posted,
     input wire                        req_malformed,
-    input wire                        req_has_entry,
+    input wire                        req_np_overflow,
     input wire                        window_held,
     input wire                        fwd_valid,
     input wire                        fwd_posted,
     input wire                        fwd_malformed,
-    input wire                        fwd_has_entry,
+    input wire                        fwd_np_overflow,
     input wire [`IPN_BAR_HIT_W-1:0]   fwd_bar_hit,
     input wire                        push,
     input wire                        pop,
@@ -44,7 +44,7 @@ module ipn_np_hold_checker (
   // The parser's credit check leaves room for every request that must wait
   a_room_to_hold:
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_posted && !req_malformed && req_has_entry &&
+      req_valid && !req_posted && !req_malformed && !req_np_overflow &&
       (window_held || !held_empty) |-> !queue_full)
   else begin
     failures++;
@@ -55,7 +55,7 @@ module ipn_np_hold_checker (
   // overflow
   a_held_window_not_decided:
   assert property (@(posedge clk) disable iff (!rst_n)
-      fwd_valid && !fwd_posted && !fwd_malformed && fwd_has_entry |->
+      fwd_valid && !fwd_posted && !fwd_malformed && !fwd_np_overflow |->
       !((fwd_bar_hit[`IPN_BAR_HIT_BAR2] && hold[`IPN_WIN_DIRECT]) ||
         (fwd_bar_hit[`IPN_BAR_HIT_BAR4] && hold[`IPN_WIN_LUT])))
   else begin
@@ -96,12 +96,12 @@ bind ipn_np_hold ipn_np_hold_checker u_checker (
     .req_valid    (req_valid),
     .req_posted   (req_posted),
     .req_malformed(req_malformed),
-    .req_has_entry(req_has_entry),
+    .req_np_overflow(req_np_overflow),
     .window_held  (window_held),
     .fwd_valid    (fwd_valid),
     .fwd_posted   (fwd_posted),
     .fwd_malformed(fwd_malformed),
-    .fwd_has_entry(fwd_has_entry),
+    .fwd_np_overflow(fwd_np_overflow),
     .fwd_bar_hit  (fwd_bar_hit),
     .push         (push),
     .pop          (pop),

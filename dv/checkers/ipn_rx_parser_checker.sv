@@ -20,6 +20,7 @@ module ipn_rx_parser_checker (
     input wire [         `IPN_HDR_W-1:0] req_header,
     input wire                            req_malformed,
     input wire                            req_has_entry,
+    input wire                            req_np_overflow,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits,
     input wire                            cpl_valid,
     input wire                            cpl_beat_valid,
@@ -88,12 +89,18 @@ module ipn_rx_parser_checker (
   end
 
   // Request records
-  a_no_entry_only_requests:
-  assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_has_entry |-> req_kind != `IPN_KIND_RESERVED)
+  a_entry_only_posted:
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_has_entry |-> req_posted)
   else begin
     failures++;
-    $error("a_no_entry_only_requests");
+    $error("a_entry_only_posted");
+  end
+  a_np_overflow_only_requests:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_np_overflow |-> !req_posted && req_kind != `IPN_KIND_RESERVED)
+  else begin
+    failures++;
+    $error("a_np_overflow_only_requests");
   end
   a_no_completion_request:
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_kind != `IPN_KIND_CPL)
@@ -156,6 +163,7 @@ bind ipn_rx_parser ipn_rx_parser_checker u_checker (
     .req_header            (req_header),
     .req_malformed         (req_malformed),
     .req_has_entry         (req_has_entry),
+    .req_np_overflow       (req_np_overflow),
     .req_data_credits      (req_data_credits),
     .cpl_valid             (cpl_valid),
     .cpl_beat_valid        (cpl_beat_valid),

@@ -14,6 +14,7 @@ module ipn_xlate_checker #(
     input logic [      `IPN_HDR_W-1:0] req_header,
     input logic                        req_has_entry,
     input logic                        req_sender_full,
+    input logic                        req_np_overflow,
     input logic [      `IPN_SEQ_W-1:0] req_seq,
     input logic [      `IPN_RID_W-1:0] req_requester_id,
     input logic [      `IPN_TAG_W-1:0] req_tag,
@@ -66,9 +67,12 @@ module ipn_xlate_checker #(
       req_valid && req_posted |->
       req_kind inside {`IPN_KIND_MWR, `IPN_KIND_MSG, `IPN_KIND_MSG_VENDOR1});
 
-  a_reserved_with_entry :
+  a_np_without_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_posted |-> !req_has_entry);
+
+  a_np_overflow_of_requests :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && (req_kind == `IPN_KIND_RESERVED) |-> req_has_entry);
+      req_valid && req_np_overflow |-> !req_posted && (req_kind != `IPN_KIND_RESERVED));
 
   a_sender_full_without_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -142,14 +146,14 @@ module ipn_xlate_checker #(
   a_np_for_every_request :
   assert property (@(posedge clk) disable iff (!rst_n) ev_valid && !ev_posted && ($past(
       req_kind, Latency
-  ) != `IPN_KIND_RESERVED) && $past(
-      req_has_entry, Latency
+  ) != `IPN_KIND_RESERVED) && !$past(
+      req_np_overflow, Latency
   ) |-> np_valid);
 
   // A non-posted request beyond the credits is reported, never answered or forwarded
   a_np_overflow_silent :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_valid && !ev_posted && !$past(
-      req_has_entry, Latency
+  assert property (@(posedge clk) disable iff (!rst_n) ev_valid && $past(
+      req_np_overflow, Latency
   ) |-> !np_valid && !ev_forwarded && (ev_err_type == `IPN_ERR_RECEIVER_OVERFLOW));
 
   // A sender's register write without an entry still executes, a ring of it as an overflow drop
@@ -213,7 +217,8 @@ module ipn_xlate_checker #(
   a_overflow_without_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_valid && (ev_reason == `IPN_REASON_OVERFLOW) |->
-      !rec_wr_valid && !np_valid && !ev_forwarded && !$past(req_has_entry, Latency) &&
+      !rec_wr_valid && !np_valid && !ev_forwarded &&
+      (ev_posted ? !$past(req_has_entry, Latency) : $past(req_np_overflow, Latency)) &&
       (ev_err_type == ($past(req_sender_full, Latency) ? `IPN_ERR_NONE :
                                                           `IPN_ERR_RECEIVER_OVERFLOW)));
 
@@ -254,6 +259,7 @@ bind ipn_xlate ipn_xlate_checker #(
     .req_header      (req_header),
     .req_has_entry   (req_has_entry),
     .req_sender_full (req_sender_full),
+    .req_np_overflow (req_np_overflow),
     .req_seq         (req_seq),
     .req_requester_id(req_requester_id),
     .req_tag         (req_tag),

@@ -404,7 +404,7 @@ int pm_req(long long cycle, int posted, int kind, const int *header, long long a
       }
     }
   } else {
-    /* The testbench checks a non-posted request's entry flag against the credit unit */
+    if (has_entry != 0) fail("req_has_entry of a non-posted request", cycle, has_entry, 0);
     int count = t->posted_before;
     if (count > posted_answered) {
       fail("stamp taken before an earlier posted TLP was allocated", cycle, count, posted_answered);

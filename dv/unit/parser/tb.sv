@@ -156,6 +156,7 @@ module tb;
   wire                            req_malformed;
   wire                            req_has_entry;
   wire                            req_sender_full;
+  wire                            req_np_overflow;
   wire [         `IPN_SEQ_W-1:0] req_seq;
   wire [      `IPN_PQ_ROW_W-1:0] req_row;
   wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits;
@@ -219,6 +220,7 @@ module tb;
       .req_malformed         (req_malformed),
       .req_has_entry         (req_has_entry),
       .req_sender_full       (req_sender_full),
+      .req_np_overflow       (req_np_overflow),
       .req_seq               (req_seq),
       .req_row               (req_row),
       .req_data_credits      (req_data_credits),
@@ -386,7 +388,7 @@ module tb;
       end
       // Non-posted records with room come back when the testbench lets them go, overflows
       // from the credit unit itself
-      if (req_valid && !req_posted && req_kind != `IPN_KIND_RESERVED && req_has_entry)
+      if (req_valid && !req_posted && req_kind != `IPN_KIND_RESERVED && !req_np_overflow)
         np_held_credits.push_back(int'(req_data_credits));
       if (np_held_credits.size() != 0 && ($urandom % 100) < np_release_percent) begin
         automatic int credits = np_held_credits.pop_front();
@@ -463,13 +465,15 @@ module tb;
         if (!req_posted) begin
           if (req_sender_full) error("non-posted record marked as the sender's without room");
           if (req_kind == `IPN_KIND_RESERVED) begin
-            if (!req_has_entry) error("reserved record without an entry");
+            if (req_np_overflow) error("reserved record marked as a non-posted overflow");
           end else if (np_room_expected.size() == 0) begin
             error("non-posted record without a start beat");
-          end else if (req_has_entry != np_room_expected.pop_front()) begin
-            error("non-posted entry flag differs from the room at the start beat");
+          end else if (req_np_overflow == np_room_expected.pop_front()) begin
+            error("non-posted overflow flag differs from the room at the start beat");
           end
-          if (!req_has_entry) np_overflows_seen++;
+          if (req_np_overflow) np_overflows_seen++;
+        end else if (req_np_overflow) begin
+          error("posted record marked as a non-posted overflow");
         end else if (sender_full_expected.size() == 0) begin
           error("posted record without an allocation");
         end else if (req_sender_full != sender_full_expected.pop_front()) begin

@@ -38,6 +38,7 @@ module xlate_harness #(
     logic        malformed;
     logic        has_entry;
     logic        sender_full;
+    logic        np_overflow;
     logic [7:0]  seq;
     logic [8:0]  data_credits;
   } request_t;
@@ -273,6 +274,7 @@ module xlate_harness #(
       .req_malformed      (req.malformed),
       .req_has_entry      (req.has_entry),
       .req_sender_full    (req.sender_full),
+      .req_np_overflow    (req.np_overflow),
       .req_seq            (req.seq),
       .req_data_credits   (req.data_credits),
       .live_epoch         (live_epoch),
@@ -431,14 +433,14 @@ module xlate_harness #(
     o = '0;
     o.rec_valid = r.posted && r.has_entry;
     o.rec_kind = `IPN_PREC_SKIP;
-    o.np_valid = !r.posted && (r.kind != `IPN_KIND_RESERVED) && r.has_entry;
+    o.np_valid = !r.posted && (r.kind != `IPN_KIND_RESERVED) && !r.np_overflow;
     o.np_action = `IPN_NP_UR;
 
     // The entry filter makes posted requests those of the receiver before the mode is live
     sender   = b.oneway_enable && (b.oneway_dir == SIDE[0]);
     receiver = (b.oneway_enable && (b.oneway_dir != SIDE[0])) || (filter && r.posted);
 
-    if (!r.has_entry && !r.sender_full) begin
+    if ((r.posted && !r.has_entry && !r.sender_full) || r.np_overflow) begin
       o.err_type = `IPN_ERR_RECEIVER_OVERFLOW;
       o.reason   = `IPN_REASON_OVERFLOW;
       return o;
@@ -673,7 +675,8 @@ module xlate_harness #(
     if (bar0_request && r.kind != `IPN_KIND_MWR) r.kind = `IPN_KIND_MRD;
 
     r.posted = r.kind inside {`IPN_KIND_MWR, `IPN_KIND_MSG, `IPN_KIND_MSG_VENDOR1};
-    r.has_entry = (r.kind == `IPN_KIND_RESERVED) || !chance(miss_percent);
+    r.has_entry = r.posted && !chance(miss_percent);
+    r.np_overflow = !r.posted && (r.kind != `IPN_KIND_RESERVED) && chance(miss_percent);
     r.sender_full = r.posted && !r.has_entry && chance(50);
     r.malformed = chance(4) || r.kind == `IPN_KIND_RESERVED;
     r.poisoned = chance(5);
@@ -1089,7 +1092,7 @@ module xlate_harness #(
       r = random_request(0, 1, 1);
       r.kind = `IPN_KIND_MRD;
       r.posted = 0;
-      r.has_entry = 1;
+      r.np_overflow = 0;
       r.malformed = 0;
       r.poisoned = 0;
       r.at = 0;
@@ -1165,6 +1168,7 @@ module xlate_harness #(
     r.posted = 1;
     r.has_entry = 0;
     r.sender_full = 1;
+    r.np_overflow = 0;
     r.malformed = 0;
     r.poisoned = 0;
     r.at = 0;
