@@ -1,5 +1,5 @@
-// Receive credits of the sender on two copies: in one-way mode the releases and initial
-// credits depend on nothing from the receiver's side
+// Receive credits of the sender on two copies: in one-way mode the releases, initial credits
+// and non-posted room depend on nothing from the receiver's side
 
 `include "ipn_defs.vh"
 
@@ -16,6 +16,8 @@ module ipn_credit_iso_harness #(
     input wire                            read_release_valid,
     input wire                            rx_posted_valid,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
+    input wire                            rx_np_valid,
+    input wire [`IPN_TLP_DATA_CRED_W-1:0] rx_np_data_credits,
     input wire                            oneway_sender,
     input wire                            pacer_stop,
     input wire [      `IPN_REL_HDR_W-1:0] pacer_header_credits,
@@ -73,12 +75,14 @@ module ipn_credit_iso_harness #(
   wire [ `IPN_REL_DATA_W-1:0] npd_a;
   wire [ `IPN_HDR_CRED_W-1:0] init_ph_a;
   wire [`IPN_DATA_CRED_W-1:0] init_pd_a;
+  wire                        np_room_a;
   wire [  `IPN_REL_HDR_W-1:0] ph_b;
   wire [ `IPN_REL_DATA_W-1:0] pd_b;
   wire [  `IPN_REL_HDR_W-1:0] nph_b;
   wire [ `IPN_REL_DATA_W-1:0] npd_b;
   wire [ `IPN_HDR_CRED_W-1:0] init_ph_b;
   wire [`IPN_DATA_CRED_W-1:0] init_pd_b;
+  wire                        np_room_b;
 
   // Sender's state equal in both copies, and everything equal before the mode
   wire sender_state_equal = (a.u_header_count.owed_reg == b.u_header_count.owed_reg) &&
@@ -88,7 +92,12 @@ module ipn_credit_iso_harness #(
       (a.arrival_credits_reg == b.arrival_credits_reg) &&
       (a.u_header_count.release_reg == b.u_header_count.release_reg) &&
       (a.u_data_count.release_reg == b.u_data_count.release_reg) &&
-      (a.release_nph_reg == b.release_nph_reg) && (a.release_npd_reg == b.release_npd_reg);
+      (a.release_nph_reg == b.release_nph_reg) && (a.release_npd_reg == b.release_npd_reg) &&
+      (a.np_headers_reg == b.np_headers_reg) && (a.np_data_reg == b.np_data_reg) &&
+      (a.np_headers_full_reg == b.np_headers_full_reg) &&
+      (a.np_data_over_reg == b.np_data_over_reg) && (a.np_data_free_reg == b.np_data_free_reg) &&
+      (a.np_overflow_reg == b.np_overflow_reg) &&
+      (a.np_overflow_credits_reg == b.np_overflow_credits_reg);
   wire receiver_state_equal = (a.u_header_count.unqueued_reg == b.u_header_count.unqueued_reg) &&
       (a.u_data_count.unqueued_reg == b.u_data_count.unqueued_reg) &&
       (a.u_header_count.exit_source_reg == b.u_header_count.exit_source_reg) &&
@@ -104,7 +113,7 @@ module ipn_credit_iso_harness #(
       if (live_reg) begin
         a_isolated : assert ((ph_a == ph_b) && (pd_a == pd_b) && (nph_a == nph_b) &&
                              (npd_a == npd_b) && (init_ph_a == init_ph_b) &&
-                             (init_pd_a == init_pd_b));
+                             (init_pd_a == init_pd_b) && (np_room_a == np_room_b));
       end
     end
   end
@@ -124,6 +133,9 @@ module ipn_credit_iso_harness #(
       .rx_posted_valid        (rx_posted_valid),
       .rx_posted_data_credits (rx_posted_data_credits),
       .rx_posted_queued       (has_entry_a),
+      .rx_np_valid            (rx_np_valid),
+      .rx_np_data_credits     (rx_np_data_credits),
+      .rx_np_room             (np_room_a),
       .oneway_sender          (oneway_sender),
       .pacer_stop             (pacer_stop),
       .pacer_header_credits   (pacer_header_credits),
@@ -157,6 +169,9 @@ module ipn_credit_iso_harness #(
       .rx_posted_valid        (rx_posted_valid),
       .rx_posted_data_credits (rx_posted_data_credits),
       .rx_posted_queued       (has_entry_b),
+      .rx_np_valid            (rx_np_valid),
+      .rx_np_data_credits     (rx_np_data_credits),
+      .rx_np_room             (np_room_b),
       .oneway_sender          (oneway_sender),
       .pacer_stop             (pacer_stop),
       .pacer_header_credits   (pacer_header_credits),
