@@ -58,6 +58,22 @@ the largest payload we accept is 256 bytes, so a posted TLP needs at most four r
 64 headers with 1024 data credits always fit. This is why the supported Max Payload Size
 is 256 bytes: with 512-byte payloads the rows run out before the credits do.
 
+Non-posted requests take no buffer at the start beat, but every queue they later wait in
+(the commit hold, the non-posted queue of the read path, the local completer) is sized by
+the 32 non-posted header credits. The receive credits (``ipn_rx_credit``) therefore count
+the non-posted credits the port holds, every start beat of the class less every release on
+the outputs, and keep registered flags of the header count at its limit and of the data
+count past its limit, and the free data credits. At a start beat they compare the
+request's data credits with these and answer the parser in the same cycle, so the start
+beat meets one compare against registers and no adder. A request without room is a
+receiver overflow. Its record carries an overflow bit of its own, which lets it pass the
+commit hold at once and makes the translator report it and answer nothing. It does not
+reuse the entry bit, because for a posted record that bit carries the room of the queue
+toward the other side, and the hold of a one-way sender must not read it. The receive
+credits release the overflow's credits two cycles after its start beat. A one-way sender's
+count moves only with its own requests and their releases, so the check needs no exception
+for it.
+
 The parser writes the payload realigned so that its first DW sits in lane 0 of a row. A
 beat can complete up to two rows (the tail of one row and a short last row), while the
 payload RAM takes one write per cycle, so the parser keeps one row pending. The average
@@ -438,9 +454,10 @@ are kept in flops, so nothing has to sweep the RAMs after reset.
    marked. ``ipn_np_hold`` sits between each port's parser and translator. A non-posted
    request that hits a held window's BAR goes into a 32-entry FIFO, and every later
    non-posted request of the port follows it there, so the port's non-posted requests stay
-   in order. Posted writes pass. The FIFO never overflows, because the bridge advertises
-   32 non-posted header credits; a partner that exceeds them finds it full and is decided
-   at once.
+   in order. Posted writes pass. The FIFO never overflows, because the parser marks a
+   non-posted request beyond the 32 header credits the bridge advertises as a receiver
+   overflow (see Ingress), and an overflow passes the hold at once. The hold's checker
+   asserts that no request to hold finds the FIFO full.
 3. Drain. After 16 cycles, which covers every request that passed the hold before it
    rose on its way into the non-posted queues, the sequencer waits until the read path
    reports no read of an affected window queued or missing data.

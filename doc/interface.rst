@@ -191,6 +191,16 @@ the first rule that applies decides. Three checks come before the table.
   released as those of a dropped TLP (see `Flow control`_). On the sender of
   live one-way mode the TLP is decided by the table instead, and only a write that rule 10
   would forward or a doorbell ring becomes an overflow drop (see `One-way mode`_).
+
+  A non-posted request is a receiver overflow when, at its start beat, the port already
+  holds as many non-posted requests as it advertises header credits, or when its data
+  credits would take the data credits held past those advertised (see `Flow control`_).
+  This also happens only when the partner exceeds its credits, and it applies on every port
+  in every mode, the one-way sender included. The request takes no place anywhere: it never
+  waits in the commit hold, reaches no read path and no local completer, and gets no
+  completion. It is dropped, reported to its own port as Receiver Overflow (which enters
+  containment), counted in that port's ``OVERFLOW`` and logged with reason 12, and its
+  credits are released at once.
 * **Malformed.** A TLP is malformed when any of these holds: Fmt and Type form a reserved
   encoding, or Fmt is a TLP prefix (the bridge supports no end-to-end prefix); the payload
   DWs present (after the header, less the digest when TD is set) differ from Length for a
@@ -432,7 +442,11 @@ credits through ``*_rx_release_*`` and the controller adds them to its advertise
   dropped TLP, so they leave after every earlier record of its direction.
 * A non-posted request releases 1 NPH, and ``ceil(Length/4)`` NPD for a request with
   data, when its completion has been accepted by the TX stream (local completions) or its
-  last piece has been issued (forwarded reads).
+  last piece has been issued (forwarded reads). A malformed one releases them when its
+  drop leaves the local completer.
+* A non-posted receiver overflow releases its 1 NPH and ``ceil(Length/4)`` NPD on the
+  outputs two cycles after the cycle in which its start beat is on the RX stream, beside
+  any other non-posted release of that cycle.
 * In one-way mode the sender's posted credits follow the pacer instead (see
   `One-way mode`_).
 * The credits of a TLP discarded by a reset may be released before its end beat has
@@ -443,6 +457,21 @@ credits through ``*_rx_release_*`` and the controller adds them to its advertise
 With payloads of at most 256 bytes a posted TLP takes at most four 64-byte rows of the
 16 KB posted buffer, so 64 headers and 1024 data credits always fit. Space is reserved at
 the start beat, and a TLP that finds none is a receiver overflow.
+
+Each port counts the non-posted credits it holds: 1 NPH and the NPD of every non-posted
+request whose start beat it has received, receiver overflows included, less every NPH and
+NPD it has released. A non-posted request whose start beat is on the RX stream in cycle t
+is checked against the requests whose start beats came before t, less the releases that
+were on ``*_rx_release_nph`` and ``*_rx_release_npd`` up to and including cycle t. It is a
+receiver overflow when 32 or more NPH are then held, or when the NPD held plus its own would
+exceed 32. A partner that keeps to its credits never causes one, because the bridge
+releases NPH only after a request has left every queue, and no queue of non-posted
+requests (the commit hold, the local completer's and the read path's) holds more than 32.
+For example, a partner that has 32 reads outstanding, none of them released yet, and sends
+a 33rd gets a Receiver Overflow for it, and that read's NPH is on the release outputs two
+cycles after its start beat, while the 32 others come back as their completions leave or
+their last pieces are issued. A reset of the port clears the count, because the controller
+restarts its credits.
 
 On TX the bridge keeps its own consumed counters per class, which start at zero when the
 port's logic leaves reset. A TLP needing h header and d data credits of a class may start
@@ -602,7 +631,8 @@ Offset  Name                  Counts
 0x1C    ``POISONED``          poisoned TLPs (requests and accepted completions)
 0x20    ``UNEXPECTED_CPL``    unexpected completions
 0x24    ``CPL_TIMEOUT``       completion timeouts of pieces issued on this port
-0x28    ``OVERFLOW``          receiver overflows (two-way mode)
+0x28    ``OVERFLOW``          receiver overflows: posted ones outside the one-way sender,
+                              and non-posted ones
 0x2C    ``OVERFLOW_DROP``     one-way overflow drops counted on this port as the receiver
 0x30    ``RESET_DISCARD``     forwarded writes and doorbell rings discarded by this port's
                               reset
@@ -718,10 +748,11 @@ translation and is decided by that copy. Writing ``COMMIT`` starts a commit:
    side's segments) was written since the last commit that went live, and every window is
    affected when ``MODE`` or a secure range was written. A request waits when it hits an
    affected window's BAR, and once one request of a port waits, every later non-posted
-   request of that port waits behind it, so they keep their order. Malformed requests
-   never wait. Posted writes are never held here, because a held posted write stops the
-   partner's posted credits and the partner may not send the awaited completions past its
-   own posted writes. The commit waits until every read through an affected window has
+   request of that port waits behind it, so they keep their order. Malformed requests and
+   receiver overflows never wait, and a receiver overflow passes the requests that wait.
+   Posted writes are never held here, because a held posted write stops the partner's
+   posted credits and the partner may not send the awaited completions past its own
+   posted writes. The commit waits until every read through an affected window has
    received all its data or ended. Meanwhile the segment shadow is copied into the
    inactive live table.
 3. Flip. The live copy and the epoch change in one cycle between two TLPs. Waiting
@@ -771,6 +802,11 @@ pacer releases them at its rate with the rest of what X is owed. For example, if
 its posted credits while X overruns its own and 20 writes of 256 bytes overflow, the 64
 queued writes and the 20 overflows are owed at the flip, and the pacer returns all 84
 headers and 1344 data credits at 4 headers and 64 data credits per interval.
+
+The non-posted check stays in force on X. X's count moves only with X's own requests and
+their releases, which in the mode come from X's local completer alone, because rule 5
+answers every request to a window. The check comes before the table, so X's partner sees
+the same overflows whatever Y does.
 
 A posted TLP of X that finds no room at its start beat is decided by the table as usual.
 If rule 10 would forward it, or it is a doorbell ring, it is an overflow drop: it is
@@ -827,7 +863,8 @@ Code   Error                       Raised for
 14     Completion Timeout          a piece issued on this port that timed out
 15     Completer Abort             CA completions the bridge sends
 16     Unexpected Completion       completions that match no live piece or break its rules
-17     Receiver Overflow           posted TLPs without room, except on a one-way sender
+17     Receiver Overflow           posted TLPs without room, except on a one-way sender, and
+                                   non-posted requests beyond the non-posted credits
 18     Malformed TLP               malformed TLPs
 20     Unsupported Request         UR completions the bridge sends and posted requests of
                                    rules 1, 3 and 4

@@ -54,7 +54,7 @@ File                         Tests (``+test=`` names)
                              ``scratch_race``, ``msix_mask``, ``msix_table``
 ``ipn_tests_audit.sv``       ``overflow``, ``containment``, ``dr10``, ``audit_pop``,
                              ``audit_errors``, ``contain_causes``, ``audit_timeout_overflow``,
-                             ``contain_more_causes``
+                             ``contain_more_causes``, ``np_overflow``
 ``ipn_tests_reset.sv``       ``reset_global``, ``reset_host``, ``reset_secure``, ``dr2``,
                              ``read_reset_host``, ``read_reset_secure``, ``commit_reset_port``,
                              ``commit_reset_global``, ``doorbell_reset_host``,
@@ -444,6 +444,16 @@ Test                           What it drives
                                drain, the model's records are written, and after the exit the type
                                stays while traffic passes again. After an overflow the port is
                                reset to restart its credits
+``np_overflow``                A partner that overruns its non-posted credits. First in two-way
+                               mode, with both TX streams stalled so that X's reads and BAR0
+                               reads keep their credits. Then while a commit enters one-way
+                               mode and holds both sides' requests to the windows, held open by
+                               reads of Y that X's completer keeps, with both partners sending
+                               40 reads. Each request beyond the credits has one overflow record
+                               (reason 12, type 17, not posted), as many as ``OVERFLOW`` counts,
+                               and no completion, containment is entered, and the model checks
+                               which requests overflow, the held requests' decisions under the
+                               new set and every release
 ``audit_reset_host``,          One reset while both ports fill the log and writes are held toward
 ``audit_reset_secure``,        the port. The other port's records all stay, the reset port's
 ``audit_reset_global``         lose only those the model allows, the discard records add up to
