@@ -70,9 +70,9 @@ receiver overflow. Its record carries an overflow bit of its own, which lets it 
 commit hold at once and makes the translator report it and answer nothing. It does not
 reuse the entry bit, because for a posted record that bit carries the room of the queue
 toward the other side, and the hold of a one-way sender must not read it. The receive
-credits release the overflow's credits two cycles after its start beat. A one-way sender's
-count moves only with its own requests and their releases, so the check needs no exception
-for it.
+credits release the overflow's credits three cycles after its start beat was on the RX
+stream. A one-way sender's count moves only with its own requests and their releases, so
+the check needs no exception for it.
 
 The parser writes the payload realigned so that its first DW sits in lane 0 of a row. A
 beat can complete up to two rows (the tail of one row and a short last row), while the

@@ -445,7 +445,7 @@ credits through ``*_rx_release_*`` and the controller adds them to its advertise
   last piece has been issued (forwarded reads). A malformed one releases them when its
   drop leaves the local completer.
 * A non-posted receiver overflow releases its 1 NPH and ``ceil(Length/4)`` NPD on the
-  outputs two cycles after the cycle in which its start beat is on the RX stream, beside
+  outputs three cycles after the cycle in which its start beat is on the RX stream, beside
   any other non-posted release of that cycle.
 * In one-way mode the sender's posted credits follow the pacer instead (see
   `One-way mode`_).
@@ -468,7 +468,7 @@ exceed 32. A partner that keeps to its credits never causes one, because the bri
 releases NPH only after a request has left every queue, and no queue of non-posted
 requests (the commit hold, the local completer's and the read path's) holds more than 32.
 For example, a partner that has 32 reads outstanding, none of them released yet, and sends
-a 33rd gets a Receiver Overflow for it, and that read's NPH is on the release outputs two
+a 33rd gets a Receiver Overflow for it, and that read's NPH is on the release outputs three
 cycles after its start beat, while the 32 others come back as their completions leave or
 their last pieces are issued. A reset of the port clears the count, because the controller
 restarts its credits.
