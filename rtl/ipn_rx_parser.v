@@ -55,6 +55,7 @@ module ipn_rx_parser (
     output wire                            req_malformed,
     output wire                            req_has_entry,
     output wire                            req_sender_full,
+    output wire                            req_np_overflow,
     output wire [          `IPN_SEQ_W-1:0] req_seq,
     output wire [       `IPN_PQ_ROW_W-1:0] req_row,
     output wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits,
@@ -74,7 +75,10 @@ module ipn_rx_parser (
 
     output wire                            rx_posted_valid,
     output wire [`IPN_TLP_DATA_CRED_W-1:0] rx_posted_data_credits,
-    output wire                            rx_posted_queued
+    output wire                            rx_posted_queued,
+    output wire                            rx_np_valid,
+    output wire [`IPN_TLP_DATA_CRED_W-1:0] rx_np_data_credits,
+    input  wire                            rx_np_room
 );
 
   localparam integer CarryWidth = `IPN_DATA_W - 3 * 32;
@@ -110,7 +114,8 @@ module ipn_rx_parser (
   localparam integer RecKind = RecHeader + `IPN_HDR_W;
   localparam integer RecPosted = RecKind + `IPN_KIND_W;
   localparam integer RecSenderFull = RecPosted + 1;
-  localparam integer RecWidth = RecSenderFull + 1;
+  localparam integer RecNpOverflow = RecSenderFull + 1;
+  localparam integer RecWidth = RecNpOverflow + 1;
 
   // Completion record layout
   localparam integer CplRecMalformed = 0;
@@ -167,6 +172,7 @@ module ipn_rx_parser (
   reg                             ctx_poison_reg;
   reg                             ctx_entry_reg;
   reg                             ctx_sender_full_reg;
+  reg                             ctx_np_overflow_reg;
   reg  [          `IPN_SEQ_W-1:0] ctx_seq_reg;
   reg  [       `IPN_PQ_ROW_W-1:0] ctx_row_reg;
   reg  [     `IPN_MAX_ROWS_W-1:0] ctx_rows_reg;
@@ -229,6 +235,7 @@ module ipn_rx_parser (
   wire new_posted = (new_kind == `IPN_KIND_MWR) | (new_kind == `IPN_KIND_MSG) |
       (new_kind == `IPN_KIND_MSG_VENDOR1);
   wire new_cpl = (new_kind == `IPN_KIND_CPL);
+  wire new_np = ~new_posted & ~new_cpl & (new_kind != `IPN_KIND_RESERVED);
   wire new_memory = (new_kind == `IPN_KIND_MWR) | (new_kind == `IPN_KIND_MRD) |
       (new_kind == `IPN_KIND_MRD_LOCKED);
 
@@ -270,6 +277,15 @@ module ipn_rx_parser (
   // sender's come back from the pacer alone.
   assign alloc_sender = oneway_sender;
   assign rx_posted_queued = new_posted & ~new_sender_full;
+
+  // A non-posted request beyond our credits is a receiver overflow, of the sender too,
+  // because its count moves only with its own requests and their releases. The flag has a
+  // record bit of its own, because the entry bit of a posted record carries the room that
+  // the receiver drains, and the commit hold must not read that.
+  wire new_np_overflow = new_np & ~rx_np_room;
+
+  assign rx_np_valid = beat_start & new_np;
+  assign rx_np_data_credits = new_credits;
 
   // Immediate payload
   wire [15:0] lane_valid;
@@ -472,6 +488,7 @@ module ipn_rx_parser (
       ctx_expected_reg    <= new_expected;
       ctx_entry_reg       <= new_entry;
       ctx_sender_full_reg <= new_sender_full;
+      ctx_np_overflow_reg <= new_np_overflow;
       ctx_seq_reg         <= alloc_seq;
       ctx_row_reg         <= alloc_row;
       ctx_rows_reg        <= new_rows;
@@ -490,6 +507,7 @@ module ipn_rx_parser (
 
   // Records of the truncated TLP and of the TLP ending on this beat
   wire [RecWidth-1:0] old_record = {
+    ctx_np_overflow_reg,
     ctx_sender_full_reg,
     ctx_posted_reg,
     ctx_kind_reg,
@@ -506,6 +524,7 @@ module ipn_rx_parser (
     ctx_id_reg
   };
   wire [RecWidth-1:0] cur_record = beat_start ? {
+    new_np_overflow,
     new_sender_full,
     new_posted,
     new_kind,
@@ -521,6 +540,7 @@ module ipn_rx_parser (
     posted_arrival_count,
     id_reg
   } : {
+    ctx_np_overflow_reg,
     ctx_sender_full_reg,
     ctx_posted_reg,
     ctx_kind_reg,
@@ -592,6 +612,7 @@ module ipn_rx_parser (
   assign req_malformed = req_head[RecMalformed];
   assign req_has_entry = req_head[RecEntry];
   assign req_sender_full = req_head[RecSenderFull];
+  assign req_np_overflow = req_head[RecNpOverflow];
   assign req_seq = req_head[RecSeq+:`IPN_SEQ_W];
   assign req_row = req_head[RecRow+:`IPN_PQ_ROW_W];
   assign req_data_credits = req_head[RecCredits+:`IPN_TLP_DATA_CRED_W];
