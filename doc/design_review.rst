@@ -7,7 +7,7 @@ fixed before the RTL was written. A second reading of the plan added the finding
 R5, and a reading of the first RTL added RF1 to RF4. The one-way engine's design and its
 isolation runs added RF5 to RF8, and the sign-off work (structure, timing, proofs,
 coverage, mutants, tests and layout) added RF9 to RF19, and its closing work added RF20 to
-RF23. The last column names the test or run that covers each finding, and every one of them
+RF23. The proof of the entry into one-way mode added RF24. The last column names the test or run that covers each finding, and every one of them
 exists.
 
 .. list-table::
@@ -424,3 +424,22 @@ exists.
        accepted, with its count, report and record optional.
      - ``top_dr10_1``, ``top_audit_*``, ``top_contain_causes_*``,
        ``top_contain_more_causes_*`` and the model's self-test with planted audit faults.
+   * - RF24
+     - A link partner that sent more non-posted requests than its credits allowed was not
+       caught. During a commit, a request that found the commit hold's FIFO full was decided
+       at once under the old set. While a commit entered one-way mode, such a read could
+       reach a read path after the flip had read it empty, so the flip went ahead with a read
+       in flight, and what came back for it after the flip depended on the receiver. In
+       two-way mode the read path's non-posted queue could be overrun.
+     - high
+     - The receive credits count the non-posted credits the port holds and answer the parser
+       at the start beat from registered flags. A request beyond the advertised credits is a
+       Receiver Overflow on every port and in every mode. It carries a record bit of its own,
+       passes the hold at once, gets no completion, is reported, counted and logged, enters
+       containment, and its credits are released three cycles after its start beat. The
+       hold's checker asserts that no request to hold finds its FIFO full.
+     - ``top_np_overflow_1`` and ``top_np_overflow_2`` (two-way mode and a commit entering
+       one-way mode), the credit and parser unit tests, the credit checker's ``a_np_room``
+       and ``a_np_follows``, the hold checker's ``a_room_to_hold``, the proofs
+       ``credit_iso``, ``xlate_host``, ``xlate_secure``, ``roles_host``, ``roles_secure`` and
+       ``commit_entry``, and ``make formal-cone``.
