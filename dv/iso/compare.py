@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
-"""Compare the traces of the isolation runs, each against variant 0 of its side."""
+"""Compare the traces of the isolation runs, each against the reference variant of its bench and side."""
 
 import argparse
 import itertools
 import os
 import sys
 
-MIN_CYCLES_AFTER_DIVERGENCE = 20000
+# Cycles each bench must compare after its divergence, by reference variant
+MIN_CYCLES_AFTER_DIVERGENCE = {0: 20000, 8: 7000}
 
 
 class TraceError(Exception):
@@ -14,20 +15,22 @@ class TraceError(Exception):
 
 
 def read_header(path):
+    """The header lines, and the divergence and end that a run may write once it knows them."""
     header = {}
     with open(path) as trace:
         for line in trace:
             if not line.startswith("#"):
-                break
+                continue
             words = line[1:].split()
-            if len(words) >= 2:
+            if len(words) >= 2 and words[0] != "end":
                 header[words[0]] = words[1:]
-    for key in ("x", "variant", "t_div", "t_end", "fields"):
+    for key in ("x", "variant", "reference", "t_div", "t_end", "fields"):
         if key not in header:
             raise TraceError(f"{path}: no '{key}' line in the header")
     return {
         "x": header["x"][0],
         "variant": int(header["variant"][0]),
+        "reference": int(header["reference"][0]),
         "t_div": int(header["t_div"][0]),
         "t_end": int(header["t_end"][0]),
         "fields": header["fields"],
@@ -81,9 +84,12 @@ def check_run(directory, name):
     else:
         try:
             header = read_header(trace_path)
-            if header["t_end"] - header["t_div"] < MIN_CYCLES_AFTER_DIVERGENCE:
+            minimum = MIN_CYCLES_AFTER_DIVERGENCE.get(header["reference"])
+            if minimum is None:
+                problems.append(f"no bench has reference variant {header['reference']}")
+            elif header["t_end"] - header["t_div"] < minimum:
                 problems.append(f"trace ends {header['t_end'] - header['t_div']} cycles "
-                                f"after the divergence, fewer than {MIN_CYCLES_AFTER_DIVERGENCE}")
+                                f"after the divergence, fewer than {minimum}")
         except TraceError as error:
             problems.append(str(error))
             header = None
@@ -98,7 +104,8 @@ def compare(reference_path, reference, run_path, run):
     """Returns a list of problems, the first differing cycle and the cycles compared."""
     fields = reference["fields"]
     if run["fields"] != fields or run["t_div"] != reference["t_div"] \
-            or run["t_end"] != reference["t_end"] or run["x"] != reference["x"]:
+            or run["t_end"] != reference["t_end"] or run["x"] != reference["x"] \
+            or run["reference"] != reference["reference"]:
         return [f"header differs from {os.path.basename(reference_path)}"], None, 0
     t_div = reference["t_div"]
     problems = []
@@ -139,10 +146,16 @@ def compare(reference_path, reference, run_path, run):
     return problems, first, compared
 
 
+def group_of(name):
+    """Side and reference variant of a run named SIDE_VARIANT."""
+    side, variant = name.rsplit("_", 1)
+    return side, max(r for r in MIN_CYCLES_AFTER_DIVERGENCE if r <= int(variant))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", required=True, help="folder of the runs' traces, logs and exit status")
-    parser.add_argument("runs", nargs="+", help="run names SIDE_VARIANT; variant 0 is the reference")
+    parser.add_argument("runs", nargs="+", help="run names SIDE_VARIANT; variants 0 and 8 are the references")
     args = parser.parse_args()
 
     failed = False
@@ -156,12 +169,12 @@ def main():
         if header is not None:
             headers[name] = (path, header)
 
-    sides = sorted({name.rsplit("_", 1)[0] for name in args.runs})
+    groups = sorted({group_of(name) for name in args.runs})
     total_cycles = 0
     total_pairs = 0
-    for side in sides:
-        names = [name for name in args.runs if name.rsplit("_", 1)[0] == side]
-        reference_name = side + "_0"
+    for side, reference_variant in groups:
+        names = [name for name in args.runs if group_of(name) == (side, reference_variant)]
+        reference_name = f"{side}_{reference_variant}"
         if reference_name not in names:
             print(f"{side}: no reference run {reference_name}")
             failed = True

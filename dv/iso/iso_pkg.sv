@@ -19,6 +19,11 @@ package iso_pkg;
     K_MESSAGE,
     K_CPL_STALE,
     K_CPL_FOREIGN,
+    K_CPL_LATE,
+    K_CPL_UNUSED,
+    K_CPL_BAD,
+    K_CPL_POISONED,
+    K_OVERRUN,
     K_COUNT
   } kind_e;
 
@@ -75,6 +80,33 @@ package iso_pkg;
     return (dws + 3) / 4;
   endfunction
 
+  // A read piece the bridge issued on a port, as the port's controller saw it
+  class iso_piece;
+    bit [7:0] tag;
+    bit [15:0] requester;
+    bit [63:0] address;
+    int length;
+    bit [3:0] first_be, last_be;
+    bit [2:0] tc, attr;
+    int seen;  // cycle its start beat was taken
+  endclass
+
+  function automatic int leading_off(bit [3:0] be);
+    for (int i = 0; i < 4; i++) if (be[i]) return i;
+    return 0;
+  endfunction
+
+  function automatic int trailing_off(bit [3:0] be);
+    for (int i = 3; i >= 0; i--) if (be[i]) return 3 - i;
+    return 0;
+  endfunction
+
+  // Byte Count of a memory read, PCI Express Base Specification section 2.2.9
+  function automatic int read_bytes(int length, bit [3:0] first_be, bit [3:0] last_be);
+    if (length == 1) return first_be == 0 ? 1 : 4 - leading_off(first_be) - trailing_off(first_be);
+    return 4 * length - leading_off(first_be) - trailing_off(last_be);
+  endfunction
+
   // One port's controller: sends TLPs within the bridge's credits, takes the bridge's TLPs
   // and error requests, and hands back partner credits at a set pace.
   class iso_agent;
@@ -100,6 +132,23 @@ package iso_pkg;
     bit port_reset;
     int scratch_next;
 
+    // Completer of the read pieces issued on this port
+    bit answering;
+    int answer_percent = 80;  // the rest are never answered and time out
+    int late_percent = 30;  // of the answered ones
+    int fast_low = 8, fast_high = 64, late_low = 200, late_high = 700;
+    iso_rng answer_rng;
+    iso_tlp replies[$];
+    int reply_due[$];
+    iso_piece unanswered[$];
+    bit tag_seen[256];
+    int tag_last_seen[256];
+    int pieces_seen, pieces_answered, replies_sent;
+    int quarantine_cycles;  // a tag is surely still in quarantine this long after its piece
+    int stale_in_quarantine;
+    int overrun_left;  // 1-DW writes still to send without looking at credits
+    int now;
+
     // Bridge's credits toward this port's traffic
     int limit_ph, limit_pd, limit_nph, limit_npd;
     int used_ph, used_pd, used_nph, used_npd;
@@ -118,6 +167,7 @@ package iso_pkg;
     int sent[K_COUNT];
     int sent_posted;
     int received_posted, received_np, received_cpl, received_ca, received_ur, received_sc;
+    int received_long_data;  // completions of more than 2 DWs, which no BAR0 read gets
     int errors_taken[32];
     int cycles_stalled;
 
@@ -126,6 +176,7 @@ package iso_pkg;
       this.vif = vif;
       stim = new(seed);
       ctrl = new(seed ^ 32'h9E37_79B9);
+      answer_rng = new(seed ^ 32'h85EB_CA6B);
       foreach (weight[k]) weight[k] = 0;
       restart();
     endfunction
@@ -154,6 +205,9 @@ package iso_pkg;
       owed_npd = 0;
       current = null;
       beat = 0;
+      replies.delete();
+      reply_due.delete();
+      overrun_left = 0;
     endfunction
 
     function void drive_defaults(bit [7:0] bus, bit [4:0] device);
@@ -419,6 +473,111 @@ package iso_pkg;
       return t;
     endfunction
 
+    // Completions of the pieces issued on this port. Each answers every byte of its piece, in
+    // completions that end on 64-byte boundaries and carry at most 128 bytes.
+    function void reply(iso_piece piece, int due);
+      bit [63:0] address = piece.address;
+      bit [63:0] stop;
+      bit [63:0] last = piece.address + 64'(4 * piece.length);
+      int left = read_bytes(piece.length, piece.first_be, piece.last_be);
+      int skip = leading_off(piece.first_be);
+      int dws;
+      while (address < last) begin
+        iso_tlp t = new();
+        stop = (address & ~64'h3F) + 128;
+        if (stop > last) stop = last;
+        dws = int'((stop - address) / 4);
+        t.dw = '{header_dw0(3'b010, 5'b01010, dws, piece.tc, piece.attr),
+                 {own_id(), 3'b000, 1'b0, 12'(left)},
+                 {piece.requester, piece.tag, 1'b0, 7'(address[6:0] + 7'(skip))}};
+        repeat (dws) t.dw.push_back(answer_rng.next());
+        t.kind = K_CPL_LATE;
+        replies.push_back(t);
+        reply_due.push_back(due);
+        left -= 4 * dws - skip;
+        skip = 0;
+        address = stop;
+      end
+    endfunction
+
+    function void take_piece();
+      iso_piece piece = new();
+      bit [31:0] dw0 = vif.tx_data[31:0];
+      piece.length = dw0[9:0] == 0 ? 1024 : int'(dw0[9:0]);
+      piece.tc = dw0[22:20];
+      piece.attr = {dw0[18], dw0[13:12]};
+      piece.requester = vif.tx_data[63:48];
+      piece.tag = vif.tx_data[47:40];
+      piece.last_be = vif.tx_data[39:36];
+      piece.first_be = vif.tx_data[35:32];
+      piece.address = dw0[29] ? {vif.tx_data[95:64], vif.tx_data[127:98], 2'b00}
+                              : {32'h0, vif.tx_data[95:66], 2'b00};
+      piece.seen = now;
+      tag_seen[piece.tag] = 1'b1;
+      tag_last_seen[piece.tag] = now;
+      pieces_seen++;
+      if (answering && answer_rng.chance(answer_percent)) begin
+        pieces_answered++;
+        if (answer_rng.chance(late_percent)) reply(piece, now + answer_rng.range(late_low, late_high));
+        else reply(piece, now + answer_rng.range(fast_low, fast_high));
+      end else begin
+        unanswered.push_back(piece);
+      end
+    endfunction
+
+    // Its tag went to no later piece, and its timeout and one more period cannot have passed
+    function bit quarantined(iso_piece piece, int cycle);
+      return piece.seen == tag_last_seen[piece.tag] && cycle < piece.seen + quarantine_cycles;
+    endfunction
+
+    function int quarantined_tags(int cycle);
+      int count = 0;
+      foreach (unanswered[k]) if (quarantined(unanswered[k], cycle)) count++;
+      return count;
+    endfunction
+
+    function int unused_tags();
+      int count = 0;
+      foreach (tag_seen[k]) if (!tag_seen[k]) count++;
+      return count;
+    endfunction
+
+    // The first completion a piece would have had, sent after its read ended. Tags still in
+    // quarantine go first.
+    function iso_tlp stale_reply(bit take);
+      int index, first;
+      int choices[$];
+      iso_piece piece;
+      iso_tlp t;
+      if (unanswered.size() == 0) return null;
+      foreach (unanswered[k]) if (quarantined(unanswered[k], now)) choices.push_back(k);
+      if (choices.size() == 0) foreach (unanswered[k]) choices.push_back(k);
+      index = choices[stim.range(0, choices.size() - 1)];
+      piece = unanswered[index];
+      if (take) begin
+        unanswered.delete(index);
+        if (quarantined(piece, now)) stale_in_quarantine++;
+      end
+      first = replies.size();
+      reply(piece, 0);
+      t = replies[first];
+      while (replies.size() > first) begin
+        void'(replies.pop_back());
+        void'(reply_due.pop_back());
+      end
+      return t;
+    endfunction
+
+    function iso_tlp unused_tag_reply();
+      int tags[$];
+      iso_tlp t;
+      foreach (tag_seen[k]) if (!tag_seen[k]) tags.push_back(k);
+      if (tags.size() == 0) return null;
+      t = completion(1'b0);
+      t.dw[2][15:8] = 8'(tags[stim.range(0, tags.size() - 1)]);
+      return t;
+    endfunction
+
     function iso_tlp make(kind_e kind);
       iso_tlp t;
       int dws;
@@ -463,6 +622,31 @@ package iso_pkg;
         K_UNSUPPORTED: t = unsupported();
         K_MESSAGE: t = message();
         K_CPL_STALE: t = completion(1'b0);
+        K_CPL_LATE, K_CPL_BAD, K_CPL_POISONED: begin
+          t = stale_reply(kind == K_CPL_LATE);
+          if (t == null) begin
+            t = unused_tag_reply();
+            kind = K_CPL_UNUSED;
+          end
+          if (t == null) begin
+            t = completion(1'b0);
+            kind = K_CPL_STALE;
+          end else if (kind == K_CPL_BAD) begin
+            // One DW more or fewer than Length
+            if (t.dw.size() > 4 && stim.chance(50)) void'(t.dw.pop_back());
+            else t.dw.push_back(stim.next());
+          end else if (kind == K_CPL_POISONED) begin
+            if (stim.chance(50)) t.dw[0][14] = 1'b1;
+            else t.poison_beat = 0;
+          end
+        end
+        K_CPL_UNUSED: begin
+          t = unused_tag_reply();
+          if (t == null) begin
+            t = completion(1'b0);
+            kind = K_CPL_STALE;
+          end
+        end
         default: t = completion(1'b1);
       endcase
       t.kind = kind;
@@ -495,6 +679,7 @@ package iso_pkg;
       int data = dw0[30] ? data_credits(length) : 0;
       if (typ == 5'b01010 || typ == 5'b01011) begin
         received_cpl++;
+        if (dw0[30] && length > 2) received_long_data++;
         case (vif.tx_data[47:45])
           3'b000: received_sc++;
           3'b001: received_ur++;
@@ -509,6 +694,7 @@ package iso_pkg;
         received_np++;
         owed_nph++;
         owed_npd += data;
+        if (typ == 5'b00000 && !dw0[30]) take_piece();
       end
     endfunction
 
@@ -558,8 +744,16 @@ package iso_pkg;
     endtask
 
     // One clock edge. Reads what the port showed in the cycle that ends here.
+    function int due_reply(int cycle);
+      foreach (reply_due[k]) if (reply_due[k] <= cycle) return k;
+      return -1;
+    endfunction
+
     task step(int cycle, bit global_reset_n);
       bit in_reset = !global_reset_n || port_reset || !vif.rst_n;
+      int due;
+
+      now = cycle;
 
       if (in_reset) restart();
       vif.rst_n <= global_reset_n && !port_reset;
@@ -587,6 +781,26 @@ package iso_pkg;
       if (current != null && vif.rx_valid && vif.rx_ready) begin
         beat++;
         if (beat == current.beats()) current = null;
+      end
+
+      // Replies and overruns go ahead of the drawn traffic, without credits
+      due = due_reply(cycle);
+      if (current == null && due >= 0) begin
+        current = replies[due];
+        replies.delete(due);
+        reply_due.delete(due);
+        beat = 0;
+        replies_sent++;
+      end
+      if (current == null && overrun_left > 0) begin
+        current = window_request(1'b1, 0, 1);
+        current.kind = K_OVERRUN;
+        beat = 0;
+        overrun_left--;
+        used_ph++;
+        used_pd++;
+        sent[K_OVERRUN]++;
+        sent_posted++;
       end
 
       if (current == null && traffic_on) begin
@@ -621,6 +835,9 @@ package iso_pkg;
       $display("%s: received posted=%0d np=%0d cpl=%0d (sc=%0d ur=%0d ca=%0d), credit stalls=%0d",
                name, received_posted, received_np, received_cpl, received_sc, received_ur,
                received_ca, cycles_stalled);
+      if (pieces_seen != 0)
+        $display("%s: read pieces issued here %0d, answered %0d, never answered %0d, replies sent %0d",
+                 name, pieces_seen, pieces_answered, pieces_seen - pieces_answered, replies_sent);
       line = $sformatf("%s: error requests taken", name);
       foreach (errors_taken[k])
         if (errors_taken[k] != 0) line = {line, $sformatf(" %0d:%0d", k, errors_taken[k])};

@@ -17,14 +17,25 @@ module tb_iso;
   localparam int T_REMAP_STATUS = T_DIV + 10500;
   localparam int T_END = T_DIV + 22000;
 
+  // Read bench (variants 8 to 13): reads in flight at the entry, and a divergence at the flip
+  localparam int READ_REFERENCE = 8;
+  localparam int LAST_VARIANT = 13;
+  localparam int TICK_CYCLES = 16;
+  localparam int TIMEOUT_US = 50;
+  localparam int T_FLIP_LIMIT = 12000;
+  localparam int READ_SPAN = 8000;
+
   // Registers
   localparam bit [15:0] COMMIT = 16'h0010;
   localparam bit [15:0] COMMIT_STATUS = 16'h0014;
+  localparam bit [15:0] CPL_TIMEOUT = 16'h0020;
+  localparam bit [15:0] TICK_DIV = 16'h0024;
   localparam bit [15:0] PACER_CREDITS = 16'h0028;
   localparam bit [15:0] PACER_INTERVAL = 16'h002C;
   localparam bit [15:0] CONTAIN_STATUS = 16'h0030;
   localparam bit [15:0] CONTAIN_MASK = 16'h0034;
   localparam bit [15:0] IRQ_STATUS = 16'h0040;
+  localparam bit [15:0] IRQ_ENABLE = 16'h0044;
   localparam bit [15:0] LOG_STATUS = 16'h0050;
   localparam bit [15:0] LOG_POP = 16'h0054;
   localparam bit [15:0] MODE = 16'h0480;
@@ -66,6 +77,9 @@ module tb_iso;
   int trace_file;
   int failures;
   int cycle;
+  bit read_bench;
+  int t_div;
+  int t_end;
 
   virtual ipn_port_if host_vif, secure_vif;
   iso_agent x_agent, y_agent;
@@ -75,6 +89,21 @@ module tb_iso;
 
   // Counts taken at the divergence cycle
   int x_posted_at_div, x_np_at_div, x_ca_at_div, x_sc_at_div, x_sent_at_div, y_posted_at_div;
+
+  // Read bench: the flip, counts taken at the commit and the flip, and what Y did after it
+  int flip_cycle = -1;
+  bit commit_written;
+  int x_replies_at_commit, y_replies_at_commit, x_data_at_commit, y_data_at_commit;
+  int x_replies_at_flip, y_replies_at_flip, x_data_at_flip, y_data_at_flip;
+  int x_timeouts_at_flip, y_timeouts_at_flip, x_aborts_at_flip;
+  int x_quarantined_at_flip, y_quarantined_at_flip, x_unused_at_flip;
+  int x_stale_at_flip, x_unexpected_at_flip;
+  int x_sent_at_flip[K_COUNT];
+  int next_action;
+  int restore_at;
+  int x_last_cpl = -1000;
+  int resets_started, resets_near_x_cpl, link_errors, contained_by_y, overflow_contained;
+  int bme_toggles, mps_changes, other_changes, holds;
 
   function automatic void fail(string message);
     $error("%s", message);
@@ -209,8 +238,22 @@ module tb_iso;
     line = {line, $sformatf(" x.CA=%0d", value)};
     axi_read(x_base + 16'h28, value);
     line = {line, $sformatf(" x.OVERFLOW=%0d", value)};
+    if (read_bench) begin
+      axi_read(x_base + 16'h20, value);
+      line = {line, $sformatf(" x.UNEXPECTED_CPL=%0d", value)};
+      axi_read(x_base + 16'h24, value);
+      line = {line, $sformatf(" x.CPL_TIMEOUT=%0d", value)};
+      axi_read(y_base + 16'h20, value);
+      line = {line, $sformatf(" y.UNEXPECTED_CPL=%0d", value)};
+      axi_read(y_base + 16'h1C, value);
+      line = {line, $sformatf(" y.POISONED=%0d", value)};
+      axi_read(y_base + 16'h18, value);
+      line = {line, $sformatf(" y.MALFORMED=%0d", value)};
+    end
     axi_read(CONTAIN_STATUS, value);
     line = {line, $sformatf(" CONTAIN_STATUS=0x%0h", value)};
+    if (read_bench && value[0] && value[12:8] == 5'd12) contained_by_y++;
+    if (read_bench && value[0] && value[12:8] == 5'd17) overflow_contained++;
     axi_read(IRQ_STATUS, value);
     line = {line, $sformatf(" IRQ_STATUS=0x%0h", value)};
     axi_read(LOG_STATUS, value);
@@ -222,7 +265,6 @@ module tb_iso;
   endtask
 
   initial begin
-    bit [31:0] value;
     bit [31:0] mode_value;
 
     mgmt.rst_n = 1'b0;
@@ -240,11 +282,19 @@ module tb_iso;
     mgmt.rst_n <= 1'b1;
 
     // Both sides' windows, two-way
-    // Only Unexpected Completion contains, and only the receiver sends completions. With the
-    // reset mask X's own malformed TLPs would keep the bridge contained, and X's writes would
-    // never fill the queue toward Y.
     at(RESET_END + 4);
-    axi_write(CONTAIN_MASK, 32'h0001_0000);
+    if (read_bench) begin
+      // Only Poisoned TLP contains, which in this bench only Y's requests raise, so every
+      // containment is Y's. A timeout of 800 cycles lets pieces time out just before the flip.
+      axi_write(CONTAIN_MASK, 32'h0000_1000);
+      axi_write(TICK_DIV, TICK_CYCLES);
+      axi_write(CPL_TIMEOUT, TIMEOUT_US);
+    end else begin
+      // Only Unexpected Completion contains, and only the receiver sends completions. With the
+      // reset mask X's own malformed TLPs would keep the bridge contained, and X's writes would
+      // never fill the queue toward Y.
+      axi_write(CONTAIN_MASK, 32'h0001_0000);
+    end
     program_windows(1'b1, 1'b0);
     program_windows(1'b0, 1'b0);
     axi_write(COMMIT, 32'h1);
@@ -257,9 +307,30 @@ module tb_iso;
     axi_write(PACER_CREDITS, PACER_CREDITS_VALUE);
     axi_write(PACER_INTERVAL, PACER_INTERVAL_VALUE);
     axi_write(MODE, mode_value);
+    if (read_bench) begin
+      axi_write(IRQ_STATUS, 32'hFFFF_FFFF);
+      axi_write(IRQ_ENABLE, 32'h1);
+    end
     axi_write(COMMIT, 32'h1);
     $display("cycle %0d: one-way commit written", cycle);
+    if (read_bench) begin
+      // Most pieces issued from here on time out, so that many tags sit in quarantine at the
+      // flip
+      x_agent.answer_percent = 25;
+      y_agent.answer_percent = 25;
+      commit_written = 1'b1;
+      x_replies_at_commit = x_agent.replies_sent;
+      y_replies_at_commit = y_agent.replies_sent;
+      x_data_at_commit = x_agent.received_long_data;
+      y_data_at_commit = y_agent.received_long_data;
+      read_management(mode_value);
+    end else begin
+      base_management(mode_value);
+    end
+  end
 
+  task automatic base_management(bit [31:0] mode_value);
+    bit [31:0] value;
     at(T_STATUS);
     check_commits(2);
     axi_read(LIVE + MODE, value);
@@ -285,7 +356,24 @@ module tb_iso;
         if (value != target[31:0]) fail($sformatf("live direct target 0x%08h after the remap", value));
       end
     end
-  end
+  endtask
+
+  task automatic read_management(bit [31:0] mode_value);
+    bit [31:0] value;
+    while (flip_cycle < 0 && cycle < T_FLIP_LIMIT) @(posedge clk);
+    if (flip_cycle < 0) begin
+      fail($sformatf("the one-way commit was not live by cycle %0d", T_FLIP_LIMIT));
+      return;
+    end
+    at(flip_cycle + 100);
+    check_commits(2);
+    axi_read(LIVE + MODE, value);
+    if (value != mode_value) fail($sformatf("live MODE 0x%0h, expected 0x%0h", value, mode_value));
+    for (int k = 0; k < READ_SPAN / 1000; k++) begin
+      at(flip_cycle + 500 + 1000 * k);
+      read_counters();
+    end
+  endtask
 
   // Receiver behaviour from the divergence cycle on
 
@@ -424,6 +512,226 @@ module tb_iso;
     endcase
   endtask
 
+  // Read bench
+
+  // Both sides before the flip, and X after it
+  function automatic void set_read_weights(iso_agent agent, bit after_flip);
+    foreach (agent.weight[k]) agent.weight[k] = 0;
+    agent.weight[K_WRITE_DIRECT] = after_flip ? 26 : 30;
+    agent.weight[K_WRITE_LUT] = after_flip ? 14 : 20;
+    agent.weight[K_READ_WINDOW] = after_flip ? 10 : 16;
+    agent.weight[K_BAR0_READ] = after_flip ? 12 : 8;
+    agent.weight[K_RING] = after_flip ? 5 : 4;
+    agent.weight[K_SCRATCH] = 4;
+    if (after_flip) begin
+      agent.weight[K_BAR0_WRITE] = 3;
+      agent.weight[K_CPL_LATE] = 12;
+      agent.weight[K_CPL_UNUSED] = 5;
+      agent.weight[K_CPL_BAD] = 4;
+      agent.weight[K_CPL_POISONED] = 4;
+    end
+  endfunction
+
+  function automatic void take_flip_counts();
+    x_replies_at_flip = x_agent.replies_sent;
+    y_replies_at_flip = y_agent.replies_sent;
+    x_data_at_flip = x_agent.received_long_data;
+    y_data_at_flip = y_agent.received_long_data;
+    x_timeouts_at_flip = x_agent.errors_taken[14];
+    y_timeouts_at_flip = y_agent.errors_taken[14];
+    x_aborts_at_flip = x_agent.received_ca;
+    x_quarantined_at_flip = x_agent.quarantined_tags(cycle);
+    y_quarantined_at_flip = y_agent.quarantined_tags(cycle);
+    x_unused_at_flip = x_agent.unused_tags();
+    x_stale_at_flip = x_agent.stale_in_quarantine;
+    x_unexpected_at_flip = x_agent.errors_taken[16];
+    x_sent_at_flip = x_agent.sent;
+  endfunction
+
+  // Sent as soon as the port is free, ahead of the drawn traffic
+  function automatic void inject(iso_agent agent, iso_tlp t);
+    agent.replies.push_back(t);
+    agent.reply_due.push_back(cycle);
+    agent.used_ph += t.ph;
+    agent.used_pd += t.pd;
+    agent.sent[t.kind]++;
+  endfunction
+
+  task automatic start_read_variant();
+    y_agent.reseed(seed ^ (32'h5bd1_e995 * (variant + 1)));
+    mix_rng = new(seed ^ (32'h68e3_1da4 * (variant + 1)));
+    set_weights(y_agent, 0);
+    y_agent.answering = 1'b0;
+    y_agent.tx_ready_percent = 100;
+    y_agent.err_ready_percent = 100;
+    y_agent.gap_percent = 20;
+    set_return(y_agent, 2);
+    set_read_weights(x_agent, 1'b1);
+    next_action = 0;
+    reset_until = 0;
+    restore_at = -1;
+    case (variant)
+      11: begin
+        y_agent.weight[K_CPL_LATE] = 5;
+        y_agent.weight[K_CPL_UNUSED] = 3;
+        y_agent.weight[K_CPL_BAD] = 2;
+        y_agent.weight[K_CPL_POISONED] = 2;
+        y_agent.weight[K_CPL_STALE] = 2;
+        y_agent.traffic_on = 1'b1;
+        y_agent.gap_percent = 90;
+      end
+      13: begin
+        set_weights(y_agent, 3);
+        y_agent.tx_ready_percent = 70;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Y's actions, at the same cycles after the flip in every run
+  localparam int ACTIONS = 22;
+  localparam int ACTION_AT[ACTIONS] = '{0, 1, 2, 3, 5, 8, 12, 18, 27, 40, 60, 90, 135, 200, 300,
+                                        450, 675, 1000, 1500, 2250, 3400, 5000};
+  localparam int PULSE_CYCLES[7] = '{1, 2, 5, 12, 30, 70, 160};
+  localparam kind_e CPL_KINDS[6] = '{K_CPL_LATE, K_CPL_UNUSED, K_CPL_BAD, K_CPL_POISONED,
+                                     K_CPL_STALE, K_CPL_FOREIGN};
+
+  task automatic read_action(int what, int index);
+    case (what)
+      9: begin
+        if (cycle >= reset_until) begin
+          reset_until = cycle + PULSE_CYCLES[index%7];
+          resets_started++;
+          if (cycle - x_last_cpl <= 16) resets_near_x_cpl++;
+        end
+      end
+      10: begin
+        case (index % 4)
+          0, 2: inject(y_agent, y_agent.make(K_POISONED));
+          1: inject(y_agent, y_agent.make(K_MALFORMED));
+          default: y_agent.overrun_left += 80;
+        endcase
+        link_errors++;
+      end
+      11: inject(y_agent, y_agent.make(CPL_KINDS[index%6]));
+      12: begin
+        case (index % 5)
+          0: begin
+            y_agent.vif.cfg_bus_master_en <= !y_agent.vif.cfg_bus_master_en;
+            bme_toggles++;
+          end
+          1: begin
+            y_agent.vif.cfg_mps <= y_agent.vif.cfg_mps == 3'd0 ? 3'd5 : 3'd0;
+            mps_changes++;
+          end
+          2: begin
+            y_agent.vif.cfg_mrrs <= y_agent.vif.cfg_mrrs == 3'd0 ? 3'd5 : 3'd0;
+            other_changes++;
+          end
+          3: begin
+            y_agent.vif.cfg_bus <= y_agent.vif.cfg_bus + 8'd1;
+            other_changes++;
+          end
+          default: begin
+            y_agent.vif.cfg_msix_en <= !y_agent.vif.cfg_msix_en;
+            other_changes++;
+          end
+        endcase
+      end
+      13: begin
+        y_agent.tx_ready_percent = 0;
+        y_agent.err_ready_percent = 0;
+        set_return(y_agent, 0);
+        restore_at = cycle + 50 * (index % 5 + 1);
+        holds++;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic run_read_variant();
+    if (cycle == restore_at) begin
+      y_agent.tx_ready_percent = 70;
+      y_agent.err_ready_percent = 100;
+      set_return(y_agent, 2);
+    end
+    if (next_action < ACTIONS && cycle == t_div + ACTION_AT[next_action]) begin
+      read_action(variant == LAST_VARIANT ? mix_rng.range(9, 13) : variant, next_action);
+      next_action++;
+    end
+    y_agent.port_reset = cycle < reset_until;
+  endtask
+
+  function automatic void reach(string what, int count);
+    $display("reach: %s %0d", what, count);
+    if (count == 0) fail($sformatf("not reached: %s", what));
+  endfunction
+
+  function automatic void report_read_reach();
+    reach("pieces of X's reads answered by Y between the commit write and the flip",
+          y_replies_at_flip - y_replies_at_commit);
+    reach("pieces of Y's reads answered by X between the commit write and the flip",
+          x_replies_at_flip - x_replies_at_commit);
+    reach("read data returned to X between the commit write and the flip",
+          x_data_at_flip - x_data_at_commit);
+    reach("read data returned to Y between the commit write and the flip",
+          y_data_at_flip - y_data_at_commit);
+    reach("timeouts of Y's reads reported on X before the flip", x_timeouts_at_flip);
+    reach("timeouts of X's reads reported on Y before the flip", y_timeouts_at_flip);
+    reach("aborts returned to X before the flip", x_aborts_at_flip);
+    reach("tags of X in quarantine at the flip", x_quarantined_at_flip);
+    reach("tags of Y in quarantine at the flip", y_quarantined_at_flip);
+    reach("tags of X never used at the flip", x_unused_at_flip);
+    reach("X's completions with a tag in quarantine after the flip",
+          x_agent.stale_in_quarantine - x_stale_at_flip);
+    reach("X's late completions after the flip", x_agent.sent[K_CPL_LATE] - x_sent_at_flip[K_CPL_LATE]);
+    reach("X's completions with a tag never used after the flip",
+          x_agent.sent[K_CPL_UNUSED] - x_sent_at_flip[K_CPL_UNUSED]);
+    reach("X's malformed completions after the flip", x_agent.sent[K_CPL_BAD] - x_sent_at_flip[K_CPL_BAD]);
+    reach("X's poisoned completions after the flip",
+          x_agent.sent[K_CPL_POISONED] - x_sent_at_flip[K_CPL_POISONED]);
+    reach("Unexpected Completion requests taken from X after the flip",
+          x_agent.errors_taken[16] - x_unexpected_at_flip);
+    reach("X's posted writes after the flip",
+          x_agent.sent[K_WRITE_DIRECT] + x_agent.sent[K_WRITE_LUT] - x_sent_at_flip[K_WRITE_DIRECT] -
+          x_sent_at_flip[K_WRITE_LUT]);
+    reach("X's doorbell rings after the flip", x_agent.sent[K_RING] - x_sent_at_flip[K_RING]);
+    reach("X's BAR0 reads after the flip", x_agent.sent[K_BAR0_READ] - x_sent_at_flip[K_BAR0_READ]);
+    reach("X's window reads after the flip", x_agent.sent[K_READ_WINDOW] - x_sent_at_flip[K_READ_WINDOW]);
+    case (variant)
+      9: begin
+        reach("Y's port resets after the flip", resets_started);
+        reach("Y's port resets within 16 cycles of a completion from X", resets_near_x_cpl);
+      end
+      10: begin
+        reach("Y's poisoned and malformed requests and overruns after the flip", link_errors);
+        reach("containments by Y's Poisoned TLP seen after the flip", contained_by_y);
+        $display("reach: containments by Y's Receiver Overflow seen after the flip %0d",
+                 overflow_contained);
+      end
+      11: begin
+        reach("Y's completions with a tag in quarantine after the flip", y_agent.stale_in_quarantine);
+        reach("Y's completions with a tag never used after the flip", y_agent.sent[K_CPL_UNUSED]);
+        reach("Y's malformed completions after the flip", y_agent.sent[K_CPL_BAD]);
+        reach("Y's poisoned completions after the flip", y_agent.sent[K_CPL_POISONED]);
+        reach("Unexpected Completion requests taken from Y after the flip", y_agent.errors_taken[16]);
+      end
+      12: begin
+        reach("Y's Bus Master Enable changes after the flip", bme_toggles);
+        reach("Y's Max Payload Size changes after the flip", mps_changes);
+        reach("Y's other config changes after the flip", other_changes);
+      end
+      13: begin
+        reach("Y's port resets after the flip", resets_started);
+        reach("Y's poisoned and malformed requests and overruns after the flip", link_errors);
+        reach("Y's Bus Master Enable and Max Payload Size changes after the flip",
+              bme_toggles + mps_changes);
+        reach("Y's holds of TX ready, error ready and credits after the flip", holds);
+      end
+      default: ;
+    endcase
+  endfunction
+
   // Sender and receiver, stepped once per cycle
 
   function automatic void set_sender_weights(bit full);
@@ -448,30 +756,54 @@ module tb_iso;
 
   always @(posedge clk) begin
     if (cycle == T_X_TRAFFIC) begin
-      set_sender_weights(1'b0);
+      if (read_bench) set_read_weights(x_agent, 1'b0);
+      else set_sender_weights(1'b0);
       x_agent.traffic_on = 1'b1;
     end
-    if (cycle == T_X_FULL) set_sender_weights(1'b1);
+    if (cycle == T_X_FULL && !read_bench) set_sender_weights(1'b1);
     if (cycle == T_Y_TRAFFIC) begin
-      y_agent.weight[K_WRITE_DIRECT] = 40;
-      y_agent.weight[K_WRITE_LUT] = 30;
-      y_agent.weight[K_RING] = 5;
-      y_agent.weight[K_SCRATCH] = 5;
-      y_agent.weight[K_BAR0_READ] = 10;
-      y_agent.weight[K_BAR0_WRITE] = 5;
+      if (read_bench) begin
+        set_read_weights(y_agent, 1'b0);
+      end else begin
+        y_agent.weight[K_WRITE_DIRECT] = 40;
+        y_agent.weight[K_WRITE_LUT] = 30;
+        y_agent.weight[K_RING] = 5;
+        y_agent.weight[K_SCRATCH] = 5;
+        y_agent.weight[K_BAR0_READ] = 10;
+        y_agent.weight[K_BAR0_WRITE] = 5;
+      end
       y_agent.traffic_on = 1'b1;
     end
-    if (cycle == T_Y_QUIET) y_agent.traffic_on = 1'b0;
-    if (cycle == T_DIV) begin
+    if (cycle == T_Y_QUIET && !read_bench) y_agent.traffic_on = 1'b0;
+    if (read_bench && flip_cycle < 0 && commit_written && mgmt.irq) begin
+      flip_cycle = cycle;
+      t_div = cycle;
+      t_end = cycle + READ_SPAN;
+      $fdisplay(trace_file, "# t_div %0d", t_div);
+      $fdisplay(trace_file, "# t_end %0d", t_end);
+      $display("cycle %0d: irq, the one-way commit is live", cycle);
+    end
+    if (cycle == t_div) begin
       x_posted_at_div = x_agent.received_posted;
       x_np_at_div = x_agent.received_np;
       x_ca_at_div = x_agent.received_ca;
       x_sc_at_div = x_agent.received_sc;
       x_sent_at_div = x_agent.sent_posted;
       y_posted_at_div = y_agent.received_posted;
-      start_variant();
+      if (read_bench) begin
+        take_flip_counts();
+        start_read_variant();
+      end else begin
+        start_variant();
+      end
     end
-    if (cycle >= T_DIV) run_variant();
+    if (cycle >= t_div) begin
+      if (read_bench) run_read_variant();
+      else run_variant();
+    end
+    if (read_bench && x_agent.vif.rx_valid && x_agent.vif.rx_sop && x_agent.current != null &&
+        x_agent.current.dw[0][28:24] == 5'b01010)
+      x_last_cpl = cycle;
 
     x_agent.step(cycle, mgmt.rst_n);
     y_agent.step(cycle, mgmt.rst_n);
@@ -483,8 +815,12 @@ module tb_iso;
     $fdisplay(trace_file, "# isolation trace");
     $fdisplay(trace_file, "# x %s", side);
     $fdisplay(trace_file, "# variant %0d", variant);
-    $fdisplay(trace_file, "# t_div %0d", T_DIV);
-    $fdisplay(trace_file, "# t_end %0d", T_END);
+    $fdisplay(trace_file, "# reference %0d", read_bench ? READ_REFERENCE : 0);
+    // The read bench writes its divergence and end when it sees the flip
+    if (!read_bench) begin
+      $fdisplay(trace_file, "# t_div %0d", T_DIV);
+      $fdisplay(trace_file, "# t_end %0d", T_END);
+    end
     $fdisplay(trace_file, "# fields cycle %s", {"tx_valid tx_sop tx_eop tx_poison tx_byte_valid ",
               "tx_data rx_ready release_ph release_pd release_nph release_npd init_ph init_pd ",
               "init_nph init_npd init_cplh init_cpld err_valid err_type err_header"});
@@ -502,7 +838,7 @@ module tb_iso;
               sender.release_nph, sender.release_npd, sender.init_ph, sender.init_pd,
               sender.init_nph, sender.init_npd, sender.init_cplh, sender.init_cpld,
               sender.err_valid, sender.err_type, sender.err_header);
-    if (cycle == T_END) begin
+    if (cycle == t_end) begin
       $fdisplay(trace_file, "# end %0d", cycle);
       $fclose(trace_file);
       finish();
@@ -531,6 +867,7 @@ module tb_iso;
       if (x_agent.sent_posted - x_sent_at_div < 200) fail("X's posted traffic did not flow in one-way mode");
       if (y_agent.received_posted - y_posted_at_div < 100) fail("X's writes did not reach Y in one-way mode");
     end
+    if (read_bench) report_read_reach();
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d failures)", failures);
     $finish;
@@ -542,7 +879,10 @@ module tb_iso;
     if (side != "host" && side != "secure") $fatal(1, "+x must be host or secure, not %s", side);
     x_is_host = side == "host";
     if (!$value$plusargs("variant=%d", variant)) variant = 0;
-    if (variant < 0 || variant > 7) $fatal(1, "+variant must be 0 to 7");
+    if (variant < 0 || variant > LAST_VARIANT) $fatal(1, "+variant must be 0 to %0d", LAST_VARIANT);
+    read_bench = variant >= READ_REFERENCE;
+    t_div = read_bench ? T_FLIP_LIMIT + 1 : T_DIV;
+    t_end = read_bench ? T_FLIP_LIMIT : T_END;
     if (!$value$plusargs("trace=%s", trace_name)) $fatal(1, "+trace=FILE is required");
     trace_file = $fopen(trace_name, "w");
     if (trace_file == 0) $fatal(1, "cannot write %s", trace_name);
@@ -563,6 +903,14 @@ module tb_iso;
     x_agent.return_data = 32;
     y_agent.tx_ready_percent = 90;
     y_agent.gap_percent = 50;
+    if (read_bench) begin
+      x_agent.answering = 1'b1;
+      y_agent.answering = 1'b1;
+      // A piece times out 49 us after issue at the earliest and its tag then waits one more
+      // period. The 100 cycles allow for a piece that waited for TX ready after its issue.
+      x_agent.quarantine_cycles = 2 * (TIMEOUT_US - 1) * TICK_CYCLES - 100;
+      y_agent.quarantine_cycles = x_agent.quarantine_cycles;
+    end
     write_trace_header();
   end
 
