@@ -568,13 +568,18 @@ package iso_pkg;
       return t;
     endfunction
 
+    // Up to 40 DWs, so that it takes several beats
     function iso_tlp unused_tag_reply();
       int tags[$];
+      int length;
       iso_tlp t;
       foreach (tag_seen[k]) if (!tag_seen[k]) tags.push_back(k);
       if (tags.size() == 0) return null;
-      t = completion(1'b0);
-      t.dw[2][15:8] = 8'(tags[stim.range(0, tags.size() - 1)]);
+      length = stim.range(1, 40);
+      t = new();
+      t.dw = '{header_dw0(3'b010, 5'b01010, length, 0, 0), {16'h0A00, 3'b000, 1'b0, 12'(4 * length)},
+               {own_id(), 8'(tags[stim.range(0, tags.size() - 1)]), 1'b0, 7'(4 * stim.range(0, 31))}};
+      add_payload(t, length);
       return t;
     endfunction
 

@@ -19,11 +19,14 @@ module tb_iso;
 
   // Read bench (variants 8 to 13): reads in flight at the entry, and a divergence at the flip
   localparam int READ_REFERENCE = 8;
-  localparam int LAST_VARIANT = 13;
+  localparam int MIX_VARIANT = 13;
+  localparam int LAST_VARIANT = 15;
   localparam int TICK_CYCLES = 16;
   localparam int TIMEOUT_US = 50;
   localparam int T_FLIP_LIMIT = 12000;
   localparam int READ_SPAN = 8000;
+  localparam int STAY_COMMIT_AT = 4100;  // after the flip
+  localparam int STAY_STATUS_AT = 6100;
 
   // Registers
   localparam bit [15:0] COMMIT = 16'h0010;
@@ -101,9 +104,13 @@ module tb_iso;
   int x_sent_at_flip[K_COUNT];
   int next_action;
   int restore_at;
-  int x_last_cpl = -1000;
-  int resets_started, resets_near_x_cpl, link_errors, contained_by_y, overflow_contained;
+  bit x_cpl_beat;
+  int actions_on_x_cpl;
+  int resets_started, link_errors, contained_by_y, overflow_contained;
   int bme_toggles, mps_changes, other_changes, holds;
+  int stay_commit_cycle = -1;
+  int stay_live_cycle = -1;
+  int x_reads_at_stay, x_reads_held, y_starts_in_stay;
 
   function automatic void fail(string message);
     $error("%s", message);
@@ -372,6 +379,23 @@ module tb_iso;
     for (int k = 0; k < READ_SPAN / 1000; k++) begin
       at(flip_cycle + 500 + 1000 * k);
       read_counters();
+      if (k == 3) begin
+        // A commit that stays in the mode. Writing MODE again makes every window affected.
+        at(flip_cycle + STAY_COMMIT_AT);
+        axi_write(MODE, mode_value);
+        program_windows(x_is_host, 1'b1);
+        axi_write(COMMIT, 32'h1);
+        stay_commit_cycle = cycle;
+        x_reads_at_stay = x_agent.sent[K_READ_WINDOW];
+        $display("cycle %0d: commit that stays in the mode written", cycle);
+      end
+      if (k == 5) begin
+        automatic bit [63:0] target = direct_target(x_is_host, 1'b1);
+        at(flip_cycle + STAY_STATUS_AT);
+        check_commits(3);
+        axi_read(LIVE + shadow_base(x_is_host) + 16'h08, value);
+        if (value != target[31:0]) fail($sformatf("live direct target 0x%08h after the remap", value));
+      end
     end
   endtask
 
@@ -584,6 +608,22 @@ module tb_iso;
         set_weights(y_agent, 3);
         y_agent.tx_ready_percent = 70;
       end
+      14: begin
+        set_weights(y_agent, 3);
+        y_agent.gap_percent = 0;
+      end
+      15: begin
+        y_agent.weight[K_CPL_LATE] = 4;
+        y_agent.weight[K_CPL_UNUSED] = 10;
+        y_agent.weight[K_CPL_BAD] = 6;
+        y_agent.weight[K_CPL_POISONED] = 6;
+        y_agent.weight[K_CPL_STALE] = 6;
+        y_agent.weight[K_CPL_FOREIGN] = 4;
+        y_agent.weight[K_POISONED] = 6;
+        y_agent.weight[K_MALFORMED] = 4;
+        y_agent.traffic_on = 1'b1;
+        y_agent.gap_percent = 0;
+      end
       default: ;
     endcase
   endtask
@@ -602,7 +642,6 @@ module tb_iso;
         if (cycle >= reset_until) begin
           reset_until = cycle + PULSE_CYCLES[index%7];
           resets_started++;
-          if (cycle - x_last_cpl <= 16) resets_near_x_cpl++;
         end
       end
       10: begin
@@ -655,8 +694,12 @@ module tb_iso;
       y_agent.err_ready_percent = 100;
       set_return(y_agent, 2);
     end
-    if (next_action < ACTIONS && cycle == t_div + ACTION_AT[next_action]) begin
-      read_action(variant == LAST_VARIANT ? mix_rng.range(9, 13) : variant, next_action);
+    // Even actions come at their cycle, odd ones at the next beat of a completion from X
+    x_cpl_beat = x_agent.current != null && x_agent.current.dw[0][28:24] == 5'b01010;
+    if (next_action < ACTIONS && cycle >= t_div + ACTION_AT[next_action] &&
+        (next_action % 2 == 0 || x_cpl_beat || cycle >= t_div + ACTION_AT[next_action] + 64)) begin
+      if (x_cpl_beat) actions_on_x_cpl++;
+      read_action(variant == MIX_VARIANT ? mix_rng.range(9, 13) : variant, next_action);
       next_action++;
     end
     y_agent.port_reset = cycle < reset_until;
@@ -698,11 +741,13 @@ module tb_iso;
     reach("X's doorbell rings after the flip", x_agent.sent[K_RING] - x_sent_at_flip[K_RING]);
     reach("X's BAR0 reads after the flip", x_agent.sent[K_BAR0_READ] - x_sent_at_flip[K_BAR0_READ]);
     reach("X's window reads after the flip", x_agent.sent[K_READ_WINDOW] - x_sent_at_flip[K_READ_WINDOW]);
+    $display("reach: the commit that stays in the mode went live %0d cycles after its write",
+             stay_live_cycle - stay_commit_cycle);
+    reach("X's window reads while the commit that stays in the mode ran", x_reads_held);
+    if (variant >= 9 && variant <= MIX_VARIANT)
+      reach("Y's actions at an edge that takes a beat of a completion from X", actions_on_x_cpl);
     case (variant)
-      9: begin
-        reach("Y's port resets after the flip", resets_started);
-        reach("Y's port resets within 16 cycles of a completion from X", resets_near_x_cpl);
-      end
+      9: reach("Y's port resets after the flip", resets_started);
       10: begin
         reach("Y's poisoned and malformed requests and overruns after the flip", link_errors);
         reach("containments by Y's Poisoned TLP seen after the flip", contained_by_y);
@@ -720,6 +765,14 @@ module tb_iso;
         reach("Y's Bus Master Enable changes after the flip", bme_toggles);
         reach("Y's Max Payload Size changes after the flip", mps_changes);
         reach("Y's other config changes after the flip", other_changes);
+      end
+      14: reach("Y's start beats while the commit that stays in the mode ran", y_starts_in_stay);
+      15: begin
+        reach("Y's completions after the flip",
+              y_agent.sent[K_CPL_LATE] + y_agent.sent[K_CPL_UNUSED] + y_agent.sent[K_CPL_BAD] +
+              y_agent.sent[K_CPL_POISONED] + y_agent.sent[K_CPL_STALE] + y_agent.sent[K_CPL_FOREIGN]);
+        reach("Unexpected Completion requests taken from Y after the flip", y_agent.errors_taken[16]);
+        reach("containments by Y's Poisoned TLP seen after the flip", contained_by_y);
       end
       13: begin
         reach("Y's port resets after the flip", resets_started);
@@ -797,15 +850,20 @@ module tb_iso;
         start_variant();
       end
     end
-    if (cycle >= t_div) begin
-      if (read_bench) run_read_variant();
-      else run_variant();
+    if (cycle >= t_div && !read_bench) run_variant();
+    if (read_bench && stay_commit_cycle >= 0 && stay_live_cycle < 0) begin
+      if (mgmt.irq) begin
+        stay_live_cycle = cycle;
+        x_reads_held = x_agent.sent[K_READ_WINDOW] - x_reads_at_stay;
+        $display("cycle %0d: irq, the commit that stays in the mode is live", cycle);
+      end
+      if (y_agent.vif.rx_valid && y_agent.vif.rx_sop) y_starts_in_stay++;
     end
-    if (read_bench && x_agent.vif.rx_valid && x_agent.vif.rx_sop && x_agent.current != null &&
-        x_agent.current.dw[0][28:24] == 5'b01010)
-      x_last_cpl = cycle;
 
+    // Y's actions in the read bench follow X's step, so that an action can meet the beat X
+    // has just put on its inputs at the same edge
     x_agent.step(cycle, mgmt.rst_n);
+    if (cycle >= t_div && read_bench) run_read_variant();
     y_agent.step(cycle, mgmt.rst_n);
   end
 
