@@ -123,6 +123,20 @@ $(ISO_DIR)/%.rc:
 	  SIM_DUT=ipn_top SIM_SEED=$(ISO_SEED) SIM_PLUSARGS='$(call iso_plusargs,$*)' \
 	  >$(ISO_DIR)/$*.log 2>&1; echo $$? >$@
 
+# The same runs on more seeds, outside CI. Each seed keeps its folder, and the traces of a
+# seed that passes are deleted.
+ISO_SEEDS ?= 2 3 4 5 6 7 8 9 10 11
+
+.PHONY: isolation-seeds
+isolation-seeds:
+	@mkdir -p $(BUILD_DIR)/isolation-seeds
+	@status=0; for seed in $(ISO_SEEDS); do \
+	  $(MAKE) --no-print-directory isolation ISO_SEED=$$seed ISO_DIR=$(BUILD_DIR)/isolation-seeds/$$seed \
+	    >$(BUILD_DIR)/isolation-seeds/$$seed.log 2>&1 \
+	    && rm -f $(BUILD_DIR)/isolation-seeds/$$seed/*.trace || status=1; \
+	  echo "seed $$seed: $$(tail -n 1 $(BUILD_DIR)/isolation-seeds/$$seed.log)"; \
+	done; exit $$status
+
 # Protocol models, outside CI
 model:
 	@$(call need_files,dv/murphi/run_models.sh)
