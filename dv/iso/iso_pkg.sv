@@ -19,6 +19,7 @@ package iso_pkg;
     K_MESSAGE,
     K_CPL_STALE,
     K_CPL_FOREIGN,
+    K_REPLY,
     K_CPL_LATE,
     K_CPL_UNUSED,
     K_CPL_BAD,
@@ -491,7 +492,7 @@ package iso_pkg;
                  {own_id(), 3'b000, 1'b0, 12'(left)},
                  {piece.requester, piece.tag, 1'b0, 7'(address[6:0] + 7'(skip))}};
         repeat (dws) t.dw.push_back(answer_rng.next());
-        t.kind = K_CPL_LATE;
+        t.kind = K_REPLY;
         replies.push_back(t);
         reply_due.push_back(due);
         left -= 4 * dws - skip;
@@ -748,12 +749,12 @@ package iso_pkg;
       vif.rx_poison <= beat == current.poison_beat;
     endtask
 
-    // One clock edge. Reads what the port showed in the cycle that ends here.
     function int due_reply(int cycle);
       foreach (reply_due[k]) if (reply_due[k] <= cycle) return k;
       return -1;
     endfunction
 
+    // One clock edge. Reads what the port showed in the cycle that ends here.
     task step(int cycle, bit global_reset_n);
       bit in_reset = !global_reset_n || port_reset || !vif.rst_n;
       int due;

@@ -17,11 +17,11 @@ module tb_iso;
   localparam int T_REMAP_STATUS = T_DIV + 10500;
   localparam int T_END = T_DIV + 22000;
 
-  // Read bench (variants 8 to 13): reads in flight at the entry, and a divergence at the flip
+  // Read bench (variants 8 to 15): reads in flight at the entry, and a divergence at the flip
   localparam int READ_REFERENCE = 8;
   localparam int MIX_VARIANT = 13;
   localparam int LAST_VARIANT = 15;
-  localparam int TICK_CYCLES = 16;
+  localparam int TICK_CYCLES = 40;
   localparam int TIMEOUT_US = 50;
   localparam int T_FLIP_LIMIT = 12000;
   localparam int READ_SPAN = 8000;
@@ -105,7 +105,8 @@ module tb_iso;
   int next_action;
   int restore_at;
   bit x_cpl_beat;
-  int actions_on_x_cpl;
+  int actions_on_x_cpl, actions_in_stay;
+  bit y_reset_at_stay_live;
   int resets_started, link_errors, contained_by_y, overflow_contained;
   int bme_toggles, mps_changes, other_changes, holds;
   int stay_commit_cycle = -1;
@@ -292,7 +293,8 @@ module tb_iso;
     at(RESET_END + 4);
     if (read_bench) begin
       // Only Poisoned TLP contains, which in this bench only Y's requests raise, so every
-      // containment is Y's. A timeout of 800 cycles lets pieces time out just before the flip.
+      // containment is Y's. With a timeout of 2000 cycles the tags of pieces that time out
+      // during the entry are still in quarantine at the flip.
       axi_write(CONTAIN_MASK, 32'h0000_1000);
       axi_write(TICK_DIV, TICK_CYCLES);
       axi_write(CPL_TIMEOUT, TIMEOUT_US);
@@ -628,11 +630,13 @@ module tb_iso;
     endcase
   endtask
 
-  // Y's actions, at the same cycles after the flip in every run
-  localparam int ACTIONS = 22;
+  // Y's actions, at the same cycles after the flip in every run. Two fall while the commit that
+  // stays in the mode runs, and the reset of the first of them outlasts that commit.
+  localparam int ACTIONS = 24;
   localparam int ACTION_AT[ACTIONS] = '{0, 1, 2, 3, 5, 8, 12, 18, 27, 40, 60, 90, 135, 200, 300,
-                                        450, 675, 1000, 1500, 2250, 3400, 5000};
-  localparam int PULSE_CYCLES[7] = '{1, 2, 5, 12, 30, 70, 160};
+                                        450, 675, 1000, 1500, 2250, 3400, 4160, 4250, 5000};
+  localparam int PULSE_CYCLES[ACTIONS] = '{1, 2, 5, 12, 30, 70, 160, 1, 2, 5, 12, 30, 70, 160, 1,
+                                           2, 5, 12, 30, 70, 160, 300, 5, 1};
   localparam kind_e CPL_KINDS[6] = '{K_CPL_LATE, K_CPL_UNUSED, K_CPL_BAD, K_CPL_POISONED,
                                      K_CPL_STALE, K_CPL_FOREIGN};
 
@@ -640,7 +644,7 @@ module tb_iso;
     case (what)
       9: begin
         if (cycle >= reset_until) begin
-          reset_until = cycle + PULSE_CYCLES[index%7];
+          reset_until = cycle + PULSE_CYCLES[index];
           resets_started++;
         end
       end
@@ -688,6 +692,22 @@ module tb_iso;
     endcase
   endtask
 
+  // The mix takes the actions of variants 9 to 13 in a new order for every five actions
+  int mix_order[$];
+
+  function automatic int next_mix_action();
+    if (mix_order.size() == 0) begin
+      mix_order = '{9, 10, 11, 12, 13};
+      for (int i = 4; i > 0; i--) begin
+        int j = mix_rng.range(0, i);
+        int swap = mix_order[i];
+        mix_order[i] = mix_order[j];
+        mix_order[j] = swap;
+      end
+    end
+    return mix_order.pop_front();
+  endfunction
+
   task automatic run_read_variant();
     if (cycle == restore_at) begin
       y_agent.tx_ready_percent = 70;
@@ -699,7 +719,8 @@ module tb_iso;
     if (next_action < ACTIONS && cycle >= t_div + ACTION_AT[next_action] &&
         (next_action % 2 == 0 || x_cpl_beat || cycle >= t_div + ACTION_AT[next_action] + 64)) begin
       if (x_cpl_beat) actions_on_x_cpl++;
-      read_action(variant == MIX_VARIANT ? mix_rng.range(9, 13) : variant, next_action);
+      if (stay_commit_cycle >= 0 && stay_live_cycle < 0) actions_in_stay++;
+      read_action(variant == MIX_VARIANT ? next_mix_action() : variant, next_action);
       next_action++;
     end
     y_agent.port_reset = cycle < reset_until;
@@ -741,17 +762,22 @@ module tb_iso;
     reach("X's doorbell rings after the flip", x_agent.sent[K_RING] - x_sent_at_flip[K_RING]);
     reach("X's BAR0 reads after the flip", x_agent.sent[K_BAR0_READ] - x_sent_at_flip[K_BAR0_READ]);
     reach("X's window reads after the flip", x_agent.sent[K_READ_WINDOW] - x_sent_at_flip[K_READ_WINDOW]);
-    $display("reach: the commit that stays in the mode went live %0d cycles after its write",
+    $display("count: the commit that stays in the mode went live %0d cycles after its write",
              stay_live_cycle - stay_commit_cycle);
     reach("X's window reads while the commit that stays in the mode ran", x_reads_held);
-    if (variant >= 9 && variant <= MIX_VARIANT)
+    if (variant >= 9 && variant <= MIX_VARIANT) begin
       reach("Y's actions at an edge that takes a beat of a completion from X", actions_on_x_cpl);
+      reach("Y's actions while the commit that stays in the mode ran", actions_in_stay);
+    end
     case (variant)
-      9: reach("Y's port resets after the flip", resets_started);
+      9: begin
+        reach("Y's port resets after the flip", resets_started);
+        reach("Y in reset when the commit that stays in the mode went live", y_reset_at_stay_live);
+      end
       10: begin
         reach("Y's poisoned and malformed requests and overruns after the flip", link_errors);
         reach("containments by Y's Poisoned TLP seen after the flip", contained_by_y);
-        $display("reach: containments by Y's Receiver Overflow seen after the flip %0d",
+        $display("count: containments by Y's Receiver Overflow seen after the flip %0d",
                  overflow_contained);
       end
       11: begin
@@ -854,6 +880,7 @@ module tb_iso;
     if (read_bench && stay_commit_cycle >= 0 && stay_live_cycle < 0) begin
       if (mgmt.irq) begin
         stay_live_cycle = cycle;
+        y_reset_at_stay_live = y_agent.port_reset;
         x_reads_held = x_agent.sent[K_READ_WINDOW] - x_reads_at_stay;
         $display("cycle %0d: irq, the commit that stays in the mode is live", cycle);
       end
@@ -962,6 +989,11 @@ module tb_iso;
     y_agent.tx_ready_percent = 90;
     y_agent.gap_percent = 50;
     if (read_bench) begin
+      // Y returns credits at X's pace, so that pieces are still being issued on both ports
+      // late in the entry
+      y_agent.return_interval = x_agent.return_interval;
+      y_agent.return_headers = x_agent.return_headers;
+      y_agent.return_data = x_agent.return_data;
       x_agent.answering = 1'b1;
       y_agent.answering = 1'b1;
       // A piece times out 49 us after issue at the earliest and its tag then waits one more
