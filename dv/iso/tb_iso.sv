@@ -540,23 +540,19 @@ module tb_iso;
 
   // Read bench
 
-  // Both sides before the flip, and X after it
-  function automatic void set_read_weights(iso_agent agent, bit after_flip);
-    foreach (agent.weight[k]) agent.weight[k] = 0;
-    agent.weight[K_WRITE_DIRECT] = after_flip ? 26 : 30;
-    agent.weight[K_WRITE_LUT] = after_flip ? 14 : 20;
-    agent.weight[K_READ_WINDOW] = after_flip ? 10 : 16;
-    agent.weight[K_BAR0_READ] = after_flip ? 12 : 8;
-    agent.weight[K_RING] = after_flip ? 5 : 4;
-    agent.weight[K_SCRATCH] = 4;
-    if (after_flip) begin
-      agent.weight[K_BAR0_WRITE] = 3;
-      agent.weight[K_CPL_LATE] = 12;
-      agent.weight[K_CPL_UNUSED] = 5;
-      agent.weight[K_CPL_BAD] = 4;
-      agent.weight[K_CPL_POISONED] = 4;
-    end
-  endfunction
+  // Traffic of both sides before the flip, of X after it, and of Y in variants 11 and 15
+  localparam weights_t BEFORE_FLIP = '{
+      K_WRITE_DIRECT: 30, K_WRITE_LUT: 20, K_READ_WINDOW: 16, K_BAR0_READ: 8, K_RING: 4,
+      K_SCRATCH: 4, default: 0};
+  localparam weights_t SENDER_AFTER_FLIP = '{
+      K_WRITE_DIRECT: 26, K_WRITE_LUT: 14, K_READ_WINDOW: 10, K_BAR0_READ: 12, K_RING: 5,
+      K_SCRATCH: 4, K_BAR0_WRITE: 3, K_CPL_LATE: 12, K_CPL_UNUSED: 5, K_CPL_BAD: 4,
+      K_CPL_POISONED: 4, default: 0};
+  localparam weights_t COMPLETIONS = '{
+      K_CPL_LATE: 5, K_CPL_UNUSED: 3, K_CPL_BAD: 2, K_CPL_POISONED: 2, K_CPL_STALE: 2, default: 0};
+  localparam weights_t FLOOD = '{
+      K_CPL_LATE: 4, K_CPL_UNUSED: 10, K_CPL_BAD: 6, K_CPL_POISONED: 6, K_CPL_STALE: 6,
+      K_CPL_FOREIGN: 4, K_POISONED: 6, K_MALFORMED: 4, default: 0};
 
   function automatic void take_flip_counts();
     x_replies_at_flip = x_agent.replies_sent;
@@ -592,17 +588,13 @@ module tb_iso;
     y_agent.err_ready_percent = 100;
     y_agent.gap_percent = 20;
     set_return(y_agent, 2);
-    set_read_weights(x_agent, 1'b1);
+    x_agent.weight = SENDER_AFTER_FLIP;
     next_action = 0;
     reset_until = 0;
     restore_at = -1;
     case (variant)
       11: begin
-        y_agent.weight[K_CPL_LATE] = 5;
-        y_agent.weight[K_CPL_UNUSED] = 3;
-        y_agent.weight[K_CPL_BAD] = 2;
-        y_agent.weight[K_CPL_POISONED] = 2;
-        y_agent.weight[K_CPL_STALE] = 2;
+        y_agent.weight = COMPLETIONS;
         y_agent.traffic_on = 1'b1;
         y_agent.gap_percent = 90;
       end
@@ -615,14 +607,7 @@ module tb_iso;
         y_agent.gap_percent = 0;
       end
       15: begin
-        y_agent.weight[K_CPL_LATE] = 4;
-        y_agent.weight[K_CPL_UNUSED] = 10;
-        y_agent.weight[K_CPL_BAD] = 6;
-        y_agent.weight[K_CPL_POISONED] = 6;
-        y_agent.weight[K_CPL_STALE] = 6;
-        y_agent.weight[K_CPL_FOREIGN] = 4;
-        y_agent.weight[K_POISONED] = 6;
-        y_agent.weight[K_MALFORMED] = 4;
+        y_agent.weight = FLOOD;
         y_agent.traffic_on = 1'b1;
         y_agent.gap_percent = 0;
       end
@@ -835,14 +820,14 @@ module tb_iso;
 
   always @(posedge clk) begin
     if (cycle == T_X_TRAFFIC) begin
-      if (read_bench) set_read_weights(x_agent, 1'b0);
+      if (read_bench) x_agent.weight = BEFORE_FLIP;
       else set_sender_weights(1'b0);
       x_agent.traffic_on = 1'b1;
     end
     if (cycle == T_X_FULL && !read_bench) set_sender_weights(1'b1);
     if (cycle == T_Y_TRAFFIC) begin
       if (read_bench) begin
-        set_read_weights(y_agent, 1'b0);
+        y_agent.weight = BEFORE_FLIP;
       end else begin
         y_agent.weight[K_WRITE_DIRECT] = 40;
         y_agent.weight[K_WRITE_LUT] = 30;
