@@ -107,7 +107,7 @@ module tb_iso;
   bit x_cpl_beat;
   int actions_on_x_cpl, actions_in_stay;
   bit y_reset_at_stay_live;
-  int resets_started, link_errors, contained_by_y, overflow_contained;
+  int resets_started, link_errors, completions_injected, contained_by_y, overflow_contained;
   int bme_toggles, mps_changes, other_changes, holds;
   int stay_commit_cycle = -1;
   int stay_live_cycle = -1;
@@ -227,36 +227,31 @@ module tb_iso;
       fail($sformatf("%0d commits went live by cycle %0d, expected %0d", status[31:16], cycle, expected));
   endtask
 
+  // Reads one counter and adds it to the line
+  task automatic show_counter(inout string line, input string name, input bit [15:0] address);
+    bit [31:0] value;
+    axi_read(address, value);
+    line = {line, $sformatf(" %s=%0d", name, value)};
+  endtask
+
   task automatic read_counters();
     bit [31:0] value;
     string line = $sformatf("cycle %0d:", cycle);
     bit [15:0] x_base = counter_base(x_is_host);
     bit [15:0] y_base = counter_base(!x_is_host);
-    axi_read(y_base + 16'h2C, value);
-    line = {line, $sformatf(" y.OVERFLOW_DROP=%0d", value)};
-    axi_read(y_base + 16'h04, value);
-    line = {line, $sformatf(" y.FWD_POSTED=%0d", value)};
-    axi_read(y_base + 16'h0C, value);
-    line = {line, $sformatf(" y.DROP_POSTED=%0d", value)};
-    axi_read(x_base + 16'h00, value);
-    line = {line, $sformatf(" x.RX_TLP=%0d", value)};
-    axi_read(x_base + 16'h04, value);
-    line = {line, $sformatf(" x.FWD_POSTED=%0d", value)};
-    axi_read(x_base + 16'h14, value);
-    line = {line, $sformatf(" x.CA=%0d", value)};
-    axi_read(x_base + 16'h28, value);
-    line = {line, $sformatf(" x.OVERFLOW=%0d", value)};
+    show_counter(line, "y.OVERFLOW_DROP", y_base + 16'h2C);
+    show_counter(line, "y.FWD_POSTED", y_base + 16'h04);
+    show_counter(line, "y.DROP_POSTED", y_base + 16'h0C);
+    show_counter(line, "x.RX_TLP", x_base + 16'h00);
+    show_counter(line, "x.FWD_POSTED", x_base + 16'h04);
+    show_counter(line, "x.CA", x_base + 16'h14);
+    show_counter(line, "x.OVERFLOW", x_base + 16'h28);
     if (read_bench) begin
-      axi_read(x_base + 16'h20, value);
-      line = {line, $sformatf(" x.UNEXPECTED_CPL=%0d", value)};
-      axi_read(x_base + 16'h24, value);
-      line = {line, $sformatf(" x.CPL_TIMEOUT=%0d", value)};
-      axi_read(y_base + 16'h20, value);
-      line = {line, $sformatf(" y.UNEXPECTED_CPL=%0d", value)};
-      axi_read(y_base + 16'h1C, value);
-      line = {line, $sformatf(" y.POISONED=%0d", value)};
-      axi_read(y_base + 16'h18, value);
-      line = {line, $sformatf(" y.MALFORMED=%0d", value)};
+      show_counter(line, "x.UNEXPECTED_CPL", x_base + 16'h20);
+      show_counter(line, "x.CPL_TIMEOUT", x_base + 16'h24);
+      show_counter(line, "y.UNEXPECTED_CPL", y_base + 16'h20);
+      show_counter(line, "y.POISONED", y_base + 16'h1C);
+      show_counter(line, "y.MALFORMED", y_base + 16'h18);
     end
     axi_read(CONTAIN_STATUS, value);
     line = {line, $sformatf(" CONTAIN_STATUS=0x%0h", value)};
@@ -338,12 +333,26 @@ module tb_iso;
     end
   end
 
-  task automatic base_management(bit [31:0] mode_value);
+  task automatic check_mode(bit [31:0] mode_value);
     bit [31:0] value;
-    at(T_STATUS);
     check_commits(2);
     axi_read(LIVE + MODE, value);
     if (value != mode_value) fail($sformatf("live MODE 0x%0h, expected 0x%0h", value, mode_value));
+  endtask
+
+  // The third commit, which remaps X's windows and stays in the mode
+  task automatic check_remap(int when);
+    bit [31:0] value;
+    bit [63:0] target = direct_target(x_is_host, 1'b1);
+    at(when);
+    check_commits(3);
+    axi_read(LIVE + shadow_base(x_is_host) + 16'h08, value);
+    if (value != target[31:0]) fail($sformatf("live direct target 0x%08h after the remap", value));
+  endtask
+
+  task automatic base_management(bit [31:0] mode_value);
+    at(T_STATUS);
+    check_mode(mode_value);
 
     // Counter reads, and a remap of X's windows that stays in one-way mode
     for (int k = 0; k < 11; k++) begin
@@ -357,27 +366,18 @@ module tb_iso;
       end
       at(when);
       read_counters();
-      if (remap_next) begin
-        automatic bit [63:0] target = direct_target(x_is_host, 1'b1);
-        at(T_REMAP_STATUS);
-        check_commits(3);
-        axi_read(LIVE + shadow_base(x_is_host) + 16'h08, value);
-        if (value != target[31:0]) fail($sformatf("live direct target 0x%08h after the remap", value));
-      end
+      if (remap_next) check_remap(T_REMAP_STATUS);
     end
   endtask
 
   task automatic read_management(bit [31:0] mode_value);
-    bit [31:0] value;
     while (flip_cycle < 0 && cycle < T_FLIP_LIMIT) @(posedge clk);
     if (flip_cycle < 0) begin
       fail($sformatf("the one-way commit was not live by cycle %0d", T_FLIP_LIMIT));
       return;
     end
     at(flip_cycle + 100);
-    check_commits(2);
-    axi_read(LIVE + MODE, value);
-    if (value != mode_value) fail($sformatf("live MODE 0x%0h, expected 0x%0h", value, mode_value));
+    check_mode(mode_value);
     for (int k = 0; k < READ_SPAN / 1000; k++) begin
       at(flip_cycle + 500 + 1000 * k);
       read_counters();
@@ -391,13 +391,7 @@ module tb_iso;
         x_reads_at_stay = x_agent.sent[K_READ_WINDOW];
         $display("cycle %0d: commit that stays in the mode written", cycle);
       end
-      if (k == 5) begin
-        automatic bit [63:0] target = direct_target(x_is_host, 1'b1);
-        at(flip_cycle + STAY_STATUS_AT);
-        check_commits(3);
-        axi_read(LIVE + shadow_base(x_is_host) + 16'h08, value);
-        if (value != target[31:0]) fail($sformatf("live direct target 0x%08h after the remap", value));
-      end
+      if (k == 5) check_remap(flip_cycle + STAY_STATUS_AT);
     end
   endtask
 
@@ -641,7 +635,10 @@ module tb_iso;
         endcase
         link_errors++;
       end
-      11: inject(y_agent, y_agent.make(CPL_KINDS[index%6]));
+      11: begin
+        inject(y_agent, y_agent.make(CPL_KINDS[index%6]));
+        completions_injected++;
+      end
       12: begin
         case (index % 5)
           0: begin
@@ -766,6 +763,7 @@ module tb_iso;
                  overflow_contained);
       end
       11: begin
+        reach("Y's completions at the actions after the flip", completions_injected);
         reach("Y's completions with a tag in quarantine after the flip", y_agent.stale_in_quarantine);
         reach("Y's completions with a tag never used after the flip", y_agent.sent[K_CPL_UNUSED]);
         reach("Y's malformed completions after the flip", y_agent.sent[K_CPL_BAD]);
@@ -777,6 +775,14 @@ module tb_iso;
         reach("Y's Max Payload Size changes after the flip", mps_changes);
         reach("Y's other config changes after the flip", other_changes);
       end
+      13: begin
+        reach("Y's port resets after the flip", resets_started);
+        reach("Y's poisoned and malformed requests and overruns after the flip", link_errors);
+        reach("Y's completions at the actions after the flip", completions_injected);
+        reach("Y's Bus Master Enable and Max Payload Size changes after the flip",
+              bme_toggles + mps_changes);
+        reach("Y's holds of TX ready, error ready and credits after the flip", holds);
+      end
       14: reach("Y's start beats while the commit that stays in the mode ran", y_starts_in_stay);
       15: begin
         reach("Y's completions after the flip",
@@ -784,13 +790,6 @@ module tb_iso;
               y_agent.sent[K_CPL_POISONED] + y_agent.sent[K_CPL_STALE] + y_agent.sent[K_CPL_FOREIGN]);
         reach("Unexpected Completion requests taken from Y after the flip", y_agent.errors_taken[16]);
         reach("containments by Y's Poisoned TLP seen after the flip", contained_by_y);
-      end
-      13: begin
-        reach("Y's port resets after the flip", resets_started);
-        reach("Y's poisoned and malformed requests and overruns after the flip", link_errors);
-        reach("Y's Bus Master Enable and Max Payload Size changes after the flip",
-              bme_toggles + mps_changes);
-        reach("Y's holds of TX ready, error ready and credits after the flip", holds);
       end
       default: ;
     endcase
@@ -826,16 +825,13 @@ module tb_iso;
     end
     if (cycle == T_X_FULL && !read_bench) set_sender_weights(1'b1);
     if (cycle == T_Y_TRAFFIC) begin
-      if (read_bench) begin
-        y_agent.weight = BEFORE_FLIP;
-      end else begin
-        y_agent.weight[K_WRITE_DIRECT] = 40;
-        y_agent.weight[K_WRITE_LUT] = 30;
-        y_agent.weight[K_RING] = 5;
-        y_agent.weight[K_SCRATCH] = 5;
-        y_agent.weight[K_BAR0_READ] = 10;
-        y_agent.weight[K_BAR0_WRITE] = 5;
-      end
+      y_agent.weight[K_WRITE_DIRECT] = 40;
+      y_agent.weight[K_WRITE_LUT] = 30;
+      y_agent.weight[K_RING] = 5;
+      y_agent.weight[K_SCRATCH] = 5;
+      y_agent.weight[K_BAR0_READ] = 10;
+      y_agent.weight[K_BAR0_WRITE] = 5;
+      if (read_bench) y_agent.weight = BEFORE_FLIP;
       y_agent.traffic_on = 1'b1;
     end
     if (cycle == T_Y_QUIET && !read_bench) y_agent.traffic_on = 1'b0;
