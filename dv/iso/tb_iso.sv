@@ -619,6 +619,7 @@ module tb_iso;
   localparam kind_e CPL_KINDS[6] = '{K_CPL_LATE, K_CPL_UNUSED, K_CPL_BAD, K_CPL_POISONED,
                                      K_CPL_STALE, K_CPL_FOREIGN};
 
+  // Each kind of action steps through its own cases, also when the mix interleaves them
   task automatic read_action(int what, int index);
     case (what)
       9: begin
@@ -628,7 +629,7 @@ module tb_iso;
         end
       end
       10: begin
-        case (index % 4)
+        case (link_errors % 4)
           0, 2: inject(y_agent, y_agent.make(K_POISONED));
           1: inject(y_agent, y_agent.make(K_MALFORMED));
           default: y_agent.overrun_left += 80;
@@ -636,11 +637,11 @@ module tb_iso;
         link_errors++;
       end
       11: begin
-        inject(y_agent, y_agent.make(CPL_KINDS[index%6]));
+        inject(y_agent, y_agent.make(CPL_KINDS[completions_injected%6]));
         completions_injected++;
       end
       12: begin
-        case (index % 5)
+        case ((bme_toggles + mps_changes + other_changes) % 5)
           0: begin
             y_agent.vif.cfg_bus_master_en <= !y_agent.vif.cfg_bus_master_en;
             bme_toggles++;
@@ -667,7 +668,7 @@ module tb_iso;
         y_agent.tx_ready_percent = 0;
         y_agent.err_ready_percent = 0;
         set_return(y_agent, 0);
-        restore_at = cycle + 50 * (index % 5 + 1);
+        restore_at = cycle + 50 * (holds % 5 + 1);
         holds++;
       end
       default: ;
