@@ -534,7 +534,8 @@ module tb_iso;
 
   // Read bench
 
-  // Traffic of both sides before the flip, of X after it, and of Y in variants 11 and 15
+  // Traffic of both sides before the flip, of X after it and while the commit that stays in
+  // the mode starts, and of Y in variants 11 and 15
   localparam weights_t BEFORE_FLIP = '{
       K_WRITE_DIRECT: 30, K_WRITE_LUT: 20, K_READ_WINDOW: 16, K_BAR0_READ: 8, K_RING: 4,
       K_SCRATCH: 4, default: 0};
@@ -542,6 +543,8 @@ module tb_iso;
       K_WRITE_DIRECT: 26, K_WRITE_LUT: 14, K_READ_WINDOW: 10, K_BAR0_READ: 12, K_RING: 5,
       K_SCRATCH: 4, K_BAR0_WRITE: 3, K_CPL_LATE: 12, K_CPL_UNUSED: 5, K_CPL_BAD: 4,
       K_CPL_POISONED: 4, default: 0};
+  localparam weights_t SENDER_IN_STAY = '{
+      K_READ_WINDOW: 30, K_BAR0_READ: 10, K_WRITE_DIRECT: 10, K_CPL_UNUSED: 5, default: 0};
   localparam weights_t COMPLETIONS = '{
       K_CPL_LATE: 5, K_CPL_UNUSED: 3, K_CPL_BAD: 2, K_CPL_POISONED: 2, K_CPL_STALE: 2, default: 0};
   localparam weights_t FLOOD = '{
@@ -859,6 +862,11 @@ module tb_iso;
       end
     end
     if (cycle >= t_div && !read_bench) run_variant();
+    // X reads its windows for 100 cycles from the write of the commit that stays in the mode
+    if (read_bench && stay_commit_cycle >= 0) begin
+      if (cycle == stay_commit_cycle + 1) x_agent.weight = SENDER_IN_STAY;
+      if (cycle == stay_commit_cycle + 100) x_agent.weight = SENDER_AFTER_FLIP;
+    end
     if (read_bench && stay_commit_cycle >= 0 && stay_live_cycle < 0) begin
       if (mgmt.irq) begin
         stay_live_cycle = cycle;
