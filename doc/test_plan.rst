@@ -509,14 +509,137 @@ Test                           What it drives
 Isolation runs
 --------------
 
-``make isolation`` runs its own testbench (``dv/iso``) 16 times: for each sender, the same
-sender stimulus and management sequence against eight receiver behaviours (idle, credits
-and TX ready withheld, six port resets, malformed and out-of-window traffic with stale and
-foreign completions, BAR0 writes to every scratchpad and doorbell and BAR0 reads, config
-shadow changes with error ready held low, a random mix, and a slow receiver). Every run is
-identical up to cycle 5000, by which time the mode must be live, and ``dv/iso/compare.py``
-compares every output of the sender's port in each cycle from 5000 to 27000 against the
-idle run. A remap commit that stays in the mode runs in the middle. Any difference fails.
+``make isolation`` runs the one-way testbench of ``dv/iso`` 32 times, 16 variants for each
+sender. Within a bench every run gives the sender X the same stimulus and the management
+port the same sequence, and only the receiver Y behaves differently from the divergence
+cycle on. ``dv/iso/compare.py`` compares every output of X's port in each cycle from the
+divergence to the end of the run against the bench's reference run. Any difference fails,
+and so does a difference before the divergence, because the runs would then not share their
+start. ``make isolation-seeds`` (outside CI) repeats the runs for the seeds of
+``ISO_SEEDS``.
+
+In the base bench (variants 0 to 7) the mode goes live before cycle 5000 with no reads in
+flight. The runs diverge at cycle 5000 and are compared up to cycle 27000, and a remap
+commit that stays in the mode runs in the middle.
+
+=======  =========================================================================
+Variant  Receiver from cycle 5000
+=======  =========================================================================
+0        Idle, with credits returned at once (the reference)
+1        TX ready low and every partner credit withheld
+2        Six port resets of 1 to 200 cycles, one across the remap commit
+3        Malformed, poisoned, unsupported and out-of-window requests, messages, and
+         stale and foreign completions
+4        BAR0 writes to every scratchpad and doorbell, and BAR0 reads
+5        As 3, with error ready low and a config shadow change every 20 to 250
+         cycles
+6        A random mix of the above, drawn again every 300 cycles
+7        A slow receiver: TX ready 30% of cycles and credits every 64 cycles
+=======  =========================================================================
+
+The read bench (variants 8 to 15) attacks the paths that the formal argument leaves open:
+X's egress, the read path of Y's reads that X completes, and the read path of X's reads.
+Both controllers answer the read pieces the bridge issues on them, and both ports read
+their windows until the flip. Until the one-way commit is written 80% of the pieces are
+answered, 30% of those 200 to 700 cycles late, and after it only 25% are, so the entry
+waits for late completions and for timeouts. The timeout is 50 us at 40 cycles per microsecond
+(2000 cycles), so the tags of pieces that time out during the entry are still in quarantine
+when the mode goes live. Only the commit-done interrupt is enabled, and the testbench takes
+the flip from ``irq``. The runs diverge in that cycle and are compared for the 8000 cycles
+after it.
+
+From the flip on X keeps sending posted writes, doorbell rings, BAR0 reads and window
+reads, and adds completions: the first completion of a piece that timed out (tags still in
+quarantine first), completions of up to 40 DWs with a tag the bridge never used on X, and
+malformed and poisoned ones. We count a tag as still in quarantine when its piece was never
+answered, no later piece took the tag, and fewer than 3820 cycles (2 x 49 x 40 - 100) have
+passed since the piece left the bridge. A piece cannot time out before 49 us, its tag then
+waits one more period, and the 100 cycles cover a piece that waited for TX ready.
+
+Y acts at 24 points after the flip, from 0, 1, 2 and 3 cycles up to 5000. The even-numbered
+actions come at their cycle, and the odd-numbered ones wait up to 64 cycles for an edge at
+which X presents a beat of a completion, so that both reach the bridge together. X's inputs
+are the same in every run, so every variant acts at the same cycles. Only Poisoned TLP
+enters containment, and in this bench only Y raises it. A commit that stays in the mode
+starts 4100 cycles after the flip. It writes ``MODE`` again and remaps X's windows, so X's
+window reads wait for it. X sends mostly window reads for 100 cycles from its write, and two
+of Y's actions fall while it runs.
+
+=======  =========================================================================
+Variant  Receiver from the flip
+=======  =========================================================================
+8        Idle, answering nothing, with credits returned at once (the reference)
+9        A port reset of 1 to 300 cycles at each action that finds the port out of
+         reset, one held across the flip of the commit that stays in the mode
+10       Poisoned writes (by EP and by the sideband), malformed TLPs, and bursts of
+         80 one-DW writes past its credits
+11       Unexpected completions at the actions (tags in quarantine, tags never
+         used, malformed, poisoned, stale and foreign) over a light stream of them
+12       Bus Master Enable, MPS, MRRS, bus number and MSI-X Enable changes
+13       The actions of 9 to 12, or TX ready, error ready and credits held for 50 to
+         250 cycles, in a new order for every five actions, over random traffic
+14       Random traffic with no gap between TLPs
+15       Completions of every kind above, and poisoned and malformed requests, with
+         no gap
+=======  =========================================================================
+
+Each read-bench run counts the cases it must reach, prints them as ``reach:`` lines and
+fails when one is zero. These are the counts of ``make isolation`` (seed 1) with port H as
+the sender:
+
+=======================================================================  ========  =========
+Case                                                                     Variants  Count
+=======================================================================  ========  =========
+Pieces of X's reads answered by Y between the commit write and the flip  8 to 15   15
+Pieces of Y's reads answered by X between the commit write and the flip  8 to 15   17
+Completions of more than 2 DWs returned to X in the same interval        8 to 15   48
+Completions of more than 2 DWs returned to Y in the same interval        8 to 15   32
+Timeouts of Y's reads reported on X before the flip                      8 to 15   21
+Timeouts of X's reads reported on Y before the flip                      8 to 15   29
+Completer Aborts returned to X before the flip                           8 to 15   27
+Tags of X in quarantine at the flip                                      8 to 15   19
+Tags of Y in quarantine at the flip                                      8 to 15   24
+Tags of X never used at the flip                                         8 to 15   190
+X's completions with a tag in quarantine after the flip                  8 to 15   17
+X's completions of timed-out pieces after the flip                       8 to 15   21
+X's completions with a tag never used after the flip                     8 to 15   477
+X's malformed completions after the flip                                 8 to 15   10
+X's poisoned completions after the flip                                  8 to 15   11
+Unexpected Completion requests taken from X after the flip               8 to 15   509
+X's posted writes after the flip                                         8 to 15   832
+X's doorbell rings after the flip                                        8 to 15   97
+X's BAR0 reads after the flip                                            8 to 15   281
+X's window reads after the flip                                          8 to 15   250
+X's window reads while the commit that stays in the mode ran             8 to 15   34
+Y's actions at an edge that takes a beat of a completion from X          9 to 13   16 each
+Y's actions while the commit that stays in the mode ran                  9 to 13   2 each
+Y's port resets after the flip                                           9, 13     14, 5
+Y in reset when the commit that stays in the mode went live              9         1
+Y's poisoned and malformed requests and overruns after the flip          10, 13    24, 5
+Containments by Y's Poisoned TLP seen in the counter reads               10, 15    4, 8
+Y's completions at the actions                                           11, 13    24, 4
+Y's completions with a tag in quarantine                                 11        23
+Y's completions with a tag never used                                    11        612
+Y's malformed and poisoned completions                                   11        17, 18
+Unexpected Completion requests taken from Y after the flip               11, 15    756, 3201
+Y's Bus Master Enable, MPS and other config changes                      12        5, 5, 14
+Y's Bus Master Enable and MPS changes                                    13        2
+Y's holds of TX ready, error ready and credits                           13        5
+Y's start beats while the commit that stays in the mode ran              14        104
+Y's completions after the flip                                           15        3241
+=======================================================================  ========  =========
+
+The commit that stays in the mode went live 154 cycles after its ``COMMIT`` write in each
+of these runs. Y's bursts past its credits raised no Receiver Overflow in any run we made,
+probably because the receiver's writes are dropped as soon as they are decided and its
+queue never fills. The run prints that count as a ``count:`` line and does not require it,
+so the bursts show only that Y running past its credits changes nothing at X.
+
+``make isolation-seeds`` with ``ISO_SEEDS`` 2 to 21 ran all 32 runs on each seed (640 runs,
+8,400,560 cycles compared) and found no difference, and no reach count was zero. The
+smallest were 13 tags of X and 18 of Y in quarantine at the flip, and 12 completions from X
+with a tag in quarantine.
+
 ``make formal-iso`` proves the same property on two copies of the design, bounded (see the
 README for its sizes and depth). ``make formal``, which CI runs, proves the unit
 properties of ``dv/formal/README.rst`` and the sender's receive credits on two copies.
