@@ -7,7 +7,8 @@ fixed before the RTL was written. A second reading of the plan added the finding
 R5, and a reading of the first RTL added RF1 to RF4. The one-way engine's design and its
 isolation runs added RF5 to RF8, and the sign-off work (structure, timing, proofs,
 coverage, mutants, tests and layout) added RF9 to RF19, and its closing work added RF20 to
-RF23. The proof of the entry into one-way mode added RF24. The last column names the test or run that covers each finding, and every one of them
+RF23. The proof of the entry into one-way mode added RF24, and the isolation runs' reach added
+RF25. The last column names the test or run that covers each finding, and every one of them
 exists.
 
 .. list-table::
@@ -443,3 +444,20 @@ exists.
        and ``a_np_follows``, the hold checker's ``a_room_to_hold``, the proofs
        ``credit_iso``, ``xlate_host``, ``xlate_secure``, ``roles_host``, ``roles_secure`` and
        ``commit_entry``, and ``make formal-cone``.
+   * - RF25
+     - The isolation runs reached none of the places where the formal argument had open cuts.
+       Every run entered the mode with both read paths idle, no tag in quarantine and no
+       completion from the sender afterwards, and the receivers diverged 3000 cycles after
+       the flip. A dependence of the sender's outputs on the receiver's reset, containment,
+       completions or configuration in the read paths or in the sender's egress around the
+       flip could not show.
+     - medium
+     - A read bench (isolation variants 8 to 15) with reads in flight both ways at the entry,
+       timeouts just before the flip that leave tags in quarantine, receivers that diverge at
+       the flip itself, and the sender's stale, unused-tag, malformed and poisoned
+       completions after it. The receivers reset, contain, complete unexpectedly, change
+       their configuration, flood or hold at the same 24 cycles, half of them on a beat of
+       the sender's completion, and around a commit that stays in the mode. Every case is
+       counted, and a zero count fails the run.
+     - ``make isolation`` (32 runs) and ``make isolation-seeds`` (seeds 2 to 21, 640 runs),
+       no difference.
