@@ -65,6 +65,25 @@ module ipn_np_hold_checker (
     $error("a_one_record");
   end
 
+  // A non-posted request goes on in its own cycle only with nothing waiting or past a full
+  // FIFO, and the FIFO is full only with the whole depth waiting
+  a_pass_in_order:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_valid && req_valid && !fwd_posted && !fwd_malformed |->
+      waiting == 0 || waiting == `IPN_NP_QUEUE_DEPTH)
+  else begin
+    failures++;
+    $error("a_pass_in_order");
+  end
+
+  a_full_at_depth:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_full == (waiting == `IPN_NP_QUEUE_DEPTH))
+  else begin
+    failures++;
+    $error("a_full_at_depth");
+  end
+
   a_depth:
   assert property (@(posedge clk) disable iff (!rst_n)
       waiting >= 0 && waiting <= `IPN_NP_QUEUE_DEPTH && (held_empty == (waiting == 0)))
