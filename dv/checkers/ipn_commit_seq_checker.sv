@@ -76,6 +76,25 @@ module ipn_commit_seq_checker (
     else if (filter_before != '1) filter_before <= filter_before + 6'd1;
   end
 
+  // Cycles of the hold of every window on both sides, this one included, saturating
+  wire hold_all = (host_hold == '1) && (secure_hold == '1);
+  logic [5:0] hold_before;
+  wire  [6:0] hold_age = hold_all ? {1'b0, hold_before} + 7'd1 : 7'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) hold_before <= '0;
+    else if (!hold_all) hold_before <= '0;
+    else if (hold_before != '1) hold_before <= hold_before + 6'd1;
+  end
+
+  // A COMMIT write since the last flip
+  logic commit_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || done_event) commit_written <= 1'b0;
+    else if (commit_start) commit_written <= 1'b1;
+  end
+
   // Holds only inside a commit, or in the cycle after its flip
   a_hold_inside_commit:
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -142,6 +161,43 @@ module ipn_commit_seq_checker (
   else begin
     failures++;
     $error("a_entry_flip_drained");
+  end
+
+  // Entry: every window of both sides has been held for HoldCycles at the flip, which is
+  // 33 cycles before the drains were last seen, and stays held in the cycle after it
+  localparam int HoldCycles = 36;
+
+  a_entry_hold:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_event && entering |-> hold_age >= HoldCycles ##1 hold_all)
+  else begin
+    failures++;
+    $error("a_entry_hold");
+  end
+
+  // A change of mode holds every window at its flip and in the cycle after
+  a_mode_hold_all:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_event && (entering || leaving) |-> hold_all ##1 hold_all)
+  else begin
+    failures++;
+    $error("a_mode_hold_all");
+  end
+
+  // The live mode changes only after a flip, and a flip needs a COMMIT write of its own
+  a_mode_steady:
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$stable(live_mode) |-> $past(done_event))
+  else begin
+    failures++;
+    $error("a_mode_steady");
+  end
+
+  a_flip_by_commit:
+  assert property (@(posedge clk) disable iff (!rst_n) done_event |-> commit_written)
+  else begin
+    failures++;
+    $error("a_flip_by_commit");
   end
 
   // Entry: the filter rises only once both read paths have been seen empty
