@@ -247,6 +247,9 @@ module ipn_iso_harness
     // 0: neither port receives a TLP before the mode goes live, which keeps the proof
     // short but leaves the entry drain unchecked
     parameter integer ENTRY_TRAFFIC    = 0,
+    // With ENTRY_TRAFFIC, at most this many TLPs over both ports before the mode goes live,
+    // each of one beat. 0 leaves them free.
+    parameter integer ENTRY_TLPS       = 0,
     parameter integer PACER_INTERVAL   = 4,
     // 1: once the mode is live, copy A's receiver is held in its port reset and every
     // run of copy B is compared with that one run. Equality is transitive, so this is as
@@ -373,6 +376,25 @@ module ipn_iso_harness
 
   assign rx_open = (ENTRY_TRAFFIC != 0) || mode_live_a;
 
+  // Count of the TLPs before the mode goes live. Y's are the same in both copies then.
+  logic [3:0] entry_tlps = 4'd0;
+  logic       entry_bounded;
+  logic       x_entry_ok;
+  logic       y_entry_ok;
+
+  assign entry_bounded = (ENTRY_TLPS != 0) && !mode_live_a;
+  assign x_entry_ok = !entry_bounded ||
+      (x_in.rx_sop && x_in.rx_eop && (entry_tlps < ENTRY_TLPS));
+  assign y_entry_ok = !entry_bounded || (y_a_in.rx_sop && y_a_in.rx_eop &&
+      ({1'b0, entry_tlps} + (x_in.rx_valid && x_entry_ok) < ENTRY_TLPS));
+
+  always_ff @(posedge clk) begin
+    if (entry_bounded && rx_open) begin
+      entry_tlps <= entry_tlps + 4'(x_in.rx_valid && x_entry_ok) +
+          4'(y_a_in.rx_valid && y_entry_ok);
+    end
+  end
+
   always_comb begin
     x            = x_in;
     y_a          = y_a_in;
@@ -380,9 +402,9 @@ module ipn_iso_harness
       y_a = '0;
     end
     y_b          = mode_live_a ? y_b_in : y_a_in;
-    x.rx_valid   = x_in.rx_valid && rx_open;
-    y_a.rx_valid = y_a_in.rx_valid && rx_open;
-    y_b.rx_valid = y_b.rx_valid && rx_open;
+    x.rx_valid   = x_in.rx_valid && rx_open && x_entry_ok;
+    y_a.rx_valid = y_a_in.rx_valid && rx_open && y_entry_ok;
+    y_b.rx_valid = y_b.rx_valid && rx_open && (mode_live_a || y_entry_ok);
   end
 
   // Copies
