@@ -250,6 +250,12 @@ module ipn_iso_harness
     // With ENTRY_TRAFFIC, at most this many TLPs over both ports before the mode goes live,
     // each of one beat. 0 leaves them free.
     parameter integer ENTRY_TLPS       = 0,
+    // With ENTRY_TRAFFIC, TLPs before the mode goes live start only before this cycle from
+    // the first one. 0 leaves their cycles free.
+    parameter integer ENTRY_WINDOW     = 0,
+    // 1: before the mode goes live, the data bits of a beat above the header and the
+    // first two payload DWs (bit 192 up) are zero
+    parameter integer ENTRY_NARROW     = 0,
     parameter integer PACER_INTERVAL   = 4,
     // 1: once the mode is live, copy A's receiver is held in its port reset and every
     // run of copy B is compared with that one run. Equality is transitive, so this is as
@@ -382,11 +388,21 @@ module ipn_iso_harness
   logic       x_entry_ok;
   logic       y_entry_ok;
 
+  // Cycles from the first one, saturating, for the window of the TLPs before the flip
+  logic [7:0] cycle = 8'd0;
+  logic       entry_open;
+
+  always_ff @(posedge clk) begin
+    if (cycle != 8'hFF) cycle <= cycle + 8'd1;
+  end
+
+  assign entry_open = mode_live_a || (ENTRY_WINDOW == 0) || (cycle < ENTRY_WINDOW);
+
   assign entry_bounded = (ENTRY_TLPS != 0) && !mode_live_a;
-  assign x_entry_ok = !entry_bounded ||
-      (x_in.rx_sop && x_in.rx_eop && (entry_tlps < ENTRY_TLPS));
-  assign y_entry_ok = !entry_bounded || (y_a_in.rx_sop && y_a_in.rx_eop &&
-      ({1'b0, entry_tlps} + (x_in.rx_valid && x_entry_ok) < ENTRY_TLPS));
+  assign x_entry_ok = entry_open && (!entry_bounded ||
+      (x_in.rx_sop && x_in.rx_eop && (entry_tlps < ENTRY_TLPS)));
+  assign y_entry_ok = entry_open && (!entry_bounded || (y_a_in.rx_sop && y_a_in.rx_eop &&
+      ({1'b0, entry_tlps} + (x_in.rx_valid && x_entry_ok) < ENTRY_TLPS)));
 
   always_ff @(posedge clk) begin
     if (entry_bounded && rx_open) begin
@@ -405,6 +421,11 @@ module ipn_iso_harness
     x.rx_valid   = x_in.rx_valid && rx_open && x_entry_ok;
     y_a.rx_valid = y_a_in.rx_valid && rx_open && y_entry_ok;
     y_b.rx_valid = y_b.rx_valid && rx_open && (mode_live_a || y_entry_ok);
+    if ((ENTRY_NARROW != 0) && !mode_live_a) begin
+      x.rx_data[`IPN_DATA_W-1:192]   = '0;
+      y_a.rx_data[`IPN_DATA_W-1:192] = '0;
+      y_b.rx_data[`IPN_DATA_W-1:192] = '0;
+    end
   end
 
   // Copies
