@@ -19,6 +19,7 @@ module ipn_tx_arbiter_checker (
     input wire                             head_valid,
     input wire                             flush,
     input wire                             write_wait,
+    input wire                             posted_cand,
     input wire                             cpl_valid,
     input wire                             cpl_ready,
     input wire                             cpl_stamp_en,
@@ -166,6 +167,14 @@ module ipn_tx_arbiter_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       discard_issue |-> builder_idle && head_valid && !flush && !posted_issue);
 
+  // A queue that offers no head leaves no candidate behind it. The one-way sender's
+  // queue holds only skip markers, so nothing of it reaches the builder.
+  a_quiet_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_valid |=> !posted_cand);
+  a_quiet_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !head_valid |-> !grant[0] && !discard_issue);
+
   // Local completions
   a_cpl_ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_ready |-> cpl_valid);
@@ -236,6 +245,7 @@ bind ipn_tx_arbiter ipn_tx_arbiter_checker u_checker (
     .head_valid        (head_valid),
     .flush             (flush),
     .write_wait        (write_wait_reg),
+    .posted_cand       (posted_cand_reg),
     .cpl_valid         (cpl_valid),
     .cpl_ready         (cpl_ready),
     .cpl_stamp_en      (cpl_stamp_en),

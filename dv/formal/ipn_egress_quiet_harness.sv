@@ -1,0 +1,213 @@
+// Egress arbiter toward the one-way sender: once the queue offers no head, no posted
+// candidate, command or discard follows
+
+`include "ipn_defs.vh"
+
+module ipn_egress_quiet_harness (
+    input wire clk,
+    input wire rst_n,
+
+    // Cycle from which the queue toward this port offers no head
+    input wire enter,
+
+    // Every input of the arbiter is free, but for head_valid
+    input wire                               head_valid,
+    input wire [            `IPN_ADDR_W-1:0] head_addr,
+    input wire [             `IPN_LEN_W-1:0] head_length,
+    input wire [              `IPN_BE_W-1:0] head_first_be,
+    input wire [              `IPN_BE_W-1:0] head_last_be,
+    input wire [              `IPN_TC_W-1:0] head_tc,
+    input wire [            `IPN_ATTR_W-1:0] head_attr,
+    input wire [          `IPN_PQ_ROW_W-1:0] head_row,
+    input wire                               head_retire,
+    input wire                               flush,
+    input wire [             `IPN_SEQ_W-1:0] retire_count,
+    input wire [             `IPN_SEQ_W-1:0] arrival_count,
+    input wire                               oneway_sender,
+    input wire                               cpl_valid,
+    input wire [      `IPN_CPL_STATUS_W-1:0] cpl_status,
+    input wire [            `IPN_BCNT_W-1:0] cpl_byte_count,
+    input wire [           `IPN_LADDR_W-1:0] cpl_lower_addr,
+    input wire [             `IPN_RID_W-1:0] cpl_requester_id,
+    input wire [             `IPN_TAG_W-1:0] cpl_tag,
+    input wire [              `IPN_TC_W-1:0] cpl_tc,
+    input wire [            `IPN_ATTR_W-1:0] cpl_attr,
+    input wire [                        1:0] cpl_length,
+    input wire [                       63:0] cpl_data,
+    input wire                               cpl_locked,
+    input wire                               cpl_stamp_en,
+    input wire [             `IPN_SEQ_W-1:0] cpl_stamp,
+    input wire                               piece_valid,
+    input wire [            `IPN_ADDR_W-1:0] piece_addr,
+    input wire [             `IPN_LEN_W-1:0] piece_length,
+    input wire [              `IPN_BE_W-1:0] piece_first_be,
+    input wire [              `IPN_BE_W-1:0] piece_last_be,
+    input wire [             `IPN_TAG_W-1:0] piece_tag,
+    input wire [              `IPN_TC_W-1:0] piece_tc,
+    input wire [            `IPN_ATTR_W-1:0] piece_attr,
+    input wire                               rcpl_valid,
+    input wire [      `IPN_CPL_STATUS_W-1:0] rcpl_status,
+    input wire [            `IPN_BCNT_W-1:0] rcpl_byte_count,
+    input wire [           `IPN_LADDR_W-1:0] rcpl_lower_addr,
+    input wire [             `IPN_RID_W-1:0] rcpl_requester_id,
+    input wire [             `IPN_TAG_W-1:0] rcpl_tag,
+    input wire [              `IPN_TC_W-1:0] rcpl_tc,
+    input wire [            `IPN_ATTR_W-1:0] rcpl_attr,
+    input wire [        `IPN_RCPL_LEN_W-1:0] rcpl_length,
+    input wire [        `IPN_CBUF_ROW_W-1:0] rcpl_row,
+    input wire [         `IPN_DW_LANE_W-1:0] rcpl_dw,
+    input wire                               rcpl_poison,
+    input wire [  `IPN_RCPL_DATA_CRED_W-1:0] rcpl_data_credits,
+    input wire                               msix_valid,
+    input wire [            `IPN_ADDR_W-1:0] msix_addr,
+    input wire [                       31:0] msix_data,
+    input wire [        `IPN_HDR_CRED_W-1:0] partner_ph_limit,
+    input wire [       `IPN_DATA_CRED_W-1:0] partner_pd_limit,
+    input wire [        `IPN_HDR_CRED_W-1:0] partner_nph_limit,
+    input wire [       `IPN_DATA_CRED_W-1:0] partner_npd_limit,
+    input wire [        `IPN_HDR_CRED_W-1:0] partner_cplh_limit,
+    input wire [       `IPN_DATA_CRED_W-1:0] partner_cpld_limit,
+    input wire [      `IPN_CRED_CLASSES-1:0] partner_infinite,
+    input wire [             `IPN_BUS_W-1:0] cfg_bus,
+    input wire [          `IPN_DEVICE_W-1:0] cfg_device,
+    input wire [             `IPN_MPS_W-1:0] cfg_mps,
+    input wire                               cfg_bus_master_en,
+    input wire                               cmd_ready,
+    input wire                               builder_idle,
+    input wire                               refund_valid,
+    input wire [                        1:0] refund_ph,
+    input wire [`IPN_RCPL_DATA_CRED_W:0] refund_pd
+);
+
+  // Reset: held in the first cycle only, X's own port reset free after it
+  reg started_reg = 1'b0;
+  always @(posedge clk) started_reg <= 1'b1;
+  always @* begin
+    if (!started_reg) begin
+      assume (!rst_n);
+    end
+  end
+
+  // From the cycle of the flip condition on, the queue holds only skip markers and offers
+  // no head
+  reg quiet_reg;
+  wire quiet = quiet_reg || enter;
+
+  always @(posedge clk) begin
+    if (!started_reg) begin
+      quiet_reg <= 1'b0;
+    end else if (enter) begin
+      quiet_reg <= 1'b1;
+    end
+  end
+
+  always @* begin
+    if (quiet) begin
+      assume (!head_valid);
+    end
+  end
+
+  wire cmd_posted;
+  wire discard_req;
+
+  always @(posedge clk) begin
+    if (started_reg) begin
+      if (quiet_reg) begin
+        a_quiet_candidate : assert (!dut.posted_cand_reg);
+      end
+      if (quiet) begin
+        a_quiet_command : assert (!cmd_posted && !discard_req);
+      end
+    end
+  end
+
+  ipn_tx_arbiter dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .head_valid        (head_valid),
+      .head_addr         (head_addr),
+      .head_length       (head_length),
+      .head_first_be     (head_first_be),
+      .head_last_be      (head_last_be),
+      .head_tc           (head_tc),
+      .head_attr         (head_attr),
+      .head_row          (head_row),
+      .head_retire       (head_retire),
+      .flush             (flush),
+      .retire_count      (retire_count),
+      .arrival_count     (arrival_count),
+      .oneway_sender     (oneway_sender),
+      .cpl_valid         (cpl_valid),
+      .cpl_ready         (),
+      .cpl_status        (cpl_status),
+      .cpl_byte_count    (cpl_byte_count),
+      .cpl_lower_addr    (cpl_lower_addr),
+      .cpl_requester_id  (cpl_requester_id),
+      .cpl_tag           (cpl_tag),
+      .cpl_tc            (cpl_tc),
+      .cpl_attr          (cpl_attr),
+      .cpl_length        (cpl_length),
+      .cpl_data          (cpl_data),
+      .cpl_locked        (cpl_locked),
+      .cpl_stamp_en      (cpl_stamp_en),
+      .cpl_stamp         (cpl_stamp),
+      .piece_valid       (piece_valid),
+      .piece_ready       (),
+      .piece_addr        (piece_addr),
+      .piece_length      (piece_length),
+      .piece_first_be    (piece_first_be),
+      .piece_last_be     (piece_last_be),
+      .piece_tag         (piece_tag),
+      .piece_tc          (piece_tc),
+      .piece_attr        (piece_attr),
+      .rcpl_valid        (rcpl_valid),
+      .rcpl_ready        (),
+      .rcpl_status       (rcpl_status),
+      .rcpl_byte_count   (rcpl_byte_count),
+      .rcpl_lower_addr   (rcpl_lower_addr),
+      .rcpl_requester_id (rcpl_requester_id),
+      .rcpl_tag          (rcpl_tag),
+      .rcpl_tc           (rcpl_tc),
+      .rcpl_attr         (rcpl_attr),
+      .rcpl_length       (rcpl_length),
+      .rcpl_row          (rcpl_row),
+      .rcpl_dw           (rcpl_dw),
+      .rcpl_poison       (rcpl_poison),
+      .rcpl_data_credits (rcpl_data_credits),
+      .msix_valid        (msix_valid),
+      .msix_ready        (),
+      .msix_addr         (msix_addr),
+      .msix_data         (msix_data),
+      .partner_ph_limit  (partner_ph_limit),
+      .partner_pd_limit  (partner_pd_limit),
+      .partner_nph_limit (partner_nph_limit),
+      .partner_npd_limit (partner_npd_limit),
+      .partner_cplh_limit(partner_cplh_limit),
+      .partner_cpld_limit(partner_cpld_limit),
+      .partner_infinite  (partner_infinite),
+      .cfg_bus           (cfg_bus),
+      .cfg_device        (cfg_device),
+      .cfg_mps           (cfg_mps),
+      .cfg_bus_master_en (cfg_bus_master_en),
+      .cmd_valid         (),
+      .cmd_ready         (cmd_ready),
+      .cmd_posted        (cmd_posted),
+      .cmd_header        (),
+      .cmd_header_4dw    (),
+      .cmd_length        (),
+      .cmd_src_dw        (),
+      .cmd_data          (),
+      .cmd_last_piece    (),
+      .cmd_data_credits  (),
+      .cmd_return        (),
+      .cmd_poison        (),
+      .cmd_cbuf_row      (),
+      .cmd_cbuf_dw       (),
+      .discard_req       (discard_req),
+      .builder_idle      (builder_idle),
+      .refund_valid      (refund_valid),
+      .refund_ph         (refund_ph),
+      .refund_pd         (refund_pd)
+  );
+
+endmodule
