@@ -311,28 +311,114 @@ def cone_netlists(args, out, cuts):
             signal = expand(cut["signal"], sender)
             if cut["module"] == "-":
                 scope = signal.rsplit(".", 1)[0]
-                lines.append(f"cutpoint w:{signal} %a w:{scope}.* %i")
+                # The name stays even where a value cut leaves the signal unread. A value
+                # cut takes its constant after this pass (substitute_values).
+                lines.append(f"setattr -set keep 1 w:{signal}")
+                if cut["kind"] != "value":
+                    lines.append(f"cutpoint w:{signal} %a w:{scope}.* %i")
                 continue
             for part, kind_ in unit_parts(cut):
                 prefix = f"{signal}.{part + '.' if part else ''}"
                 for direction in ("input", "output"):
                     lines += [f"setattr -set keep 1 w:{prefix}{port}"
                               for port in module_ports(kind_, direction)]
-        lines += ["opt -full", "opt_clean", f"write_json -noscopeinfo {path}"]
+        values = [cut for cut in cuts if cut["kind"] == "value"]
+        first = path.with_name(path.stem + "_cut.json") if values else path
+        lines += ["opt -full", "opt_clean", f"write_json -noscopeinfo {first}"]
         job = out / f"cone_{sender}_{epoch}"
         job.with_suffix(".ys").write_text("\n".join(lines) + "\n")
         code, _ = run_process(["yosys", "-q", "-l", str(job.with_suffix(".log")),
                                str(job.with_suffix(".ys"))], job.with_suffix(".out"), args.timeout)
-        return path if code == 0 and path.is_file() else None
+        if code != 0 or not first.is_file():
+            return None, f"yosys failed, log {job.with_suffix('.log')}"
+        if not values:
+            return path, None
+        # The proved constants go in place of their nets, and a second pass folds them
+        middle = path.with_name(path.stem + "_value.json")
+        problem = substitute_values(first, middle, [(expand(cut["signal"], sender),
+                                                     cut["outputs"]) for cut in values])
+        if problem:
+            return None, problem
+        fold = out / f"cone_{sender}_{epoch}_value"
+        fold.with_suffix(".ys").write_text(f"read_json {middle}\nopt -full\nopt_clean\n"
+                                           f"write_json -noscopeinfo {path}\n")
+        code, _ = run_process(["yosys", "-q", "-l", str(fold.with_suffix(".log")),
+                               str(fold.with_suffix(".ys"))], fold.with_suffix(".out"),
+                              args.timeout)
+        if code != 0 or not path.is_file():
+            return None, f"yosys failed, log {fold.with_suffix('.log')}"
+        return path, None
 
     items = [(sender, epoch) for sender in SENDERS for epoch in (0, 1)]
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        paths = list(pool.map(reduce, items))
+        results = list(pool.map(reduce, items))
     seconds += time.monotonic() - start
-    if not all(paths):
+    for (sender, epoch), (_, problem) in zip(items, results):
+        if problem:
+            print(f"sender {sender}, live epoch {epoch}: {problem}")
+    if not all(path for path, _ in results):
         return None, seconds
-    return dict(zip(items, paths)), seconds
+    return dict(zip(items, (path for path, _ in results))), seconds
+
+
+def constant_bits(text, width):
+    """The bits of a Verilog constant (1'b0, 8'h3f, 12), least significant first."""
+    match = re.fullmatch(r"(?:(\d+)'([bdh]))?([0-9a-fA-F_]+)", text.strip())
+    if not match:
+        return None
+    size, base, digits = match.groups()
+    try:
+        value = int(digits.replace("_", ""), {"b": 2, "h": 16}.get(base, 10))
+    except ValueError:
+        return None
+    if (size and int(size) != width) or value >= 1 << width:
+        return None
+    return [str((value >> index) & 1) for index in range(width)]
+
+
+def substitute_values(source, target, values):
+    """Puts each proved constant in place of its net. Every name of the net shares its bits
+    in the netlist, so every alias takes the value, and the cell that drove the net is left
+    driving a fresh bit that nothing reads. Returns why it could not be done."""
+    netlist = json.load(open(source))
+    module = netlist["modules"]["ipn_top"]
+    nets = module["netnames"]
+    constant = {}
+    for name, text in values:
+        if name not in nets:
+            return f"value cut {name}: not in the netlist"
+        bits = nets[name]["bits"]
+        value = constant_bits(text, len(bits))
+        if value is None:
+            return f"value cut {name}: {text} is no constant of its {len(bits)} bits"
+        for b, v in zip(bits, value):
+            if isinstance(b, int):
+                constant[b] = v
+            elif b != v:
+                return f"value cut {name}: the netlist holds it at {b}, not {v}"
+    for name, port in module["ports"].items():
+        if port["direction"] == "input" and constant.keys() & set(port["bits"]):
+            return f"value cut on the input {name} of the bridge"
+    fresh = 1 + max(b for net in nets.values() for b in net["bits"] if isinstance(b, int))
+    for name, cell in module["cells"].items():
+        for port, bits in cell["connections"].items():
+            direction = cell.get("port_directions", {}).get(port)
+            if direction not in ("input", "output"):
+                return f"cell {name}: port {port} has no direction in the netlist"
+            output = direction == "output"
+            for index, b in enumerate(bits):
+                if b in constant:
+                    if output:
+                        bits[index] = fresh
+                        fresh += 1
+                    else:
+                        bits[index] = constant[b]
+    for net in list(nets.values()) + list(module["ports"].values()):
+        net["bits"] = [constant.get(b, b) if isinstance(b, int) else b for b in net["bits"]]
+    with open(target, "w") as handle:
+        json.dump(netlist, handle)
+    return None
 
 
 BITWISE = {"$and", "$or", "$xor", "$xnor", "$not", "$pos", "$buf", "$bweqx"}
@@ -482,6 +568,9 @@ def check_cone(netlist, sender, cuts, proved):
         proof = expand(cut["proof"], sender)
         if cut["kind"] != "open" and proof not in proved:
             problems.append(f"{where}: no proof named {proof} in the proof table")
+        if cut["kind"] == "value":
+            # Already a constant in the netlist, which substitute_values checked
+            continue
         if cut["module"] != "-":
             # The proof covers these outputs, given the inputs of its units that are not
             # free. A unit is an instance under the cut's signal (module column: path:module,
@@ -571,8 +660,10 @@ def run_cone(args):
     out.mkdir(parents=True, exist_ok=True)
     cuts = read_table(args.cuts)
     for cut in cuts:
-        if cut["kind"] not in ("unit", "const", "open"):
+        if cut["kind"] not in ("unit", "const", "value", "open"):
             sys.exit(f"error: {cut['signal']}: no cut kind {cut['kind']}")
+        if cut["kind"] == "value" and (cut["module"] != "-" or cut["outputs"] in ("", "-")):
+            sys.exit(f"error: {cut['signal']}: a value cut names no module and gives its value")
     proved = {row["name"] for row in read_table(args.proofs)}
     netlists, seconds = cone_netlists(args, out, cuts)
     if netlists is None:
@@ -590,6 +681,10 @@ def run_cone(args):
         for (kind_, proof), count in sorted(units.items()):
             label = "unit" if kind_ == "unit" else f"{kind_} unit"
             print(f"  {label} {proof}: {count} output bits")
+        for cut in cuts:
+            if cut["kind"] == "value":
+                print(f"  value cut {expand(cut['signal'], sender)} = {cut['outputs']} "
+                      f"({expand(cut['proof'], sender)})")
         for (kind_, where, proof), count in sorted(reached.items()):
             print(f"  {kind_} cut {where} ({proof}): {count} bits")
         for (kind_, where, proof), count in sorted(reached.items()):
