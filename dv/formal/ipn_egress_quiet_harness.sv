@@ -107,8 +107,25 @@ module ipn_egress_quiet_harness (
     end
   end
 
-  wire cmd_posted;
-  wire discard_req;
+  // Outputs of the arbiter, which connects by name
+  wire                                    cpl_ready;
+  wire                                    piece_ready;
+  wire                                    rcpl_ready;
+  wire                                    msix_ready;
+  wire                                    cmd_valid;
+  wire                                    cmd_posted;
+  wire [                  `IPN_HDR_W-1:0] cmd_header;
+  wire                                    cmd_header_4dw;
+  wire [             `IPN_RCPL_LEN_W-1:0] cmd_length;
+  wire [`IPN_PQ_ROW_W+`IPN_DW_LANE_W-1:0] cmd_src_dw;
+  wire [                            63:0] cmd_data;
+  wire                                    cmd_last_piece;
+  wire [       `IPN_RCPL_DATA_CRED_W-1:0] cmd_data_credits;
+  wire                                    cmd_return;
+  wire                                    cmd_poison;
+  wire [             `IPN_CBUF_ROW_W-1:0] cmd_cbuf_row;
+  wire [              `IPN_DW_LANE_W-1:0] cmd_cbuf_dw;
+  wire                                    discard_req;
 
   always @(posedge clk) begin
     if (started_reg) begin
@@ -121,93 +138,6 @@ module ipn_egress_quiet_harness (
     end
   end
 
-  ipn_tx_arbiter dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .head_valid        (head_valid),
-      .head_addr         (head_addr),
-      .head_length       (head_length),
-      .head_first_be     (head_first_be),
-      .head_last_be      (head_last_be),
-      .head_tc           (head_tc),
-      .head_attr         (head_attr),
-      .head_row          (head_row),
-      .head_retire       (head_retire),
-      .flush             (flush),
-      .retire_count      (retire_count),
-      .arrival_count     (arrival_count),
-      .oneway_sender     (oneway_sender),
-      .cpl_valid         (cpl_valid),
-      .cpl_ready         (),
-      .cpl_status        (cpl_status),
-      .cpl_byte_count    (cpl_byte_count),
-      .cpl_lower_addr    (cpl_lower_addr),
-      .cpl_requester_id  (cpl_requester_id),
-      .cpl_tag           (cpl_tag),
-      .cpl_tc            (cpl_tc),
-      .cpl_attr          (cpl_attr),
-      .cpl_length        (cpl_length),
-      .cpl_data          (cpl_data),
-      .cpl_locked        (cpl_locked),
-      .cpl_stamp_en      (cpl_stamp_en),
-      .cpl_stamp         (cpl_stamp),
-      .piece_valid       (piece_valid),
-      .piece_ready       (),
-      .piece_addr        (piece_addr),
-      .piece_length      (piece_length),
-      .piece_first_be    (piece_first_be),
-      .piece_last_be     (piece_last_be),
-      .piece_tag         (piece_tag),
-      .piece_tc          (piece_tc),
-      .piece_attr        (piece_attr),
-      .rcpl_valid        (rcpl_valid),
-      .rcpl_ready        (),
-      .rcpl_status       (rcpl_status),
-      .rcpl_byte_count   (rcpl_byte_count),
-      .rcpl_lower_addr   (rcpl_lower_addr),
-      .rcpl_requester_id (rcpl_requester_id),
-      .rcpl_tag          (rcpl_tag),
-      .rcpl_tc           (rcpl_tc),
-      .rcpl_attr         (rcpl_attr),
-      .rcpl_length       (rcpl_length),
-      .rcpl_row          (rcpl_row),
-      .rcpl_dw           (rcpl_dw),
-      .rcpl_poison       (rcpl_poison),
-      .rcpl_data_credits (rcpl_data_credits),
-      .msix_valid        (msix_valid),
-      .msix_ready        (),
-      .msix_addr         (msix_addr),
-      .msix_data         (msix_data),
-      .partner_ph_limit  (partner_ph_limit),
-      .partner_pd_limit  (partner_pd_limit),
-      .partner_nph_limit (partner_nph_limit),
-      .partner_npd_limit (partner_npd_limit),
-      .partner_cplh_limit(partner_cplh_limit),
-      .partner_cpld_limit(partner_cpld_limit),
-      .partner_infinite  (partner_infinite),
-      .cfg_bus           (cfg_bus),
-      .cfg_device        (cfg_device),
-      .cfg_mps           (cfg_mps),
-      .cfg_bus_master_en (cfg_bus_master_en),
-      .cmd_valid         (),
-      .cmd_ready         (cmd_ready),
-      .cmd_posted        (cmd_posted),
-      .cmd_header        (),
-      .cmd_header_4dw    (),
-      .cmd_length        (),
-      .cmd_src_dw        (),
-      .cmd_data          (),
-      .cmd_last_piece    (),
-      .cmd_data_credits  (),
-      .cmd_return        (),
-      .cmd_poison        (),
-      .cmd_cbuf_row      (),
-      .cmd_cbuf_dw       (),
-      .discard_req       (discard_req),
-      .builder_idle      (builder_idle),
-      .refund_valid      (refund_valid),
-      .refund_ph         (refund_ph),
-      .refund_pd         (refund_pd)
-  );
+  ipn_tx_arbiter dut (.*);
 
 endmodule
