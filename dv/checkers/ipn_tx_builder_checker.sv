@@ -14,6 +14,8 @@ module ipn_tx_builder_checker (
     input wire                   row_pop,
     input wire [            2:0] cbuf_count,
     input wire                   cbuf_inflight,
+    input wire                   cbuf_fetch0,
+    input wire                   cbuf_fetch1,
     input wire                   cbuf_pop,
     input wire                   cbuf_ready,
     input wire                   cmd_valid,
@@ -74,6 +76,13 @@ module ipn_tx_builder_checker (
       ({1'b0, cbuf_count} + {3'd0, cbuf_inflight}) <= 4);
   a_cbuf_fifo_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) cbuf_pop |-> cbuf_ready);
+
+  // With every held completion's rows read and none taken, the buffer stays unread, so
+  // the one-way sender's buffer holds its read data whatever the receiver writes
+  a_buffer_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cbuf_fetch0 && !cbuf_fetch1 && !(cmd_valid && cmd_return) |->
+      !cbuf_rd_en ##1 !cbuf_fetch0 && !cbuf_fetch1 && !cbuf_inflight);
 
   // Returned completions: each one taken is reported sent exactly once, in order, and
   // the buffer is read only while some completion is open
@@ -150,6 +159,8 @@ bind ipn_tx_builder ipn_tx_builder_checker u_checker (
     .row_pop        (row_pop),
     .cbuf_count     (cbuf_count_reg),
     .cbuf_inflight  (cbuf_inflight_reg),
+    .cbuf_fetch0    (cbuf_fetch0),
+    .cbuf_fetch1    (cbuf_fetch1),
     .cbuf_pop       (cbuf_pop),
     .cbuf_ready     (cbuf_ready),
     .cmd_valid      (cmd_valid),
