@@ -106,7 +106,8 @@ coverage:
 ISO_DIR := $(BUILD_DIR)/isolation
 ISO_SEED ?= 1
 ISO_JOBS ?= 2
-ISO_VARIANTS := 0 1 2 3 4 5 6 7
+# Variants 0 to 7 diverge at cycle 5000, and 8 to 15 at the flip, with reads in flight at the entry
+ISO_VARIANTS := 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
 ISO_RUNS := $(foreach side,host secure,$(addprefix $(side)_,$(ISO_VARIANTS)))
 
 .PHONY: isolation isolation-runs
@@ -127,6 +128,20 @@ $(ISO_DIR)/%.rc:
 	@nice $(MAKE) --no-print-directory -s sim SIM_FILELIST=dv/iso/tb_iso.f SIM_TOP=tb_iso \
 	  SIM_DUT=ipn_top SIM_SEED=$(ISO_SEED) SIM_PLUSARGS='$(call iso_plusargs,$*)' \
 	  >$(ISO_DIR)/$*.log 2>&1; echo $$? >$@
+
+# The same runs on more seeds, outside CI. Each seed keeps its folder, and the traces of a
+# seed that passes are deleted.
+ISO_SEEDS ?= 2 3 4 5 6 7 8 9 10 11
+
+.PHONY: isolation-seeds
+isolation-seeds:
+	@mkdir -p $(BUILD_DIR)/isolation-seeds
+	@status=0; for seed in $(ISO_SEEDS); do \
+	  $(MAKE) --no-print-directory isolation ISO_SEED=$$seed ISO_DIR=$(BUILD_DIR)/isolation-seeds/$$seed \
+	    >$(BUILD_DIR)/isolation-seeds/$$seed.log 2>&1 \
+	    && rm -f $(BUILD_DIR)/isolation-seeds/$$seed/*.trace || status=1; \
+	  echo "seed $$seed: $$(tail -n 1 $(BUILD_DIR)/isolation-seeds/$$seed.log)"; \
+	done; exit $$status
 
 # Protocol models, outside CI
 model:
