@@ -177,7 +177,7 @@ perf-throughput perf-throughput-lut perf-latency perf-reconfig perf-read: perf-%
 
 # Unit proofs at small sizes, and the faults planted to show that each property can fail.
 # An undecided, interrupted or timed-out proof fails the target.
-FORMAL_JOBS ?= 3
+FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 2) / 3 )))
 FORMAL_UNIT_TIMEOUT ?= 900
 FORMAL_ONLY ?=
 
@@ -190,7 +190,9 @@ FORMAL_SIZES ?= PQ_ROWS=128 PQ_ROW_W=7 PQ_ENTRIES=8 PQ_ENTRY_W=3 INIT_PH=8 INIT_
   RAM_FLOP_MAX_BITS=1000000000
 
 .PHONY: formal formal-proofs formal-mutants formal-cone
-formal: formal-proofs formal-mutants formal-cone
+# The proofs, the faults and the structural check run side by side, each with FORMAL_JOBS
+formal:
+	@$(MAKE) --no-print-directory -j3 --output-sync=target formal-proofs formal-mutants formal-cone
 
 formal-proofs:
 	@$(call need_files,dv/formal/run_proofs.py dv/formal/proofs.tsv)

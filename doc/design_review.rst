@@ -280,15 +280,23 @@ exists.
        progress were checked in simulation only.
      - medium
      - ``make formal`` runs unit proofs by induction in CI, each with planted faults that it
-       must catch. The sender's translator and the receive credits are proved isolated on
-       two copies without a bound, the translator's one-way roles and the quiet queue toward
-       the sender on one copy, and a structural check on the flattened bridge shows that
-       every path from the receiver's inputs to the sender's port crosses a proved cut or
-       one listed as open. The egress pair and both read paths are still open cuts, and
-       the bridge-level proof stays bounded (``make formal-iso``).
+       must catch. The sender's translator, receive credits, egress builder and completion
+       buffer and the receiver's read path are proved isolated on two copies without a
+       bound. The translator's roles, the quiet queue toward the sender, the arbiter's
+       posted candidate (a value that the structural check substitutes), the builder's
+       buffer reads and the sender's read path are proved on one copy. The entry is proved
+       on the commit sequencer and the commit hold: a flip into the mode follows empty read
+       paths and an empty queue toward the sender, inside a hold of every window and the
+       receiver's filter. A structural check on the flattened bridge shows that every path
+       from the receiver's inputs to the sender's port crosses a proved cut, with none left
+       open. Some premises at the flip are read from the RTL, and the bridge-level proof
+       stays bounded (``make formal-iso``, no traffic before the flip).
      - ``make formal`` (``xlate_host``, ``xlate_secure``, ``roles_host``, ``roles_secure``,
-       ``credit_iso``, ``pq_skip`` and ``formal-cone``; ``dv/formal/README.rst``). The open
-       cuts are in the README's known issues.
+       ``credit_iso``, ``pq_skip``, ``reads_quiet``, ``reads_iso``, ``egress_quiet``,
+       ``egress_iso``, ``egress_buffer``, ``cbuf_hold``, ``commit_entry``, ``np_hold`` and
+       ``formal-cone``; ``dv/formal/README.rst``) and ``make formal-iso``. What the argument
+       still reads from the RTL is in ``dv/formal/README.rst`` and the README's known
+       issues.
    * - RF12
      - The simulator counts no line or branch coverage, so the coverage target of the
        requirements could not be measured.
