@@ -19,7 +19,11 @@ module xlate_harness #(
   // ------------------------------------------------------------------
   // Types
 
+  // The overflow flag stands first, where it moves no other field. Placed between
+  // sender_full and seq, Verilator's build of this bench gave local completions a lower
+  // address one DW off the model's, while the simulator passed.
   typedef struct packed {
+    logic        np_overflow;
     logic        posted;
     logic [3:0]  kind;
     logic [127:0] header;
@@ -38,7 +42,6 @@ module xlate_harness #(
     logic        malformed;
     logic        has_entry;
     logic        sender_full;
-    logic        np_overflow;
     logic [7:0]  seq;
     logic [8:0]  data_credits;
   } request_t;
