@@ -1276,6 +1276,8 @@ module xlate_harness #(
 
     for (int phase = 0; phase < PHASES; phase++) begin
       new_configuration();
+      // One phase in eight with the destination in reset, so every seed reaches its rule
+      if (phase % 8 == 2) dest_in_reset = 1;
       wait_cycles(2);
       send_percent = (phase % 4 == 0) ? 100 : 30 + $urandom % 70;
       ready_percent = (phase % 5 == 1) ? 0 : (phase % 5 == 2) ? 100 : 20 + $urandom % 80;
