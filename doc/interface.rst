@@ -97,6 +97,11 @@ Port                           Width  Meaning
 ``host_cfg_bus_master_en``     1      Bus Master Enable
 ``host_cfg_msix_en``           1      MSI-X Enable
 ``host_cfg_msix_mask``         1      MSI-X Function Mask
+``host_cfg_ext_tag_en``        1      Extended Tag Field Enable of Device Control. Set,
+                                      the bridge may use tags 0 to 255 as a requester
+                                      on this port; clear, only 0 to 31 (see
+                                      `Read path`_). It has no reset value in the
+                                      bridge, which reads it for every read piece
 =============================  =====  ==================================================
 
 Error requests
@@ -156,6 +161,15 @@ Express Base Specification figures, so ``data[31:29]`` is Fmt, ``data[28:24]`` i
 TLP sits in DW lane ``(H + j) mod 16`` of beat ``(H + j) / 16``, where H is the header
 size in DWs. Inside a payload DW the byte with the lowest address is in bits 7:0. When
 TD is set the ECRC digest is the DW after the payload.
+
+Tags have ten bits. T9 is ``data[23]`` and T8 is ``data[19]`` of header DW0, and
+Tag[7:0] is bits 15:8 of DW1 in a request and of DW2 in a completion. Both links run at
+16 GT/s or more, so the bridge is a 10-bit tag completer on each port. Every completion it
+sends for a request carries all ten bits of that request's tag: returned read data, a UR
+or CA passed on from the completer or made by the bridge, and BAR0 read data. For example
+a read with tag 2A5h gets completions with T9 set, T8 clear and Tag[7:0] A5h. As a
+requester the bridge uses 8-bit tags, so the writes, read pieces and MSI-X writes it sends
+have T9 and T8 zero.
 
 ``byte_valid`` marks the bytes of the beat that belong to the TLP (header, payload and
 digest). It is all ones on every beat but the last, and on the last beat it is a
@@ -323,25 +337,48 @@ Splitting and issue. At Y a read is cut at multiples of Y's Max Read Request Siz
 (encodings 5 to 7 count as 4096 bytes), sampled for each piece a few cycles before it is
 offered to Y's egress, so every piece is naturally aligned. Each piece is an
 MRd with a 3-DW header below 4 GB and a 4-DW header otherwise, Y's own requester ID
-(bus, device, function 0), a tag from a pool of 256, and the TC and attributes of the
+(bus, device, function 0), a proxy tag (see below), and the TC and attributes of the
 original request. The first piece carries the request's First DW BE and the last piece
 its Last DW BE, and the DWs in between have all bytes enabled. A piece of one DW carries
 its only byte enables as First DW BE and has Last DW BE zero. A piece is issued only
 when the read's stamp allows it, Y's partner has a non-posted header credit, a tag is
-free, fewer than 128 pieces are live, and the tracker can reserve completion buffer
+free in the class that Y's Extended Tag Field Enable allows, fewer pieces are live than
+that class allows, and the tracker can reserve completion buffer
 space for it (32 KB in 256-byte granules, so the infinite completion credits of an
 endpoint are always honoured). Pieces are issued one per cycle at most, in request
 order. The non-posted credits of a read are released when its last piece has been
 issued or when it has ended.
 
+Proxy tags. The tags of the read path toward Y fall in two classes, 0 to 31 and 32 to
+255, each with its own free list. While Y's Extended Tag Field Enable is clear, a piece
+takes a tag from 0 to 31 and is issued only while fewer than 16 pieces of the read path
+are live. While it is set, a piece takes a tag from 0 to 255 and is issued only while
+fewer than 128 are live. A piece is live from its issue until the tracker retires it,
+which is after every completion of it has arrived or it has ended, and orphans count.
+After a flush of every live piece, at least half of the class in use is therefore still
+free, and new reads are issued on those tags at once while the flushed ones wait in the
+quarantine. Which free tag of an allowed class a piece takes is not specified.
+
+The enable is sampled for each piece while the piece is offered to Y's egress, one cycle
+after it is on the input. When the enable falls while the piece on offer has a tag above
+31, the offer is withdrawn, as for Bus Master Enable, and the piece is offered again with
+a tag from 0 to 31. This is the one case in which the tag on offer changes without an
+issue or a free. Tags issued while the enable was set stay valid after it clears, and
+their completions are matched as usual. Seen at the port, a read piece whose start beat
+leaves Y with a tag above 31 was taken by the egress while the enable was set, so once the
+enable has been clear for 32 cycles in which ``m_*_tx_ready`` was high, no piece with a
+tag above 31 leaves Y until the enable is set again.
+
 Completion intake. A completion received on Y is accepted when all of these hold: its
-tag belongs to a live piece, its requester ID is Y's own, its status is SC with data or
+tag, all ten bits of it, belongs to a live piece, its requester ID is Y's own, its status is SC with data or
 UR or CA without data, its byte count equals the bytes the piece still expects, its
 lower address equals bits 6:0 of the address of the next byte the piece expects, its
 data does not go past the end of the piece, and, unless it is the last completion of the
 piece, it ends on a 64-byte address boundary. Anything else, locked completions and CRS
 included, is an unexpected completion: it is dropped, counted in Y's
-``UNEXPECTED_CPL``, logged and reported as Unexpected Completion on Y. A malformed
+``UNEXPECTED_CPL``, logged and reported as Unexpected Completion on Y. Because the bridge
+issues only 8-bit tags, a completion with T9 or T8 set belongs to no piece, so a
+completion for tag 105h is unexpected even while a piece with tag 05h is live. A malformed
 completion is dropped as malformed and leaves its piece waiting.
 
 A poisoned completion that passes the checks is accepted. It is counted in Y's
@@ -350,9 +387,9 @@ returned to X that carries any of its bytes has ``m_*_tx_poison`` asserted.
 
 Returning data. Completions go back to the original requester in issue order. Each
 returned completion is a CplD with status SC, X's completer ID (bus, device, function
-0), the original requester ID, tag, TC and attributes, BCM zero, the byte count of the
-original request still to come (4096 is sent as 0) and bits 6:0 of the address of its
-first byte. The completions of one request leave in address order. Each ends at a
+0), the original requester ID, all ten bits of its tag, its TC and attributes, BCM zero,
+the byte count of the original request still to come (4096 is sent as 0) and bits 6:0
+of the address of its first byte. The completions of one request leave in address order. Each ends at a
 multiple of 128 bytes or at the end of the request and carries at most X's Max Payload
 Size, sampled when the completion is built. How a request is cut within these rules is
 not specified. A completion is sent only after all its data has arrived, and it leaves
@@ -412,8 +449,8 @@ Local completions
 
 The local completer of each port answers the port's own non-posted requests that are not
 forwarded and executes BAR0 reads, in the order the requests arrived. Every completion
-has the port's own completer ID, the request's requester ID, tag, TC and attributes, and
-BCM zero.
+has the port's own completer ID, the request's requester ID, all ten bits of its tag,
+its TC and attributes, and BCM zero.
 
 A BAR0 read is answered with CplD, status SC, Length equal to the request's, and the
 register DWs in address order. UR and CA completions have no data (Cpl, or CplLk for
@@ -1037,6 +1074,13 @@ One-way mode switched on with reads           Entry waits until both trackers ar
 outstanding from either side
 Egress MPS shrinking during a commit          Independent: every piece samples MPS at its
                                               start
+Extended Tag Field Enable cleared while a     The offer is withdrawn and made again with a
+piece with a tag above 31 waits for credits   tag from 0 to 31. Pieces already issued keep
+                                              their tags
+Extended Tag Field Enable cleared with more   No piece is issued until fewer than 16 are
+than 16 pieces live                           live
+Completion with T9 or T8 set whose low byte   Unexpected completion, dropped and logged
+is the tag of a live piece
 Bus Master Enable cleared with writes queued  The queued writes are discarded at egress and
 toward the port                               counted
 Port reset with a TLP being sent from that    The TLP is finished poisoned
