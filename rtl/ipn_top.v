@@ -69,6 +69,7 @@ module ipn_top #(
     input wire                     host_cfg_bus_master_en,
     input wire                     host_cfg_msix_en,
     input wire                     host_cfg_msix_mask,
+    input wire                     host_cfg_ext_tag_en,
 
     // host error requests
     output wire                       m_host_err_valid,
@@ -127,6 +128,7 @@ module ipn_top #(
     input wire                     secure_cfg_bus_master_en,
     input wire                     secure_cfg_msix_en,
     input wire                     secure_cfg_msix_mask,
+    input wire                     secure_cfg_ext_tag_en,
 
     // secure error requests
     output wire                       m_secure_err_valid,

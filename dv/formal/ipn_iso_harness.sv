@@ -31,6 +31,7 @@ package ipn_iso_pkg;
     logic                         cfg_bus_master_en;
     logic                         cfg_msix_en;
     logic                         cfg_msix_mask;
+    logic                         cfg_ext_tag_en;
     logic                         err_ready;
   } port_in_t;
 
@@ -156,6 +157,7 @@ module ipn_iso_copy
       .host_cfg_bus_master_en   (host_in.cfg_bus_master_en),
       .host_cfg_msix_en         (host_in.cfg_msix_en),
       .host_cfg_msix_mask       (host_in.cfg_msix_mask),
+      .host_cfg_ext_tag_en      (host_in.cfg_ext_tag_en),
       .m_host_err_valid         (host_out.err.valid),
       .m_host_err_ready         (host_in.err_ready),
       .m_host_err_type          (host_out.err.err_type),
@@ -202,6 +204,7 @@ module ipn_iso_copy
       .secure_cfg_bus_master_en (secure_in.cfg_bus_master_en),
       .secure_cfg_msix_en       (secure_in.cfg_msix_en),
       .secure_cfg_msix_mask     (secure_in.cfg_msix_mask),
+      .secure_cfg_ext_tag_en    (secure_in.cfg_ext_tag_en),
       .m_secure_err_valid       (secure_out.err.valid),
       .m_secure_err_ready       (secure_in.err_ready),
       .m_secure_err_type        (secure_out.err.err_type),

@@ -238,6 +238,7 @@ package iso_pkg;
       vif.cfg_bus_master_en = 1'b1;
       vif.cfg_msix_en = 1'b1;
       vif.cfg_msix_mask = 1'b0;
+      vif.cfg_ext_tag_en = 1'b1;
       vif.err_ready = 1'b0;
     endfunction
 

@@ -56,6 +56,7 @@ interface ipn_port_if (
   logic         cfg_bus_master_en;
   logic         cfg_msix_en;
   logic         cfg_msix_mask;
+  logic         cfg_ext_tag_en;
 
   // Error requests
   logic         err_valid;

@@ -28,6 +28,7 @@ class ipn_env_base;
   bit cfg_bme[2];
   bit cfg_msix_en[2];
   bit cfg_msix_mask[2];
+  bit cfg_ext_tag_en[2];
 
   string test_name;
   int layout;
@@ -100,6 +101,7 @@ class ipn_env_base;
     vif[port].cfg_bus_master_en <= cfg_bme[port];
     vif[port].cfg_msix_en <= cfg_msix_en[port];
     vif[port].cfg_msix_mask <= cfg_msix_mask[port];
+    vif[port].cfg_ext_tag_en <= cfg_ext_tag_en[port];
     memory[port].mps = cfg_mps[port] == 0 ? 128 : 256;
   endfunction
 
@@ -154,6 +156,7 @@ class ipn_env_base;
       cfg_bme[p] = 1;
       cfg_msix_en[p] = 0;
       cfg_msix_mask[p] = 0;
+      cfg_ext_tag_en[p] = 1;
     end
   endfunction
 
