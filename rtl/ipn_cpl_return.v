@@ -38,7 +38,7 @@ module ipn_cpl_return (
     input wire [ `IPN_PIECE_ROW_W-1:0] head_poison_lo,
     input wire [ `IPN_PIECE_ROW_W-1:0] head_poison_hi,
     input wire [       `IPN_RID_W-1:0] head_requester_id,
-    input wire [       `IPN_TAG_W-1:0] head_orig_tag,
+    input wire [   `IPN_REQ_TAG_W-1:0] head_orig_tag,
     input wire [        `IPN_TC_W-1:0] head_tc,
     input wire [      `IPN_ATTR_W-1:0] head_attr,
     input wire [ `IPN_REQ_BYTES_W-1:0] head_remaining,
@@ -56,7 +56,7 @@ module ipn_cpl_return (
     output wire [          `IPN_BCNT_W-1:0] rcpl_byte_count,
     output wire [         `IPN_LADDR_W-1:0] rcpl_lower_addr,
     output wire [           `IPN_RID_W-1:0] rcpl_requester_id,
-    output wire [           `IPN_TAG_W-1:0] rcpl_tag,
+    output wire [       `IPN_REQ_TAG_W-1:0] rcpl_tag,
     output wire [            `IPN_TC_W-1:0] rcpl_tc,
     output wire [          `IPN_ATTR_W-1:0] rcpl_attr,
     output wire [      `IPN_RCPL_LEN_W-1:0] rcpl_length,
@@ -104,7 +104,7 @@ module ipn_cpl_return (
   reg [`IPN_BCNT_W-1:0] offer_byte_count_reg;
   reg [`IPN_LADDR_W-1:0] offer_lower_addr_reg;
   reg [`IPN_RID_W-1:0] offer_requester_id_reg;
-  reg [`IPN_TAG_W-1:0] offer_tag_reg;
+  reg [`IPN_REQ_TAG_W-1:0] offer_tag_reg;
   reg [`IPN_TC_W-1:0] offer_tc_reg;
   reg [`IPN_ATTR_W-1:0] offer_attr_reg;
   reg [`IPN_RCPL_LEN_W-1:0] offer_length_reg;
@@ -408,7 +408,7 @@ module ipn_cpl_return (
     abort_header_reg <= {
       {(`IPN_HDR_W - Header3W) {1'b0}},
       offer_requester_id_reg,
-      offer_tag_reg,
+      offer_tag_reg[7:0],
       1'b0,
       offer_lower_addr_reg,
       {`IPN_RID_W{1'b0}},
@@ -417,9 +417,9 @@ module ipn_cpl_return (
       offer_byte_count_reg,
       `IPN_FMT_3DW_NODATA,
       `IPN_TYPE_CPL,
-      1'b0,
+      offer_tag_reg[9],
       offer_tc_reg,
-      1'b0,
+      offer_tag_reg[8],
       offer_attr_reg[2],
       3'b000,
       1'b0,

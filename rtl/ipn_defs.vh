@@ -18,6 +18,8 @@
 `define IPN_ADDR_W 64
 `define IPN_LEN_W 10
 `define IPN_RID_W 16
+// Tags: a requester's, all ten bits, and the proxy tag of the bridge's own reads
+`define IPN_REQ_TAG_W 10
 `ifndef IPN_TAG_W
 `define IPN_TAG_W 8
 `endif

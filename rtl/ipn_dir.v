@@ -84,19 +84,19 @@ module ipn_dir #(
     input wire [    `IPN_US_W-1:0] cpl_timeout_us,
 
     // ingress: forwarded reads
-    input  wire                   ingress_np_push_valid,
-    input  wire [`IPN_ADDR_W-1:0] ingress_np_push_addr,
-    input  wire [ `IPN_LEN_W-1:0] ingress_np_push_length,
-    input  wire [  `IPN_BE_W-1:0] ingress_np_push_first_be,
-    input  wire [  `IPN_BE_W-1:0] ingress_np_push_last_be,
-    input  wire [ `IPN_RID_W-1:0] ingress_np_push_requester_id,
-    input  wire [ `IPN_TAG_W-1:0] ingress_np_push_tag,
-    input  wire [  `IPN_TC_W-1:0] ingress_np_push_tc,
-    input  wire [`IPN_ATTR_W-1:0] ingress_np_push_attr,
-    input  wire [ `IPN_SEQ_W-1:0] ingress_np_push_stamp,
-    input  wire                   ingress_np_push_window,
-    input  wire                   ingress_np_push_epoch,
-    output wire                   ingress_np_release_valid,
+    input  wire                      ingress_np_push_valid,
+    input  wire [   `IPN_ADDR_W-1:0] ingress_np_push_addr,
+    input  wire [    `IPN_LEN_W-1:0] ingress_np_push_length,
+    input  wire [     `IPN_BE_W-1:0] ingress_np_push_first_be,
+    input  wire [     `IPN_BE_W-1:0] ingress_np_push_last_be,
+    input  wire [    `IPN_RID_W-1:0] ingress_np_push_requester_id,
+    input  wire [`IPN_REQ_TAG_W-1:0] ingress_np_push_tag,
+    input  wire [     `IPN_TC_W-1:0] ingress_np_push_tc,
+    input  wire [   `IPN_ATTR_W-1:0] ingress_np_push_attr,
+    input  wire [    `IPN_SEQ_W-1:0] ingress_np_push_stamp,
+    input  wire                      ingress_np_push_window,
+    input  wire                      ingress_np_push_epoch,
+    output wire                      ingress_np_release_valid,
 
     // egress: read pieces
     output wire                   egress_piece_valid,
@@ -128,7 +128,7 @@ module ipn_dir #(
     output wire [          `IPN_BCNT_W-1:0] ingress_rcpl_byte_count,
     output wire [         `IPN_LADDR_W-1:0] ingress_rcpl_lower_addr,
     output wire [           `IPN_RID_W-1:0] ingress_rcpl_requester_id,
-    output wire [           `IPN_TAG_W-1:0] ingress_rcpl_tag,
+    output wire [       `IPN_REQ_TAG_W-1:0] ingress_rcpl_tag,
     output wire [            `IPN_TC_W-1:0] ingress_rcpl_tc,
     output wire [          `IPN_ATTR_W-1:0] ingress_rcpl_attr,
     output wire [      `IPN_RCPL_LEN_W-1:0] ingress_rcpl_length,
@@ -399,7 +399,7 @@ module ipn_dir #(
     assign ingress_rcpl_byte_count = {`IPN_BCNT_W{1'b0}};
     assign ingress_rcpl_lower_addr = {`IPN_LADDR_W{1'b0}};
     assign ingress_rcpl_requester_id = {`IPN_RID_W{1'b0}};
-    assign ingress_rcpl_tag = {`IPN_TAG_W{1'b0}};
+    assign ingress_rcpl_tag = {`IPN_REQ_TAG_W{1'b0}};
     assign ingress_rcpl_tc = {`IPN_TC_W{1'b0}};
     assign ingress_rcpl_attr = {`IPN_ATTR_W{1'b0}};
     assign ingress_rcpl_length = {`IPN_RCPL_LEN_W{1'b0}};

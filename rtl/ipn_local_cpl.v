@@ -18,7 +18,7 @@ module ipn_local_cpl (
     input wire [    `IPN_NP_ACTION_W-1:0] np_action,
     input wire [         `IPN_KIND_W-1:0] np_kind,
     input wire [          `IPN_RID_W-1:0] np_requester_id,
-    input wire [          `IPN_TAG_W-1:0] np_tag,
+    input wire [      `IPN_REQ_TAG_W-1:0] np_tag,
     input wire [           `IPN_TC_W-1:0] np_tc,
     input wire [         `IPN_ATTR_W-1:0] np_attr,
     input wire [          `IPN_LEN_W-1:0] np_length,
@@ -44,7 +44,7 @@ module ipn_local_cpl (
     output wire [      `IPN_BCNT_W-1:0] cpl_byte_count,
     output wire [     `IPN_LADDR_W-1:0] cpl_lower_addr,
     output wire [       `IPN_RID_W-1:0] cpl_requester_id,
-    output wire [       `IPN_TAG_W-1:0] cpl_tag,
+    output wire [   `IPN_REQ_TAG_W-1:0] cpl_tag,
     output wire [        `IPN_TC_W-1:0] cpl_tc,
     output wire [      `IPN_ATTR_W-1:0] cpl_attr,
     output wire [                  1:0] cpl_length,
@@ -63,7 +63,7 @@ module ipn_local_cpl (
   localparam integer OffsetWidth = `IPN_BAR0_OFFSET_W - 2;
   localparam integer DropCountDw = {{(32 - `IPN_BAR0_OFFSET_W) {1'b0}}, `IPN_BAR0_DROP_COUNT} >> 2;
 
-  localparam integer EntryWidth = 2 + `IPN_CPL_STATUS_W + 1 + `IPN_RID_W + `IPN_TAG_W +
+  localparam integer EntryWidth = 2 + `IPN_CPL_STATUS_W + 1 + `IPN_RID_W + `IPN_REQ_TAG_W +
       `IPN_TC_W + `IPN_ATTR_W + `IPN_BCNT_W + `IPN_LADDR_W + 2 + OffsetWidth +
       `IPN_TLP_DATA_CRED_W;
   localparam integer LanePad = `IPN_BCNT_W - 2;

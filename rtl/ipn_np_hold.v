@@ -23,7 +23,7 @@ module ipn_np_hold (
     input wire [           `IPN_BE_W-1:0] req_first_be,
     input wire [           `IPN_BE_W-1:0] req_last_be,
     input wire [          `IPN_RID_W-1:0] req_requester_id,
-    input wire [          `IPN_TAG_W-1:0] req_tag,
+    input wire [      `IPN_REQ_TAG_W-1:0] req_tag,
     input wire [           `IPN_TC_W-1:0] req_tc,
     input wire [         `IPN_ATTR_W-1:0] req_attr,
     input wire [                     1:0] req_at,
@@ -48,7 +48,7 @@ module ipn_np_hold (
     output wire [           `IPN_BE_W-1:0] fwd_first_be,
     output wire [           `IPN_BE_W-1:0] fwd_last_be,
     output wire [          `IPN_RID_W-1:0] fwd_requester_id,
-    output wire [          `IPN_TAG_W-1:0] fwd_tag,
+    output wire [      `IPN_REQ_TAG_W-1:0] fwd_tag,
     output wire [           `IPN_TC_W-1:0] fwd_tc,
     output wire [         `IPN_ATTR_W-1:0] fwd_attr,
     output wire [                     1:0] fwd_at,
@@ -77,7 +77,7 @@ module ipn_np_hold (
   localparam integer RecAttr = RecAt + 2;
   localparam integer RecTc = RecAttr + `IPN_ATTR_W;
   localparam integer RecTag = RecTc + `IPN_TC_W;
-  localparam integer RecRequester = RecTag + `IPN_TAG_W;
+  localparam integer RecRequester = RecTag + `IPN_REQ_TAG_W;
   localparam integer RecLastBe = RecRequester + `IPN_RID_W;
   localparam integer RecFirstBe = RecLastBe + `IPN_BE_W;
   localparam integer RecLength = RecFirstBe + `IPN_BE_W;
@@ -197,7 +197,7 @@ module ipn_np_hold (
   assign fwd_first_be = pass ? req_first_be : head_record[RecFirstBe+:`IPN_BE_W];
   assign fwd_last_be = pass ? req_last_be : head_record[RecLastBe+:`IPN_BE_W];
   assign fwd_requester_id = pass ? req_requester_id : head_record[RecRequester+:`IPN_RID_W];
-  assign fwd_tag = pass ? req_tag : head_record[RecTag+:`IPN_TAG_W];
+  assign fwd_tag = pass ? req_tag : head_record[RecTag+:`IPN_REQ_TAG_W];
   assign fwd_tc = pass ? req_tc : head_record[RecTc+:`IPN_TC_W];
   assign fwd_attr = pass ? req_attr : head_record[RecAttr+:`IPN_ATTR_W];
   assign fwd_at = pass ? req_at : head_record[RecAt+:2];

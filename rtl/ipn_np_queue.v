@@ -10,35 +10,35 @@ module ipn_np_queue (
     input wire clk,
     input wire req_rst_n,
 
-    input wire                   push_valid,
+    input wire                      push_valid,
     // addresses are DW aligned, so bits 1:0 are not stored
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [`IPN_ADDR_W-1:0] push_addr,
+    input wire [   `IPN_ADDR_W-1:0] push_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ `IPN_LEN_W-1:0] push_length,
-    input wire [  `IPN_BE_W-1:0] push_first_be,
-    input wire [  `IPN_BE_W-1:0] push_last_be,
-    input wire [ `IPN_RID_W-1:0] push_requester_id,
-    input wire [ `IPN_TAG_W-1:0] push_tag,
-    input wire [  `IPN_TC_W-1:0] push_tc,
-    input wire [`IPN_ATTR_W-1:0] push_attr,
-    input wire [ `IPN_SEQ_W-1:0] push_stamp,
-    input wire                   push_window,
-    input wire                   push_epoch,
+    input wire [    `IPN_LEN_W-1:0] push_length,
+    input wire [     `IPN_BE_W-1:0] push_first_be,
+    input wire [     `IPN_BE_W-1:0] push_last_be,
+    input wire [    `IPN_RID_W-1:0] push_requester_id,
+    input wire [`IPN_REQ_TAG_W-1:0] push_tag,
+    input wire [     `IPN_TC_W-1:0] push_tc,
+    input wire [   `IPN_ATTR_W-1:0] push_attr,
+    input wire [    `IPN_SEQ_W-1:0] push_stamp,
+    input wire                      push_window,
+    input wire                      push_epoch,
 
-    output wire                   head_valid,
-    output wire [`IPN_ADDR_W-1:0] head_addr,
-    output wire [ `IPN_LEN_W-1:0] head_length,
-    output wire [  `IPN_BE_W-1:0] head_first_be,
-    output wire [  `IPN_BE_W-1:0] head_last_be,
-    output wire [ `IPN_RID_W-1:0] head_requester_id,
-    output wire [ `IPN_TAG_W-1:0] head_tag,
-    output wire [  `IPN_TC_W-1:0] head_tc,
-    output wire [`IPN_ATTR_W-1:0] head_attr,
-    output wire [ `IPN_SEQ_W-1:0] head_stamp,
-    output wire                   head_window,
-    output wire                   head_epoch,
-    input  wire                   head_pop,
+    output wire                      head_valid,
+    output wire [   `IPN_ADDR_W-1:0] head_addr,
+    output wire [    `IPN_LEN_W-1:0] head_length,
+    output wire [     `IPN_BE_W-1:0] head_first_be,
+    output wire [     `IPN_BE_W-1:0] head_last_be,
+    output wire [    `IPN_RID_W-1:0] head_requester_id,
+    output wire [`IPN_REQ_TAG_W-1:0] head_tag,
+    output wire [     `IPN_TC_W-1:0] head_tc,
+    output wire [   `IPN_ATTR_W-1:0] head_attr,
+    output wire [    `IPN_SEQ_W-1:0] head_stamp,
+    output wire                      head_window,
+    output wire                      head_epoch,
+    input  wire                      head_pop,
 
     output wire [`IPN_WINDOWS-1:0] window_busy,
     output wire [`IPN_NPQ_IDX_W:0] count
@@ -49,7 +49,7 @@ module ipn_np_queue (
   localparam integer CountWidth = `IPN_NPQ_IDX_W + 1;
   localparam integer AddrStored = `IPN_ADDR_W - 2;
   localparam integer EntryWidth = AddrStored + `IPN_LEN_W + 2 * `IPN_BE_W + `IPN_RID_W +
-      `IPN_TAG_W + `IPN_TC_W + `IPN_ATTR_W + `IPN_SEQ_W + 2;
+      `IPN_REQ_TAG_W + `IPN_TC_W + `IPN_ATTR_W + `IPN_SEQ_W + 2;
 
   // Entry RAM
   wire                    write_enable;

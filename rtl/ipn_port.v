@@ -157,19 +157,19 @@ module ipn_port #(
     input  wire [ `IPN_REL_DATA_W-1:0] outbound_quiet_pd,
 
     // outbound direction: forwarded reads
-    output wire                   outbound_np_push_valid,
-    output wire [`IPN_ADDR_W-1:0] outbound_np_push_addr,
-    output wire [ `IPN_LEN_W-1:0] outbound_np_push_length,
-    output wire [  `IPN_BE_W-1:0] outbound_np_push_first_be,
-    output wire [  `IPN_BE_W-1:0] outbound_np_push_last_be,
-    output wire [ `IPN_RID_W-1:0] outbound_np_push_requester_id,
-    output wire [ `IPN_TAG_W-1:0] outbound_np_push_tag,
-    output wire [  `IPN_TC_W-1:0] outbound_np_push_tc,
-    output wire [`IPN_ATTR_W-1:0] outbound_np_push_attr,
-    output wire [ `IPN_SEQ_W-1:0] outbound_np_push_stamp,
-    output wire                   outbound_np_push_window,
-    output wire                   outbound_np_push_epoch,
-    input  wire                   outbound_np_release_valid,
+    output wire                      outbound_np_push_valid,
+    output wire [   `IPN_ADDR_W-1:0] outbound_np_push_addr,
+    output wire [    `IPN_LEN_W-1:0] outbound_np_push_length,
+    output wire [     `IPN_BE_W-1:0] outbound_np_push_first_be,
+    output wire [     `IPN_BE_W-1:0] outbound_np_push_last_be,
+    output wire [    `IPN_RID_W-1:0] outbound_np_push_requester_id,
+    output wire [`IPN_REQ_TAG_W-1:0] outbound_np_push_tag,
+    output wire [     `IPN_TC_W-1:0] outbound_np_push_tc,
+    output wire [   `IPN_ATTR_W-1:0] outbound_np_push_attr,
+    output wire [    `IPN_SEQ_W-1:0] outbound_np_push_stamp,
+    output wire                      outbound_np_push_window,
+    output wire                      outbound_np_push_epoch,
+    input  wire                      outbound_np_release_valid,
 
     // outbound direction: completions returned for this port's reads
     input  wire                             outbound_rcpl_valid,
@@ -178,7 +178,7 @@ module ipn_port #(
     input  wire [          `IPN_BCNT_W-1:0] outbound_rcpl_byte_count,
     input  wire [         `IPN_LADDR_W-1:0] outbound_rcpl_lower_addr,
     input  wire [           `IPN_RID_W-1:0] outbound_rcpl_requester_id,
-    input  wire [           `IPN_TAG_W-1:0] outbound_rcpl_tag,
+    input  wire [       `IPN_REQ_TAG_W-1:0] outbound_rcpl_tag,
     input  wire [            `IPN_TC_W-1:0] outbound_rcpl_tc,
     input  wire [          `IPN_ATTR_W-1:0] outbound_rcpl_attr,
     input  wire [      `IPN_RCPL_LEN_W-1:0] outbound_rcpl_length,
@@ -245,7 +245,7 @@ module ipn_port #(
   wire [           `IPN_BE_W-1:0] req_first_be;
   wire [           `IPN_BE_W-1:0] req_last_be;
   wire [          `IPN_RID_W-1:0] req_requester_id;
-  wire [          `IPN_TAG_W-1:0] req_tag;
+  wire [      `IPN_REQ_TAG_W-1:0] req_tag;
   wire [           `IPN_TC_W-1:0] req_tc;
   wire [         `IPN_ATTR_W-1:0] req_attr;
   wire [                     1:0] req_at;
@@ -276,7 +276,7 @@ module ipn_port #(
   wire [    `IPN_NP_ACTION_W-1:0] np_action;
   wire [         `IPN_KIND_W-1:0] np_kind;
   wire [          `IPN_RID_W-1:0] np_requester_id;
-  wire [          `IPN_TAG_W-1:0] np_tag;
+  wire [      `IPN_REQ_TAG_W-1:0] np_tag;
   wire [           `IPN_TC_W-1:0] np_tc;
   wire [         `IPN_ATTR_W-1:0] np_attr;
   wire [          `IPN_LEN_W-1:0] np_length;
@@ -298,7 +298,7 @@ module ipn_port #(
   wire [         `IPN_BCNT_W-1:0] lcpl_byte_count;
   wire [        `IPN_LADDR_W-1:0] lcpl_lower_addr;
   wire [          `IPN_RID_W-1:0] lcpl_requester_id;
-  wire [          `IPN_TAG_W-1:0] lcpl_tag;
+  wire [      `IPN_REQ_TAG_W-1:0] lcpl_tag;
   wire [           `IPN_TC_W-1:0] lcpl_tc;
   wire [         `IPN_ATTR_W-1:0] lcpl_attr;
   wire [                     1:0] lcpl_length;
@@ -437,7 +437,7 @@ module ipn_port #(
   wire [           `IPN_BE_W-1:0] held_first_be;
   wire [           `IPN_BE_W-1:0] held_last_be;
   wire [          `IPN_RID_W-1:0] held_requester_id;
-  wire [          `IPN_TAG_W-1:0] held_tag;
+  wire [      `IPN_REQ_TAG_W-1:0] held_tag;
   wire [           `IPN_TC_W-1:0] held_tc;
   wire [         `IPN_ATTR_W-1:0] held_attr;
   wire [                     1:0] held_at;

@@ -16,19 +16,19 @@ module ipn_read_path #(
     input wire req_rst_n,
     input wire cpl_rst_n,
 
-    input  wire                   np_push_valid,
-    input  wire [`IPN_ADDR_W-1:0] np_push_addr,
-    input  wire [ `IPN_LEN_W-1:0] np_push_length,
-    input  wire [  `IPN_BE_W-1:0] np_push_first_be,
-    input  wire [  `IPN_BE_W-1:0] np_push_last_be,
-    input  wire [ `IPN_RID_W-1:0] np_push_requester_id,
-    input  wire [ `IPN_TAG_W-1:0] np_push_tag,
-    input  wire [  `IPN_TC_W-1:0] np_push_tc,
-    input  wire [`IPN_ATTR_W-1:0] np_push_attr,
-    input  wire [ `IPN_SEQ_W-1:0] np_push_stamp,
-    input  wire                   np_push_window,
-    input  wire                   np_push_epoch,
-    output wire                   np_release_valid,
+    input  wire                      np_push_valid,
+    input  wire [   `IPN_ADDR_W-1:0] np_push_addr,
+    input  wire [    `IPN_LEN_W-1:0] np_push_length,
+    input  wire [     `IPN_BE_W-1:0] np_push_first_be,
+    input  wire [     `IPN_BE_W-1:0] np_push_last_be,
+    input  wire [    `IPN_RID_W-1:0] np_push_requester_id,
+    input  wire [`IPN_REQ_TAG_W-1:0] np_push_tag,
+    input  wire [     `IPN_TC_W-1:0] np_push_tc,
+    input  wire [   `IPN_ATTR_W-1:0] np_push_attr,
+    input  wire [    `IPN_SEQ_W-1:0] np_push_stamp,
+    input  wire                      np_push_window,
+    input  wire                      np_push_epoch,
+    output wire                      np_release_valid,
 
     input wire [`IPN_SEQ_W-1:0] fwd_retire_count,
     input wire [`IPN_SEQ_W-1:0] fwd_arrival_count,
@@ -78,7 +78,7 @@ module ipn_read_path #(
     output wire [          `IPN_BCNT_W-1:0] rcpl_byte_count,
     output wire [         `IPN_LADDR_W-1:0] rcpl_lower_addr,
     output wire [           `IPN_RID_W-1:0] rcpl_requester_id,
-    output wire [           `IPN_TAG_W-1:0] rcpl_tag,
+    output wire [       `IPN_REQ_TAG_W-1:0] rcpl_tag,
     output wire [            `IPN_TC_W-1:0] rcpl_tc,
     output wire [          `IPN_ATTR_W-1:0] rcpl_attr,
     output wire [      `IPN_RCPL_LEN_W-1:0] rcpl_length,
@@ -115,7 +115,7 @@ module ipn_read_path #(
   wire [                `IPN_BE_W-1:0] head_first_be;
   wire [                `IPN_BE_W-1:0] head_last_be;
   wire [               `IPN_RID_W-1:0] head_requester_id;
-  wire [               `IPN_TAG_W-1:0] head_tag;
+  wire [           `IPN_REQ_TAG_W-1:0] head_tag;
   wire [                `IPN_TC_W-1:0] head_tc;
   wire [              `IPN_ATTR_W-1:0] head_attr;
   wire [               `IPN_SEQ_W-1:0] head_stamp;
@@ -143,7 +143,7 @@ module ipn_read_path #(
   wire                                 alloc_last;
   wire [        `IPN_REQ_SERIAL_W-1:0] alloc_serial;
   wire [               `IPN_RID_W-1:0] alloc_requester_id;
-  wire [               `IPN_TAG_W-1:0] alloc_orig_tag;
+  wire [           `IPN_REQ_TAG_W-1:0] alloc_orig_tag;
   wire [                `IPN_TC_W-1:0] alloc_tc;
   wire [              `IPN_ATTR_W-1:0] alloc_attr;
   wire                                 alloc_window;
@@ -175,7 +175,7 @@ module ipn_read_path #(
   wire [                          6:0] ret_poison_lo;
   wire [                          6:0] ret_poison_hi;
   wire [               `IPN_RID_W-1:0] ret_requester_id;
-  wire [               `IPN_TAG_W-1:0] ret_orig_tag;
+  wire [           `IPN_REQ_TAG_W-1:0] ret_orig_tag;
   wire [                `IPN_TC_W-1:0] ret_tc;
   wire [              `IPN_ATTR_W-1:0] ret_attr;
   wire [         `IPN_REQ_BYTES_W-1:0] ret_remaining;

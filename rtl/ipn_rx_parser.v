@@ -45,7 +45,7 @@ module ipn_rx_parser (
     output wire [           `IPN_BE_W-1:0] req_first_be,
     output wire [           `IPN_BE_W-1:0] req_last_be,
     output wire [          `IPN_RID_W-1:0] req_requester_id,
-    output wire [          `IPN_TAG_W-1:0] req_tag,
+    output wire [      `IPN_REQ_TAG_W-1:0] req_tag,
     output wire [           `IPN_TC_W-1:0] req_tc,
     output wire [         `IPN_ATTR_W-1:0] req_attr,
     output wire [                     1:0] req_at,
@@ -625,7 +625,7 @@ module ipn_rx_parser (
   assign req_first_be = req_header[35:32];
   assign req_last_be = req_header[39:36];
   assign req_requester_id = req_header[63:48];
-  assign req_tag = req_header[47:40];
+  assign req_tag = {req_header[23], req_header[19], req_header[47:40]};
   assign req_tc = req_header[22:20];
   assign req_attr = {req_header[18], req_header[13:12]};
   assign req_at = req_header[11:10];

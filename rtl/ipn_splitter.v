@@ -15,24 +15,24 @@ module ipn_splitter (
     input wire cpl_rst_n,
 
     // head of the non-posted queue
-    input  wire                    head_valid,
+    input  wire                      head_valid,
     // reads are DW aligned
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ `IPN_ADDR_W-1:0] head_addr,
+    input  wire [   `IPN_ADDR_W-1:0] head_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [  `IPN_LEN_W-1:0] head_length,
-    input  wire [   `IPN_BE_W-1:0] head_first_be,
-    input  wire [   `IPN_BE_W-1:0] head_last_be,
-    input  wire [  `IPN_RID_W-1:0] head_requester_id,
-    input  wire [  `IPN_TAG_W-1:0] head_tag,
-    input  wire [   `IPN_TC_W-1:0] head_tc,
-    input  wire [ `IPN_ATTR_W-1:0] head_attr,
-    input  wire [  `IPN_SEQ_W-1:0] head_stamp,
-    input  wire                    head_window,
-    input  wire                    head_epoch,
-    output wire                    head_pop,
-    input  wire [`IPN_WINDOWS-1:0] queued_window_busy,
-    input  wire [`IPN_NPQ_IDX_W:0] queued_count,
+    input  wire [    `IPN_LEN_W-1:0] head_length,
+    input  wire [     `IPN_BE_W-1:0] head_first_be,
+    input  wire [     `IPN_BE_W-1:0] head_last_be,
+    input  wire [    `IPN_RID_W-1:0] head_requester_id,
+    input  wire [`IPN_REQ_TAG_W-1:0] head_tag,
+    input  wire [     `IPN_TC_W-1:0] head_tc,
+    input  wire [   `IPN_ATTR_W-1:0] head_attr,
+    input  wire [    `IPN_SEQ_W-1:0] head_stamp,
+    input  wire                      head_window,
+    input  wire                      head_epoch,
+    output wire                      head_pop,
+    input  wire [  `IPN_WINDOWS-1:0] queued_window_busy,
+    input  wire [  `IPN_NPQ_IDX_W:0] queued_count,
 
     // ordering and the completer port
     input wire [`IPN_SEQ_W-1:0] fwd_retire_count,
@@ -70,7 +70,7 @@ module ipn_splitter (
     output wire                                 alloc_last,
     output wire [        `IPN_REQ_SERIAL_W-1:0] alloc_serial,
     output wire [               `IPN_RID_W-1:0] alloc_requester_id,
-    output wire [               `IPN_TAG_W-1:0] alloc_orig_tag,
+    output wire [           `IPN_REQ_TAG_W-1:0] alloc_orig_tag,
     output wire [                `IPN_TC_W-1:0] alloc_tc,
     output wire [              `IPN_ATTR_W-1:0] alloc_attr,
     output wire                                 alloc_window,
@@ -268,7 +268,7 @@ module ipn_splitter (
   reg  [        `IPN_BE_W-1:0] first_be_reg;
   reg  [        `IPN_BE_W-1:0] last_be_reg;
   reg  [       `IPN_RID_W-1:0] requester_id_reg;
-  reg  [       `IPN_TAG_W-1:0] orig_tag_reg;
+  reg  [   `IPN_REQ_TAG_W-1:0] orig_tag_reg;
   reg  [        `IPN_TC_W-1:0] tc_reg;
   reg  [      `IPN_ATTR_W-1:0] attr_reg;
   reg                          window_reg;

@@ -452,7 +452,7 @@ module ipn_top #(
   wire [                       `IPN_BE_W-1:0] np_push_first_be     [0:Ports-1];
   wire [                       `IPN_BE_W-1:0] np_push_last_be      [0:Ports-1];
   wire [                      `IPN_RID_W-1:0] np_push_requester_id [0:Ports-1];
-  wire [                      `IPN_TAG_W-1:0] np_push_tag          [0:Ports-1];
+  wire [                  `IPN_REQ_TAG_W-1:0] np_push_tag          [0:Ports-1];
   wire [                       `IPN_TC_W-1:0] np_push_tc           [0:Ports-1];
   wire [                     `IPN_ATTR_W-1:0] np_push_attr         [0:Ports-1];
   wire [                      `IPN_SEQ_W-1:0] np_push_stamp        [0:Ports-1];
@@ -465,7 +465,7 @@ module ipn_top #(
   wire [                     `IPN_BCNT_W-1:0] rcpl_byte_count      [0:Ports-1];
   wire [                    `IPN_LADDR_W-1:0] rcpl_lower_addr      [0:Ports-1];
   wire [                      `IPN_RID_W-1:0] rcpl_requester_id    [0:Ports-1];
-  wire [                      `IPN_TAG_W-1:0] rcpl_tag             [0:Ports-1];
+  wire [                  `IPN_REQ_TAG_W-1:0] rcpl_tag             [0:Ports-1];
   wire [                       `IPN_TC_W-1:0] rcpl_tc              [0:Ports-1];
   wire [                     `IPN_ATTR_W-1:0] rcpl_attr            [0:Ports-1];
   wire [                 `IPN_RCPL_LEN_W-1:0] rcpl_length          [0:Ports-1];

@@ -36,7 +36,7 @@ module ipn_tracker (
     input  wire                                 alloc_last,
     input  wire [        `IPN_REQ_SERIAL_W-1:0] alloc_serial,
     input  wire [               `IPN_RID_W-1:0] alloc_requester_id,
-    input  wire [               `IPN_TAG_W-1:0] alloc_orig_tag,
+    input  wire [           `IPN_REQ_TAG_W-1:0] alloc_orig_tag,
     input  wire [                `IPN_TC_W-1:0] alloc_tc,
     input  wire [              `IPN_ATTR_W-1:0] alloc_attr,
     input  wire                                 alloc_window,
@@ -82,7 +82,7 @@ module ipn_tracker (
     output wire [ `IPN_PIECE_ROW_W-1:0] head_poison_lo,
     output wire [ `IPN_PIECE_ROW_W-1:0] head_poison_hi,
     output wire [       `IPN_RID_W-1:0] head_requester_id,
-    output wire [       `IPN_TAG_W-1:0] head_orig_tag,
+    output wire [   `IPN_REQ_TAG_W-1:0] head_orig_tag,
     output wire [        `IPN_TC_W-1:0] head_tc,
     output wire [      `IPN_ATTR_W-1:0] head_attr,
     output wire [ `IPN_REQ_BYTES_W-1:0] head_remaining,
@@ -110,7 +110,7 @@ module ipn_tracker (
   localparam integer Pieces = `IPN_PIECES;
   localparam integer IndexW = `IPN_PIECE_W;
   localparam integer BytesW = `IPN_REQ_BYTES_W;
-  localparam integer ReturnW = `IPN_RID_W + `IPN_TAG_W + `IPN_TC_W + `IPN_ATTR_W + BytesW +
+  localparam integer ReturnW = `IPN_RID_W + `IPN_REQ_TAG_W + `IPN_TC_W + `IPN_ATTR_W + BytesW +
       `IPN_REQ_SERIAL_W + 4;
   localparam integer RowW = `IPN_PIECE_ROW_W;
 

@@ -38,7 +38,7 @@ module ipn_tx_arbiter (
     input  wire [      `IPN_BCNT_W-1:0] cpl_byte_count,
     input  wire [     `IPN_LADDR_W-1:0] cpl_lower_addr,
     input  wire [       `IPN_RID_W-1:0] cpl_requester_id,
-    input  wire [       `IPN_TAG_W-1:0] cpl_tag,
+    input  wire [   `IPN_REQ_TAG_W-1:0] cpl_tag,
     input  wire [        `IPN_TC_W-1:0] cpl_tc,
     input  wire [      `IPN_ATTR_W-1:0] cpl_attr,
     input  wire [                  1:0] cpl_length,
@@ -65,7 +65,7 @@ module ipn_tx_arbiter (
     input  wire [          `IPN_BCNT_W-1:0] rcpl_byte_count,
     input  wire [         `IPN_LADDR_W-1:0] rcpl_lower_addr,
     input  wire [           `IPN_RID_W-1:0] rcpl_requester_id,
-    input  wire [           `IPN_TAG_W-1:0] rcpl_tag,
+    input  wire [       `IPN_REQ_TAG_W-1:0] rcpl_tag,
     input  wire [            `IPN_TC_W-1:0] rcpl_tc,
     input  wire [          `IPN_ATTR_W-1:0] rcpl_attr,
     input  wire [      `IPN_RCPL_LEN_W-1:0] rcpl_length,
@@ -252,9 +252,9 @@ module ipn_tx_arbiter (
   assign cpl_dw0 = {
     (cpl_length != 2'd0) ? `IPN_FMT_3DW_DATA : `IPN_FMT_3DW_NODATA,
     cpl_locked ? `IPN_TYPE_CPL_LOCKED : `IPN_TYPE_CPL,
-    1'b0,
+    cpl_tag[9],
     cpl_tc,
-    1'b0,
+    cpl_tag[8],
     cpl_attr[2],
     3'b000,
     1'b0,
@@ -264,7 +264,7 @@ module ipn_tx_arbiter (
     cpl_length
   };
   assign cpl_dw1 = {own_id, cpl_status, 1'b0, cpl_byte_count};
-  assign cpl_dw2 = {cpl_requester_id, cpl_tag, 1'b0, cpl_lower_addr};
+  assign cpl_dw2 = {cpl_requester_id, cpl_tag[7:0], 1'b0, cpl_lower_addr};
   assign cpl_credits = {{(CreditWidth - 1) {1'b0}}, cpl_length != 2'd0};
 
   // Candidate flags
@@ -350,7 +350,7 @@ module ipn_tx_arbiter (
 
   // Returned completions
   localparam integer ReturnWidth = `IPN_CPL_STATUS_W + `IPN_BCNT_W + `IPN_LADDR_W +
-      `IPN_RID_W + `IPN_TAG_W + `IPN_TC_W + `IPN_ATTR_W + `IPN_RCPL_LEN_W + `IPN_CBUF_ROW_W +
+      `IPN_RID_W + `IPN_REQ_TAG_W + `IPN_TC_W + `IPN_ATTR_W + `IPN_RCPL_LEN_W + `IPN_CBUF_ROW_W +
       `IPN_DW_LANE_W + 1 + `IPN_RCPL_DATA_CRED_W;
 
   wire [                      ReturnWidth-1:0] return_push_data;
@@ -362,7 +362,7 @@ module ipn_tx_arbiter (
   wire [                      `IPN_BCNT_W-1:0] return_byte_count;
   wire [                     `IPN_LADDR_W-1:0] return_lower_addr;
   wire [                       `IPN_RID_W-1:0] return_requester_id;
-  wire [                       `IPN_TAG_W-1:0] return_tag;
+  wire [                   `IPN_REQ_TAG_W-1:0] return_tag;
   wire [                        `IPN_TC_W-1:0] return_tc;
   wire [                      `IPN_ATTR_W-1:0] return_attr;
   wire [                  `IPN_RCPL_LEN_W-1:0] return_length;

@@ -25,7 +25,7 @@ module ipn_tx_header (
     input  wire [      `IPN_BCNT_W-1:0] return_byte_count,
     input  wire [     `IPN_LADDR_W-1:0] return_lower_addr,
     input  wire [       `IPN_RID_W-1:0] return_requester_id,
-    input  wire [       `IPN_TAG_W-1:0] return_tag,
+    input  wire [   `IPN_REQ_TAG_W-1:0] return_tag,
     input  wire [        `IPN_TC_W-1:0] return_tc,
     input  wire [      `IPN_ATTR_W-1:0] return_attr,
     input  wire [  `IPN_RCPL_LEN_W-1:0] return_length,
@@ -39,17 +39,18 @@ module ipn_tx_header (
     output wire                   msix_4dw
 );
 
-  // DW0: Fmt, Type, TC, Attr and Length; TD, EP, TH and AT stay zero
+  // DW0: Fmt, Type, T9, TC, T8, Attr and Length; TD, EP, TH and AT stay zero
   function automatic [31:0] first_dw(input reg [2:0] fmt, input reg [4:0] kind,
-                                     input reg [`IPN_TC_W-1:0] tc, input reg [`IPN_ATTR_W-1:0] attr,
+                                     input reg [1:0] tag_high, input reg [`IPN_TC_W-1:0] tc,
+                                     input reg [`IPN_ATTR_W-1:0] attr,
                                      input reg [`IPN_LEN_W-1:0] length);
     begin
       first_dw = {
         fmt,
         kind,
-        1'b0,
+        tag_high[1],
         tc,
-        1'b0,
+        tag_high[0],
         attr[`IPN_ATTR_IDO],
         3'b000,
         1'b0,
@@ -82,6 +83,7 @@ module ipn_tx_header (
   assign piece_dw0 = first_dw(
       piece_4dw ? `IPN_FMT_4DW_NODATA : `IPN_FMT_3DW_NODATA,
       `IPN_TYPE_MEM,
+      2'b00,
       piece_tc,
       piece_attr,
       piece_length
@@ -97,6 +99,7 @@ module ipn_tx_header (
   assign return_dw0 = first_dw(
       (return_length != 0) ? `IPN_FMT_3DW_DATA : `IPN_FMT_3DW_NODATA,
       `IPN_TYPE_CPL,
+      return_tag[9:8],
       return_tc,
       return_attr,
       {
@@ -104,7 +107,7 @@ module ipn_tx_header (
       }
   );
   assign return_dw1 = {own_id, return_status, 1'b0, return_byte_count};
-  assign return_dw2 = {return_requester_id, return_tag, 1'b0, return_lower_addr};
+  assign return_dw2 = {return_requester_id, return_tag[7:0], 1'b0, return_lower_addr};
   assign return_header = {{(`IPN_HDR_W - 96) {1'b0}}, return_dw2, return_dw1, return_dw0};
 
   // MWr of one DW, TC 0, no attributes
@@ -115,6 +118,7 @@ module ipn_tx_header (
   assign msix_dw0 = first_dw(
       msix_4dw ? `IPN_FMT_4DW_DATA : `IPN_FMT_3DW_DATA,
       `IPN_TYPE_MEM,
+      2'b00,
       {`IPN_TC_W{1'b0}},
       {`IPN_ATTR_W{1'b0}},
       {

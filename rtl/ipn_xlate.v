@@ -30,7 +30,7 @@ module ipn_xlate #(
     input wire [           `IPN_BE_W-1:0] req_first_be,
     input wire [           `IPN_BE_W-1:0] req_last_be,
     input wire [          `IPN_RID_W-1:0] req_requester_id,
-    input wire [          `IPN_TAG_W-1:0] req_tag,
+    input wire [      `IPN_REQ_TAG_W-1:0] req_tag,
     input wire [           `IPN_TC_W-1:0] req_tc,
     input wire [         `IPN_ATTR_W-1:0] req_attr,
     input wire [                     1:0] req_at,
@@ -99,7 +99,7 @@ module ipn_xlate #(
     output wire [    `IPN_NP_ACTION_W-1:0] np_action,
     output wire [         `IPN_KIND_W-1:0] np_kind,
     output wire [          `IPN_RID_W-1:0] np_requester_id,
-    output wire [          `IPN_TAG_W-1:0] np_tag,
+    output wire [      `IPN_REQ_TAG_W-1:0] np_tag,
     output wire [           `IPN_TC_W-1:0] np_tc,
     output wire [         `IPN_ATTR_W-1:0] np_attr,
     output wire [          `IPN_LEN_W-1:0] np_length,
@@ -134,7 +134,7 @@ module ipn_xlate #(
 
   // Record fields carried unchanged through the pipeline
   localparam integer RecordWidth = 1 + `IPN_KIND_W + `IPN_HDR_W + `IPN_ADDR_W + `IPN_LEN_W +
-      2 * `IPN_BE_W + `IPN_RID_W + `IPN_TAG_W + `IPN_TC_W + `IPN_ATTR_W + 64 + 2 * `IPN_SEQ_W +
+      2 * `IPN_BE_W + `IPN_RID_W + `IPN_REQ_TAG_W + `IPN_TC_W + `IPN_ATTR_W + 64 + 2 * `IPN_SEQ_W +
       `IPN_TLP_DATA_CRED_W + 1;
 
   // Decisions taken in the first stage
@@ -431,7 +431,7 @@ module ipn_xlate #(
   wire [           `IPN_BE_W-1:0] check_first_be;
   wire [           `IPN_BE_W-1:0] check_last_be;
   wire [          `IPN_RID_W-1:0] check_requester_id;
-  wire [          `IPN_TAG_W-1:0] check_tag;
+  wire [      `IPN_REQ_TAG_W-1:0] check_tag;
   wire [           `IPN_TC_W-1:0] check_tc;
   wire [         `IPN_ATTR_W-1:0] check_attr;
   wire [                    63:0] check_immediate;

@@ -22,7 +22,7 @@ module ipn_xlate_decide #(
     input wire [           `IPN_BE_W-1:0] check_first_be,
     input wire [           `IPN_BE_W-1:0] check_last_be,
     input wire [          `IPN_RID_W-1:0] check_requester_id,
-    input wire [          `IPN_TAG_W-1:0] check_tag,
+    input wire [      `IPN_REQ_TAG_W-1:0] check_tag,
     input wire [           `IPN_TC_W-1:0] check_tc,
     input wire [         `IPN_ATTR_W-1:0] check_attr,
     input wire [                    63:0] check_immediate,
@@ -79,7 +79,7 @@ module ipn_xlate_decide #(
     output wire [    `IPN_NP_ACTION_W-1:0] np_action,
     output wire [         `IPN_KIND_W-1:0] np_kind,
     output wire [          `IPN_RID_W-1:0] np_requester_id,
-    output wire [          `IPN_TAG_W-1:0] np_tag,
+    output wire [      `IPN_REQ_TAG_W-1:0] np_tag,
     output wire [           `IPN_TC_W-1:0] np_tc,
     output wire [         `IPN_ATTR_W-1:0] np_attr,
     output wire [          `IPN_LEN_W-1:0] np_length,
@@ -220,7 +220,7 @@ module ipn_xlate_decide #(
   reg [    `IPN_NP_ACTION_W-1:0] np_action_reg;
   reg [         `IPN_KIND_W-1:0] np_kind_reg;
   reg [          `IPN_RID_W-1:0] np_requester_id_reg;
-  reg [          `IPN_TAG_W-1:0] np_tag_reg;
+  reg [      `IPN_REQ_TAG_W-1:0] np_tag_reg;
   reg [           `IPN_TC_W-1:0] np_tc_reg;
   reg [         `IPN_ATTR_W-1:0] np_attr_reg;
   reg [          `IPN_LEN_W-1:0] np_length_reg;
