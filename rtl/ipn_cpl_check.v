@@ -137,6 +137,11 @@ module ipn_cpl_check #(
   wire                         s1_kind_ok = s1_is_cpl & (s1_sc_ok |
       (s1_fmt_nodata & ((s1_status == `IPN_CPL_UR) | (s1_status == `IPN_CPL_CA))));
 
+  // The map is looked up with the low tag bits alone. A completion with a tag bit set above
+  // the ones we issue (T9 or T8) belongs to no piece, so its hit is dropped here.
+  wire [`IPN_REQ_TAG_W-1:0] s1_tag = {s1_dw0[23], s1_dw0[19], s1_dw2[15:8]};
+  wire s1_upper_clear = (s1_tag >> `IPN_TAG_W) == {`IPN_REQ_TAG_W{1'b0}};
+
   assign piece_index = lookup_piece;
 
   // Stage 2: piece fields registered
@@ -181,7 +186,7 @@ module ipn_cpl_check #(
       s2_bc_reg <= {s1_dw1[`IPN_BCNT_W-1:0] == {`IPN_BCNT_W{1'b0}}, s1_dw1[`IPN_BCNT_W-1:0]};
       s2_la_reg <= s1_dw2[`IPN_LADDR_W-1:0];
       s2_tag_reg <= s1_dw2[15:8];
-      s2_hit_reg <= lookup_hit;
+      s2_hit_reg <= lookup_hit & s1_upper_clear;
       s2_piece_reg <= lookup_piece;
       s2_waiting_reg <= piece_waiting;
       s2_granule_reg <= piece_granule;
