@@ -12,7 +12,7 @@ module ipn_cpl_return_checker (
     input wire [        `IPN_BCNT_W-1:0]   rcpl_byte_count,
     input wire [       `IPN_LADDR_W-1:0]   rcpl_lower_addr,
     input wire [         `IPN_RID_W-1:0]   rcpl_requester_id,
-    input wire [         `IPN_TAG_W-1:0]   rcpl_tag,
+    input wire [     `IPN_REQ_TAG_W-1:0]   rcpl_tag,
     input wire [    `IPN_RCPL_LEN_W-1:0]   rcpl_length,
     input wire [    `IPN_CBUF_ROW_W-1:0]   rcpl_row,
     input wire [     `IPN_DW_LANE_W-1:0]   rcpl_dw,
@@ -34,7 +34,7 @@ module ipn_cpl_return_checker (
 );
 
   localparam integer FieldsW = `IPN_CPL_STATUS_W + `IPN_BCNT_W + `IPN_LADDR_W + `IPN_RID_W +
-      `IPN_TAG_W + `IPN_RCPL_LEN_W + `IPN_CBUF_ROW_W + `IPN_DW_LANE_W + 1 +
+      `IPN_REQ_TAG_W + `IPN_RCPL_LEN_W + `IPN_CBUF_ROW_W + `IPN_DW_LANE_W + 1 +
       `IPN_RCPL_DATA_CRED_W;
 
   wire [FieldsW-1:0] fields = {

@@ -14,7 +14,7 @@ module ipn_local_cpl_checker (
     input logic [         `IPN_BCNT_W-1:0] cpl_byte_count,
     input logic [        `IPN_LADDR_W-1:0] cpl_lower_addr,
     input logic [          `IPN_RID_W-1:0] cpl_requester_id,
-    input logic [          `IPN_TAG_W-1:0] cpl_tag,
+    input logic [      `IPN_REQ_TAG_W-1:0] cpl_tag,
     input logic [           `IPN_TC_W-1:0] cpl_tc,
     input logic [         `IPN_ATTR_W-1:0] cpl_attr,
     input logic [                     1:0] cpl_length,

@@ -10,12 +10,14 @@ module ipn_np_hold_checker (
     input wire                        req_posted,
     input wire                        req_malformed,
     input wire                        req_np_overflow,
+    input wire [`IPN_REQ_TAG_W-1:0]   req_tag,
     input wire                        window_held,
     input wire                        fwd_valid,
     input wire                        fwd_posted,
     input wire                        fwd_malformed,
     input wire                        fwd_np_overflow,
     input wire [`IPN_BAR_HIT_W-1:0]   fwd_bar_hit,
+    input wire [`IPN_REQ_TAG_W-1:0]   fwd_tag,
     input wire                        push,
     input wire                        pop,
     input wire                        queue_full,
@@ -106,6 +108,24 @@ module ipn_np_hold_checker (
     $error("a_depth");
   end
 
+  // A held request leaves with all ten bits of the tag it came with
+  logic [`IPN_REQ_TAG_W-1:0] held_tags[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_tags.delete();
+    end else begin
+      if (pop) begin
+        if (held_tags.size() == 0 || fwd_tag != held_tags[0]) begin
+          failures++;
+          $error("a_held_tag");
+        end
+        if (held_tags.size() != 0) void'(held_tags.pop_front());
+      end
+      if (push) held_tags.push_back(req_tag);
+    end
+  end
+
 endmodule
 
 bind ipn_np_hold ipn_np_hold_checker u_checker (
@@ -116,12 +136,14 @@ bind ipn_np_hold ipn_np_hold_checker u_checker (
     .req_posted   (req_posted),
     .req_malformed(req_malformed),
     .req_np_overflow(req_np_overflow),
+    .req_tag      (req_tag),
     .window_held  (window_held),
     .fwd_valid    (fwd_valid),
     .fwd_posted   (fwd_posted),
     .fwd_malformed(fwd_malformed),
     .fwd_np_overflow(fwd_np_overflow),
     .fwd_bar_hit  (fwd_bar_hit),
+    .fwd_tag      (fwd_tag),
     .push         (push),
     .pop          (pop),
     .queue_full   (queue_full),

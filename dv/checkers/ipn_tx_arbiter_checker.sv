@@ -43,7 +43,7 @@ module ipn_tx_arbiter_checker (
     input wire [      `IPN_BCNT_W-1:0]     rcpl_byte_count,
     input wire [     `IPN_LADDR_W-1:0]     rcpl_lower_addr,
     input wire [       `IPN_RID_W-1:0]     rcpl_requester_id,
-    input wire [       `IPN_TAG_W-1:0]     rcpl_tag,
+    input wire [   `IPN_REQ_TAG_W-1:0]     rcpl_tag,
     input wire [        `IPN_TC_W-1:0]     rcpl_tc,
     input wire [      `IPN_ATTR_W-1:0]     rcpl_attr,
     input wire [  `IPN_RCPL_LEN_W-1:0]     rcpl_length,

@@ -21,7 +21,7 @@ module ipn_np_hold_harness #(
     input wire [           `IPN_BE_W-1:0] req_first_be,
     input wire [           `IPN_BE_W-1:0] req_last_be,
     input wire [          `IPN_RID_W-1:0] req_requester_id,
-    input wire [          `IPN_TAG_W-1:0] req_tag,
+    input wire [      `IPN_REQ_TAG_W-1:0] req_tag,
     input wire [           `IPN_TC_W-1:0] req_tc,
     input wire [         `IPN_ATTR_W-1:0] req_attr,
     input wire [                     1:0] req_at,

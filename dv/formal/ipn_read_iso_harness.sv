@@ -53,7 +53,7 @@ module ipn_read_iso_harness #(
     input wire [1:0][    `IPN_BE_W-1:0]   np_push_first_be,
     input wire [1:0][    `IPN_BE_W-1:0]   np_push_last_be,
     input wire [1:0][   `IPN_RID_W-1:0]   np_push_requester_id,
-    input wire [1:0][   `IPN_TAG_W-1:0]   np_push_tag,
+    input wire [1:0][`IPN_REQ_TAG_W-1:0]   np_push_tag,
     input wire [1:0][    `IPN_TC_W-1:0]   np_push_tc,
     input wire [1:0][  `IPN_ATTR_W-1:0]   np_push_attr,
     input wire [1:0][   `IPN_SEQ_W-1:0]   np_push_stamp,

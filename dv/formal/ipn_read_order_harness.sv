@@ -26,7 +26,7 @@ module ipn_read_order_harness #(
     input wire [   `IPN_BE_W-1:0] head_first_be,
     input wire [   `IPN_BE_W-1:0] head_last_be,
     input wire [  `IPN_RID_W-1:0] head_requester_id,
-    input wire [  `IPN_TAG_W-1:0] head_tag,
+    input wire [`IPN_REQ_TAG_W-1:0] head_tag,
     input wire [   `IPN_TC_W-1:0] head_tc,
     input wire [ `IPN_ATTR_W-1:0] head_attr,
     input wire                    head_window,

@@ -18,7 +18,7 @@ module ipn_read_quiet_harness #(
     input wire [  `IPN_BE_W-1:0] np_push_first_be,
     input wire [  `IPN_BE_W-1:0] np_push_last_be,
     input wire [ `IPN_RID_W-1:0] np_push_requester_id,
-    input wire [ `IPN_TAG_W-1:0] np_push_tag,
+    input wire [`IPN_REQ_TAG_W-1:0] np_push_tag,
     input wire [  `IPN_TC_W-1:0] np_push_tc,
     input wire [`IPN_ATTR_W-1:0] np_push_attr,
     input wire [ `IPN_SEQ_W-1:0] np_push_stamp,
@@ -88,7 +88,7 @@ module ipn_read_quiet_harness #(
   wire [          `IPN_BCNT_W-1:0] rcpl_byte_count;
   wire [         `IPN_LADDR_W-1:0] rcpl_lower_addr;
   wire [           `IPN_RID_W-1:0] rcpl_requester_id;
-  wire [           `IPN_TAG_W-1:0] rcpl_tag;
+  wire [       `IPN_REQ_TAG_W-1:0] rcpl_tag;
   wire [            `IPN_TC_W-1:0] rcpl_tc;
   wire [          `IPN_ATTR_W-1:0] rcpl_attr;
   wire [      `IPN_RCPL_LEN_W-1:0] rcpl_length;

@@ -40,7 +40,7 @@ module ipn_return_order_harness #(
     input wire [ `IPN_PIECE_ROW_W-1:0] head_poison_lo,
     input wire [ `IPN_PIECE_ROW_W-1:0] head_poison_hi,
     input wire [       `IPN_RID_W-1:0] head_requester_id,
-    input wire [       `IPN_TAG_W-1:0] head_orig_tag,
+    input wire [   `IPN_REQ_TAG_W-1:0] head_orig_tag,
     input wire [        `IPN_TC_W-1:0] head_tc,
     input wire [      `IPN_ATTR_W-1:0] head_attr,
     input wire [ `IPN_REQ_BYTES_W-1:0] head_remaining,

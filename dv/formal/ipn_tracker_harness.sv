@@ -245,7 +245,7 @@ module ipn_tracker_harness #(
       .alloc_last         (alloc_last),
       .alloc_serial       (alloc_serial),
       .alloc_requester_id ({`IPN_RID_W{1'b0}}),
-      .alloc_orig_tag     ({`IPN_TAG_W{1'b0}}),
+      .alloc_orig_tag     ({`IPN_REQ_TAG_W{1'b0}}),
       .alloc_tc           ({`IPN_TC_W{1'b0}}),
       .alloc_attr         ({`IPN_ATTR_W{1'b0}}),
       .alloc_window       (alloc_window),

@@ -20,7 +20,7 @@ module ipn_xlate_iso_harness #(
     input wire [`IPN_BE_W-1:0] req_first_be,
     input wire [`IPN_BE_W-1:0] req_last_be,
     input wire [`IPN_RID_W-1:0] req_requester_id,
-    input wire [`IPN_TAG_W-1:0] req_tag,
+    input wire [`IPN_REQ_TAG_W-1:0] req_tag,
     input wire [`IPN_TC_W-1:0] req_tc,
     input wire [`IPN_ATTR_W-1:0] req_attr,
     input wire [1:0] req_at,
@@ -138,7 +138,7 @@ module ipn_xlate_iso_harness #(
   wire [`IPN_NP_ACTION_W-1:0] np_action_a;
   wire [`IPN_KIND_W-1:0] np_kind_a;
   wire [`IPN_RID_W-1:0] np_requester_id_a;
-  wire [`IPN_TAG_W-1:0] np_tag_a;
+  wire [`IPN_REQ_TAG_W-1:0] np_tag_a;
   wire [`IPN_TC_W-1:0] np_tc_a;
   wire [`IPN_ATTR_W-1:0] np_attr_a;
   wire [`IPN_LEN_W-1:0] np_length_a;
@@ -175,7 +175,7 @@ module ipn_xlate_iso_harness #(
   wire [`IPN_NP_ACTION_W-1:0] np_action_b;
   wire [`IPN_KIND_W-1:0] np_kind_b;
   wire [`IPN_RID_W-1:0] np_requester_id_b;
-  wire [`IPN_TAG_W-1:0] np_tag_b;
+  wire [`IPN_REQ_TAG_W-1:0] np_tag_b;
   wire [`IPN_TC_W-1:0] np_tc_b;
   wire [`IPN_ATTR_W-1:0] np_attr_b;
   wire [`IPN_LEN_W-1:0] np_length_b;
