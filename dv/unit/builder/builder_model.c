@@ -31,9 +31,11 @@ static uint32_t requester_id(int bus, int device) {
   return ((uint32_t)(bus & 0xFF) << 8) | ((uint32_t)(device & 0x1F) << 3);
 }
 
-/* DW0 as laid out in the PCI Express Base Specification: Fmt, Type, TC, Attr, Length */
-static uint32_t header_dw0(int fmt, int type, int tc, int attr, int length) {
-  return ((uint32_t)fmt << 29) | ((uint32_t)type << 24) | ((uint32_t)(tc & 7) << 20) |
+/* DW0 as laid out in the PCI Express Base Specification: Fmt, Type, T9, TC, T8, Attr,
+   Length. tag is the whole 10-bit tag, of which DW0 carries bits 9 and 8. */
+static uint32_t header_dw0(int fmt, int type, int tag, int tc, int attr, int length) {
+  return ((uint32_t)fmt << 29) | ((uint32_t)type << 24) | ((uint32_t)((tag >> 9) & 1) << 23) |
+         ((uint32_t)(tc & 7) << 20) | ((uint32_t)((tag >> 8) & 1) << 19) |
          ((uint32_t)((attr >> 2) & 1) << 18) | ((uint32_t)(attr & 3) << 12) |
          (uint32_t)(length & 0x3FF);
 }
@@ -79,7 +81,7 @@ int bm_posted_piece(int id, int offset, int mps, int bus, int device) {
   }
 
   header = (address >> 32) != 0 ? 4 : 3;
-  tlp[0] = header_dw0(header == 4 ? 3 : 2, 0, w->tc, w->attr, count);
+  tlp[0] = header_dw0(header == 4 ? 3 : 2, 0, 0, w->tc, w->attr, count);
   tlp[1] = (requester_id(bus, device) << 16) | ((uint32_t)last_be << 4) | (uint32_t)first_be;
   if (header == 4) {
     tlp[2] = (uint32_t)(address >> 32);
@@ -100,7 +102,7 @@ int bm_cpl(int status, int byte_count, int lower_addr, int requester, int tag, i
   int fmt = length ? 2 : 0;
   int type = locked ? 0x0B : 0x0A;
 
-  tlp[0] = header_dw0(fmt, type, tc, attr, length);
+  tlp[0] = header_dw0(fmt, type, tag, tc, attr, length);
   tlp[1] = (requester_id(bus, device) << 16) | ((uint32_t)(status & 7) << 13) |
            (uint32_t)(byte_count & 0xFFF);
   tlp[2] = ((uint32_t)(requester & 0xFFFF) << 16) | ((uint32_t)(tag & 0xFF) << 8) |
@@ -131,13 +133,14 @@ static int request_address(uint64_t address) {
   return 3;
 }
 
-/* A read piece: MRd without data, Length 0 meaning 1024 DWs is carried as is */
+/* A read piece: MRd without data, Length 0 meaning 1024 DWs is carried as is. The bridge's
+   own tags have eight bits, so T9 and T8 are zero. */
 int bm_mrd(int addr_hi, int addr_lo, int length, int first_be, int last_be, int tag, int tc,
            int attr, int bus, int device) {
   uint64_t address = ((uint64_t)(uint32_t)addr_hi << 32) | (uint32_t)addr_lo;
   int header = (address >> 32) != 0 ? 4 : 3;
 
-  tlp[0] = header_dw0(header == 4 ? 1 : 0, 0, tc, attr, length);
+  tlp[0] = header_dw0(header == 4 ? 1 : 0, 0, 0, tc, attr, length);
   tlp[1] = (requester_id(bus, device) << 16) | ((uint32_t)(tag & 0xFF) << 8) |
            ((uint32_t)(last_be & 0xF) << 4) | (uint32_t)(first_be & 0xF);
   tlp_size = request_address(address);
@@ -151,7 +154,7 @@ int bm_rcpl(int status, int byte_count, int lower_addr, int requester, int tag, 
   int start = (row & 511) * 16 + (lane & 15);
   int k;
 
-  tlp[0] = header_dw0(length ? 2 : 0, 0x0A, tc, attr, length);
+  tlp[0] = header_dw0(length ? 2 : 0, 0x0A, tag, tc, attr, length);
   tlp[1] = (requester_id(bus, device) << 16) | ((uint32_t)(status & 7) << 13) |
            (uint32_t)(byte_count & 0xFFF);
   tlp[2] = ((uint32_t)(requester & 0xFFFF) << 16) | ((uint32_t)(tag & 0xFF) << 8) |
@@ -168,7 +171,7 @@ int bm_msix(int addr_hi, int addr_lo, int data, int bus, int device) {
   uint64_t address = ((uint64_t)(uint32_t)addr_hi << 32) | (uint32_t)addr_lo;
   int header = (address >> 32) != 0 ? 4 : 3;
 
-  tlp[0] = header_dw0(header == 4 ? 3 : 2, 0, 0, 0, 1);
+  tlp[0] = header_dw0(header == 4 ? 3 : 2, 0, 0, 0, 0, 1);
   tlp[1] = (requester_id(bus, device) << 16) | 0xFu;
   tlp_size = request_address(address);
   tlp[tlp_size++] = (uint32_t)data;

@@ -174,7 +174,7 @@ module tb;
   logic [         `IPN_BCNT_W-1:0] cpl_byte_count = '0;
   logic [        `IPN_LADDR_W-1:0] cpl_lower_addr = '0;
   logic [          `IPN_RID_W-1:0] cpl_requester_id = '0;
-  logic [          `IPN_TAG_W-1:0] cpl_tag = '0;
+  logic [      `IPN_REQ_TAG_W-1:0] cpl_tag = '0;
   logic [           `IPN_TC_W-1:0] cpl_tc = '0;
   logic [         `IPN_ATTR_W-1:0] cpl_attr = '0;
   logic [                     1:0] cpl_length = '0;
@@ -201,7 +201,7 @@ module tb;
   logic [         `IPN_BCNT_W-1:0] rcpl_byte_count = '0;
   logic [        `IPN_LADDR_W-1:0] rcpl_lower_addr = '0;
   logic [          `IPN_RID_W-1:0] rcpl_requester_id = '0;
-  logic [          `IPN_TAG_W-1:0] rcpl_tag = '0;
+  logic [      `IPN_REQ_TAG_W-1:0] rcpl_tag = '0;
   logic [           `IPN_TC_W-1:0] rcpl_tc = '0;
   logic [         `IPN_ATTR_W-1:0] rcpl_attr = '0;
   logic [     `IPN_RCPL_LEN_W-1:0] rcpl_length = '0;
@@ -574,6 +574,9 @@ module tb;
   int return_tlps = 0;
   int msix_tlps = 0;
   int poisoned_returns = 0;
+  // Completions checked, by the requester's tag bits T9 and T8
+  int cpl_tag_classes[4];
+  int return_tag_classes[4];
   int returns_sent = 0;
   int cbuf_reads = 0;
   int cbuf_next = 0;
@@ -739,7 +742,7 @@ module tb;
     cpl.byte_count = $urandom_range(4095);
     cpl.lower_addr = $urandom_range(127);
     cpl.requester = $urandom_range(65535);
-    cpl.tag = $urandom_range(255);
+    cpl.tag = $urandom_range(1023);
     cpl.tc = $urandom_range(7);
     cpl.attr = $urandom_range(7);
     cpl.data_lo = $urandom();
@@ -756,7 +759,7 @@ module tb;
     cpl_byte_count = cpl.byte_count[11:0];
     cpl_lower_addr = cpl.lower_addr[6:0];
     cpl_requester_id = cpl.requester[15:0];
-    cpl_tag = cpl.tag[7:0];
+    cpl_tag = cpl.tag[9:0];
     cpl_tc = cpl.tc[2:0];
     cpl_attr = cpl.attr[2:0];
     cpl_length = cpl.length[1:0];
@@ -814,7 +817,7 @@ module tb;
     cpl.byte_count = $urandom_range(4095);
     cpl.lower_addr = $urandom_range(127);
     cpl.requester = $urandom_range(65535);
-    cpl.tag = $urandom_range(255);
+    cpl.tag = $urandom_range(1023);
     cpl.tc = $urandom_range(7);
     cpl.attr = $urandom_range(7);
     cpl.poison = (cpl.length != 0) && ($urandom_range(7) == 0);
@@ -852,7 +855,7 @@ module tb;
     rcpl_byte_count = cpl.byte_count[11:0];
     rcpl_lower_addr = cpl.lower_addr[6:0];
     rcpl_requester_id = cpl.requester[15:0];
-    rcpl_tag = cpl.tag[7:0];
+    rcpl_tag = cpl.tag[9:0];
     rcpl_tc = cpl.tc[2:0];
     rcpl_attr = cpl.attr[2:0];
     rcpl_length = cpl.length[6:0];
@@ -1066,6 +1069,7 @@ module tb;
       return;
     end
     cpl = expected_cpls.pop_front();
+    cpl_tag_classes[cpl.tag >> 8]++;
     void'(bm_cpl(cpl.status, cpl.byte_count, cpl.lower_addr, cpl.requester, cpl.tag, cpl.tc,
                  cpl.attr, cpl.length, cpl.data_lo, cpl.data_hi, cpl.locked, cfg_bus,
                  cfg_device));
@@ -1169,6 +1173,7 @@ module tb;
       return;
     end
     return_tlps++;
+    return_tag_classes[accepted_returns[index].tag >> 8]++;
     if (!match_return(index)) begin
       fail($sformatf("returned completion differs from the model (DW0 %08x, %0d DWs)", rx_dws[0],
                      rx_dws.size()));
@@ -1812,6 +1817,12 @@ module tb;
                      read_tlps, return_tlps, msix_tlps));
     end
     if (poisoned_returns == 0) fail("no poisoned returned completion was checked");
+    for (int high = 0; high < 4; high++) begin
+      if (cpl_tag_classes[high] == 0 || return_tag_classes[high] == 0) begin
+        fail($sformatf("T9 and T8 of %0d: %0d local and %0d returned completions checked", high,
+                       cpl_tag_classes[high], return_tag_classes[high]));
+      end
+    end
     // A taken piece waits at most for a five-beat TLP ahead of it in the builder, that
     // TLP's preload cycle, and the output register
     if (read_wait_max > 8) begin
@@ -1836,6 +1847,10 @@ module tb;
              late_records);
     $display("MRd %0d, returned %0d (poisoned %0d, reported sent %0d, rows read %0d), MSI-X %0d",
              read_tlps, return_tlps, poisoned_returns, returns_sent, cbuf_reads, msix_tlps);
+    $display("local completions by T9 and T8: %0d, %0d, %0d, %0d; returned: %0d, %0d, %0d, %0d",
+             cpl_tag_classes[0], cpl_tag_classes[1], cpl_tag_classes[2], cpl_tag_classes[3],
+             return_tag_classes[0], return_tag_classes[1], return_tag_classes[2],
+             return_tag_classes[3]);
     $display("an MRd started at most %0d TX-ready cycles after its piece was taken",
              read_wait_max);
     $display("bursts of %0d TLPs: %0d, %0d and %0d cycles, %0d, %0d and %0d idle", BURST,

@@ -84,6 +84,9 @@ static decode_t last_decode;
 
 static long long errors;
 
+/* Request records checked, by the requester's tag bits T9 and T8 */
+static long long tag_class_count[4];
+
 static void fail(const char *what, long long cycle, long long got, long long expected) {
   errors++;
   if (errors <= 40) {
@@ -369,7 +372,10 @@ int pm_req(long long cycle, int posted, int kind, const int *header, long long a
     fail("req_last_be", cycle, last_be, (d.header[1] >> 4) & 0xF);
   if (requester_id != (int)(d.header[1] >> 16))
     fail("req_requester_id", cycle, requester_id, d.header[1] >> 16);
-  if (tag != (int)((d.header[1] >> 8) & 0xFF)) fail("req_tag", cycle, tag, (d.header[1] >> 8) & 0xFF);
+  int expected_tag = (int)((((d.header[0] >> 23) & 1) << 9) | (((d.header[0] >> 19) & 1) << 8) |
+                            ((d.header[1] >> 8) & 0xFF));
+  if (tag != expected_tag) fail("req_tag", cycle, tag, expected_tag);
+  tag_class_count[expected_tag >> 8]++;
   if (tc != (int)((d.header[0] >> 20) & 7)) fail("req_tc", cycle, tc, (d.header[0] >> 20) & 7);
   int expected_attr = (((d.header[0] >> 18) & 1) << 2) | ((d.header[0] >> 12) & 3);
   if (attr != expected_attr) fail("req_attr", cycle, attr, expected_attr);
@@ -474,6 +480,8 @@ int pm_outstanding(void) {
 }
 
 long long pm_errors(void) { return errors; }
+
+long long pm_tag_class(int tag_high) { return tag_class_count[tag_high & 3]; }
 
 #ifdef __cplusplus
 }

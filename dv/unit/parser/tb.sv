@@ -75,6 +75,7 @@ module tb;
   import "DPI-C" function int pm_overdue(input longint cycle);
   import "DPI-C" function int pm_outstanding();
   import "DPI-C" function longint pm_errors();
+  import "DPI-C" function longint pm_tag_class(input int tag_high);
 
   localparam int MIN_REQUESTS = 4000;
   localparam int MIN_COMPLETIONS = 400;
@@ -146,7 +147,7 @@ module tb;
   wire [          `IPN_BE_W-1:0] req_first_be;
   wire [          `IPN_BE_W-1:0] req_last_be;
   wire [         `IPN_RID_W-1:0] req_requester_id;
-  wire [         `IPN_TAG_W-1:0] req_tag;
+  wire [     `IPN_REQ_TAG_W-1:0] req_tag;
   wire [          `IPN_TC_W-1:0] req_tc;
   wire [        `IPN_ATTR_W-1:0] req_attr;
   wire [                    1:0] req_at;
@@ -558,11 +559,13 @@ module tb;
     return be;
   endfunction
 
-  // Header DW0 with random TC, attributes and TD; EP and AT are set by the caller
+  // Header DW0 with random T9, T8, TC, attributes and TD; EP and AT are set by the caller
   function automatic int unsigned make_dw0(input int fmt, input int tlp_type, input int length,
                                            input bit digest);
     int unsigned dw0;
     dw0 = (fmt << 29) | (tlp_type << 24) | (length & 10'h3FF);
+    dw0 |= ($urandom % 2) << 23;
+    dw0 |= ($urandom % 2) << 19;
     dw0 |= ($urandom % 8) << 20;
     dw0 |= ($urandom % 2) << 18;
     dw0 |= ($urandom % 4) << 12;
@@ -857,6 +860,15 @@ module tb;
     if (pm_outstanding() != 0) begin
       errors++;
       $display("tb: %0d expected events never seen", pm_outstanding());
+    end
+    $display("tb: request records by T9 and T8: %0d, %0d, %0d, %0d", pm_tag_class(0),
+             pm_tag_class(1), pm_tag_class(2), pm_tag_class(3));
+    for (int high = 0; high < 4; high++) begin
+      if (pm_tag_class(high) < MIN_REQUESTS / 16) begin
+        errors++;
+        $display("tb: fewer than %0d request records with T9 and T8 of %0d", MIN_REQUESTS / 16,
+                 high);
+      end
     end
     if (requests_checked < MIN_REQUESTS || completions_checked < MIN_COMPLETIONS ||
         malformed_seen < MIN_MALFORMED) begin

@@ -128,6 +128,11 @@ enum {
   COUNT_RETURN_POISON,
   COUNT_STATUS_UR,
   COUNT_STATUS_CA,
+  COUNT_HIGH_TAG_CPLS,  /* completions with T9 or T8 set, found unexpected */
+  COUNT_RETURN_TAG_00,  /* returned completions by the requester's T9 and T8, in order */
+  COUNT_RETURN_TAG_01,
+  COUNT_RETURN_TAG_10,
+  COUNT_RETURN_TAG_11,
   COUNT_KINDS
 };
 

@@ -651,10 +651,13 @@ static void judge_record(long long cycle, const int *in, const int *header_in) {
   int status = (header[1] >> 13) & 7;
   int byte_count = header[1] & 0xFFF;
   int requester = header[2] >> 16, tag = (header[2] >> 8) & 0xFF, lower = header[2] & 0x7F;
+  /* The bridge issues 8-bit tags, so a completion with T9 or T8 set belongs to no piece,
+     whatever piece holds its low byte */
+  int tag_high = (int)((((header[0] >> 23) & 1) << 1) | ((header[0] >> 19) & 1));
   int poisoned = in[IN_CPL_POISONED];
   int own_id = ((in[IN_BUS] & 0xFF) << 8) | ((in[IN_DEVICE] & 0x1F) << 3);
   cpl_t *c = new_cpl(cycle, header);
-  piece_t *p = tag_owner[tag] >= 0 ? piece_of(tag_owner[tag]) : NULL;
+  piece_t *p = (tag_high == 0 && tag_owner[tag] >= 0) ? piece_of(tag_owner[tag]) : NULL;
   int edge_race = 0;
   int too_early = 0;
 
@@ -664,7 +667,7 @@ static void judge_record(long long cycle, const int *in, const int *header_in) {
     p = NULL;
     too_early = 1;
   }
-  if (!p) {
+  if (!p && tag_high == 0) {
     /* Completions whose end beat meets the first cycle of containment may still be taken */
     for (long long id = piece_next - 1; id >= piece_low; id--) {
       piece_t *q = piece_of(id);
@@ -676,7 +679,7 @@ static void judge_record(long long cycle, const int *in, const int *header_in) {
       }
     }
   }
-  if (!p) {
+  if (!p && tag_high == 0) {
     for (long long id = piece_next - 1; id >= piece_low; id--) {
       piece_t *q = piece_of(id);
       if (q && q->tag == tag) {
@@ -692,7 +695,8 @@ static void judge_record(long long cycle, const int *in, const int *header_in) {
     c->epoch_any = 1;
     c->epoch = p->epoch;
   } else {
-    /* An unexpected completion may carry the epoch of the last piece that used its tag */
+    /* An unexpected completion may carry the epoch of the last piece that used its tag, or
+       its low byte when T9 or T8 is set */
     for (long long id = piece_next - 1; id >= 0 && id >= piece_next - PIECES; id--) {
       piece_t *q = piece_of(id);
       if (q && q->tag == tag) {
@@ -782,6 +786,7 @@ static void judge_record(long long cycle, const int *in, const int *header_in) {
   }
 
   /* Unexpected */
+  if (tag_high) counts[COUNT_HIGH_TAG_CPLS]++;
   c->mask = too_early ? EV_UNEXPECTED | EV_NONE : EV_UNEXPECTED;
   if (hist_contain[cycle] && cycle - contain_cycle <= 2) c->mask |= EV_NONE;
   n_unexpected++;
@@ -820,7 +825,7 @@ static void check_rcpl(long long cycle, const int *out) {
   sendq_count++;
   if (trace)
     printf("trace %lld: returned status %d length %d byte count %d lower %02x tag %d row %d dw %d poison %d\n",
-           cycle, status, length, byte_count, lower, out[OUT_RCPL_TAG] & 0xFF, out[OUT_RCPL_ROW],
+           cycle, status, length, byte_count, lower, out[OUT_RCPL_TAG] & 0x3FF, out[OUT_RCPL_ROW],
            out[OUT_RCPL_DW], out[OUT_RCPL_POISON]);
   for (id = read_head; id < read_next; id++) {
     r = read_of(id);
@@ -829,16 +834,17 @@ static void check_rcpl(long long cycle, const int *out) {
   }
   if (!r) {
     model_fail(cycle, "returned completion (tag %d) with no read waiting",
-               out[OUT_RCPL_TAG] & 0xFF);
+               out[OUT_RCPL_TAG] & 0x3FF);
     return;
   }
-  if ((out[OUT_RCPL_RID] & 0xFFFF) != r->rid || (out[OUT_RCPL_TAG] & 0xFF) != r->tag ||
+  if ((out[OUT_RCPL_RID] & 0xFFFF) != r->rid || (out[OUT_RCPL_TAG] & 0x3FF) != r->tag ||
       (out[OUT_RCPL_TC] & 7) != r->tc || (out[OUT_RCPL_ATTR] & 7) != r->attr) {
     model_fail(cycle, "returned completion for %04x/%d TC %d attr %d, oldest read %lld is %04x/%d TC %d attr %d",
-               out[OUT_RCPL_RID] & 0xFFFF, out[OUT_RCPL_TAG] & 0xFF, out[OUT_RCPL_TC] & 7,
+               out[OUT_RCPL_RID] & 0xFFFF, out[OUT_RCPL_TAG] & 0x3FF, out[OUT_RCPL_TC] & 7,
                out[OUT_RCPL_ATTR] & 7, r->id, r->rid, r->tag, r->tc, r->attr);
     return;
   }
+  counts[COUNT_RETURN_TAG_00 + (r->tag >> 8)]++;
 
   {
     uint64_t a0 = r->start + (uint64_t)r->returned;
@@ -967,10 +973,12 @@ static void check_rcpl(long long cycle, const int *out) {
       if (status == ST_CA && allowed_ca_bridge) {
         abort_t *a = &aborts[(abort_head + abort_count) % 256];
         if (abort_count < 256) abort_count++;
-        a->header[0] = 0x0A000000u | ((uint32_t)r->tc << 20) | ((uint32_t)((r->attr >> 2) & 1) << 18) |
-                       ((uint32_t)(r->attr & 3) << 12);
+        a->header[0] = 0x0A000000u | ((uint32_t)((r->tag >> 9) & 1) << 23) |
+                       ((uint32_t)r->tc << 20) | ((uint32_t)((r->tag >> 8) & 1) << 19) |
+                       ((uint32_t)((r->attr >> 2) & 1) << 18) | ((uint32_t)(r->attr & 3) << 12);
         a->header[1] = (ST_CA << 13) | (uint32_t)expect_count;
-        a->header[2] = ((uint32_t)r->rid << 16) | ((uint32_t)r->tag << 8) | (uint32_t)(a0 & 0x7F);
+        a->header[2] = ((uint32_t)r->rid << 16) | ((uint32_t)(r->tag & 0xFF) << 8) |
+                       (uint32_t)(a0 & 0x7F);
         a->header[3] = 0;
         a->epoch = r->epoch;
         a->optional = allowed_ca_completer;
@@ -1361,7 +1369,7 @@ static void open_read(long long cycle, const int *in) {
   r->first_be = in[IN_NP_FIRST_BE] & 15;
   r->last_be = in[IN_NP_LAST_BE] & 15;
   r->rid = in[IN_NP_RID] & 0xFFFF;
-  r->tag = in[IN_NP_TAG] & 0xFF;
+  r->tag = in[IN_NP_TAG] & 0x3FF;
   r->tc = in[IN_NP_TC] & 7;
   r->attr = in[IN_NP_ATTR] & 7;
   r->window = in[IN_NP_WINDOW] & 1;

@@ -251,7 +251,7 @@ static void plan_piece(long long cycle, uint64_t addr, int dws, int first_be, in
       /* Faults ahead of the good completion */
       if (chance(prof->bad)) {
         tlp_t bad = t;
-        int kind = range(0, 8);
+        int kind = range(0, 9);
         bad.due = t.due;
         switch (kind) {
           case 0: bad.dw[2] ^= 0x01000000u; break;                     /* requester ID */
@@ -268,6 +268,11 @@ static void plan_piece(long long cycle, uint64_t addr, int dws, int first_be, in
           case 5: bad.dw[0] = (bad.dw[0] & ~(0x1Fu << 24)) | (0x0Bu << 24); break; /* locked */
           case 6: bad.dw[0] &= ~(7u << 29); bad.ndw = 3; bad.dw[1] = (bad.dw[1] & ~(7u << 13)) | (ST_CRS << 13); break;
           case 7: bad.malformed = 1; bad.ndw = bad.ndw > 4 ? bad.ndw - 1 : bad.ndw; break;
+          case 8: {                                                    /* T9 or T8 */
+            int high = range(1, 3);
+            bad.dw[0] |= ((uint32_t)(high >> 1) << 23) | ((uint32_t)(high & 1) << 19);
+            break;
+          }
           default: bad.dw[1] = (bad.dw[1] & ~(7u << 13)) | (ST_SC << 13); bad.dw[0] &= ~(7u << 29); bad.ndw = 3; break;
         }
         queue_tlp(&bad);
@@ -444,7 +449,7 @@ static void push_read(int *in) {
   in[IN_NP_FIRST_BE] = first_be;
   in[IN_NP_LAST_BE] = last_be;
   in[IN_NP_RID] = range(0, 0xFFFF);
-  in[IN_NP_TAG] = range(0, 255);
+  in[IN_NP_TAG] = range(0, 1023);
   in[IN_NP_TC] = range(0, 7);
   in[IN_NP_ATTR] = range(0, 7) & (chance(prof->relaxed) ? 7 : 5);
   in[IN_NP_STAMP] = (int)((abs_fwd_arrival - (chance(30) ? range(0, 2) : 0)) & 0xFF);
@@ -743,6 +748,8 @@ static const need_t needs[] = {
     {"timeout", COUNT_TAG_REUSE, "tags reused after a timeout"},
     {"timeout", COUNT_ABORTS, "aborts"},
     {"bad", COUNT_UNEXPECTED, "unexpected completions"},
+    {"bad", COUNT_HIGH_TAG_CPLS, "completions with T9 or T8 set"},
+    {"random", COUNT_HIGH_TAG_CPLS, "completions with T9 or T8 set"},
     {"tie", COUNT_TIE_WON, "completions that beat their timeout"},
     {"tie", COUNT_TIE_LOST, "completions that lost to their timeout"},
     {"mps", COUNT_RETURN_256, "completions above 128 bytes"},
@@ -759,6 +766,17 @@ int stim_finish(void) {
   for (size_t i = 0; i < sizeof(needs) / sizeof(needs[0]); i++) {
     if (strcmp(needs[i].test, prof->name) == 0 && model_count(needs[i].kind) == 0) {
       printf("ERROR the test saw no %s\n", needs[i].what);
+      stim_errors++;
+    }
+  }
+  printf("returned completions by T9 and T8: %lld, %lld, %lld, %lld; completions with T9 or T8 "
+         "set %lld\n",
+         model_count(COUNT_RETURN_TAG_00), model_count(COUNT_RETURN_TAG_01),
+         model_count(COUNT_RETURN_TAG_10), model_count(COUNT_RETURN_TAG_11),
+         model_count(COUNT_HIGH_TAG_CPLS));
+  for (int high = 0; high < 4; high++) {
+    if (model_count(COUNT_RETURN_TAG_00 + high) == 0) {
+      printf("ERROR no completion returned for a tag with T9 and T8 of %d\n", high);
       stim_errors++;
     }
   }

@@ -19,7 +19,7 @@ module tb;
   logic [   `IPN_BE_W-1:0] np_push_first_be = '0;
   logic [   `IPN_BE_W-1:0] np_push_last_be = '0;
   logic [  `IPN_RID_W-1:0] np_push_requester_id = '0;
-  logic [  `IPN_TAG_W-1:0] np_push_tag = '0;
+  logic [`IPN_REQ_TAG_W-1:0] np_push_tag = '0;
   wire                     np_release_valid;
   logic                    rcpl_ready = 1'b0;
   logic                    rcpl_sent = 1'b0;
@@ -52,7 +52,7 @@ module tb;
   wire [         `IPN_BCNT_W-1:0]     rcpl_byte_count;
   wire [        `IPN_LADDR_W-1:0]     rcpl_lower_addr;
   wire [          `IPN_RID_W-1:0]     rcpl_requester_id;
-  wire [          `IPN_TAG_W-1:0]     rcpl_tag;
+  wire [      `IPN_REQ_TAG_W-1:0]     rcpl_tag;
   wire [           `IPN_TC_W-1:0]     rcpl_tc;
   wire [         `IPN_ATTR_W-1:0]     rcpl_attr;
   wire [     `IPN_RCPL_LEN_W-1:0]     rcpl_length;
@@ -210,13 +210,14 @@ module tb;
     logic [3:0] first_be;
     logic [3:0] last_be;
     logic [15:0] requester;
-    logic [7:0] tag;
+    logic [9:0] tag;
   } read_t;
 
   read_t returns[$];
   int pieces_expected = 0;
   int timeouts_expected = 0;
   int aborts_expected = 0;
+  logic [9:0] abort_tags[$];
   int cpl_events_expected = 0;
   int timeouts_seen = 0;
   int aborts_seen = 0;
@@ -246,11 +247,15 @@ module tb;
     @(negedge clk);
     np_push_valid = 1'b0;
     if (mode_of(read.addr) != 6) returns.push_back(read);
-    if (mode_of(read.addr) == 7) aborts_expected++;
+    if (mode_of(read.addr) == 7) begin
+      aborts_expected++;
+      abort_tags.push_back(read.tag);
+    end
     pieces_expected += piece_count(read);
     if (mode_of(read.addr) == 3) begin
       timeouts_expected += piece_count(read);
       aborts_expected++;
+      abort_tags.push_back(read.tag);
       cpl_events_expected += piece_count(read);
     end
   endtask
@@ -514,6 +519,11 @@ module tb;
         aborts_seen++;
         checks++;
         if (ev_abort_header[47:45] != `IPN_CPL_CA) fail("abort header status");
+        // T9 and T8 in DW0, Tag[7:0] in DW2
+        if (abort_tags.size() == 0) fail("abort without a read that expects one");
+        else if ({ev_abort_header[23], ev_abort_header[19], ev_abort_header[79:72]} !=
+                 abort_tags.pop_front())
+          fail("abort header tag");
       end
       if (ev_cpl_valid) begin
         cpl_events_seen++;
@@ -552,34 +562,34 @@ module tb;
 
     // 256 bytes from an address 64 bytes into a 128-byte block
     read = '{addr: 64'h0000_0000_1000_1040, dws: 64, first_be: 4'hF, last_be: 4'hF,
-             requester: 16'h0100, tag: 8'h21};
+             requester: 16'h0100, tag: 10'h021};
     push_read(read);
     // Unaligned start and end bytes over three pieces
     read = '{addr: 64'h0000_0001_1000_0384, dws: 160, first_be: 4'hC, last_be: 4'h3,
-             requester: 16'h0101, tag: 8'h22};
+             requester: 16'h0101, tag: 10'h122};
     push_read(read);
     // Two DWs answered UR
     read = '{addr: 64'h0000_0000_2000_0008, dws: 2, first_be: 4'hE, last_be: 4'h1,
-             requester: 16'h0102, tag: 8'h23};
+             requester: 16'h0102, tag: 10'h223};
     push_read(read);
     // One DW
     read = '{addr: 64'h0000_0000_1000_0ffc, dws: 1, first_be: 4'h6, last_be: 4'h0,
-             requester: 16'h0103, tag: 8'h24};
+             requester: 16'h0103, tag: 10'h324};
     push_read(read);
     // Poisoned data
     read = '{addr: 64'h0000_0000_4000_0100, dws: 48, first_be: 4'hF, last_be: 4'hF,
-             requester: 16'h0104, tag: 8'h25};
+             requester: 16'h0104, tag: 10'h025};
     push_read(read);
     // Three pieces, the second answered UR and the third an orphan
     read = '{addr: 64'h0000_0000_5000_0100, dws: 256, first_be: 4'hF, last_be: 4'hF,
-             requester: 16'h0105, tag: 8'h26};
+             requester: 16'h0105, tag: 10'h126};
     push_read(read);
     // Two pieces that time out, then more data behind them
     read = '{addr: 64'h0000_0000_3000_01c0, dws: 32, first_be: 4'hF, last_be: 4'hF,
-             requester: 16'h0106, tag: 8'h27};
+             requester: 16'h0106, tag: 10'h227};
     push_read(read);
     read = '{addr: 64'h0000_0000_1000_2000, dws: 8, first_be: 4'hF, last_be: 4'hF,
-             requester: 16'h0107, tag: 8'h28};
+             requester: 16'h0107, tag: 10'h328};
     push_read(read);
 
     wait_idle();
@@ -587,7 +597,7 @@ module tb;
     // A reset of X while a read waits for its data: the data is dropped quietly
     hold_answers = 1'b1;
     read = '{addr: 64'h0000_0000_6000_0040, dws: 200, first_be: 4'hF, last_be: 4'hF,
-             requester: 16'h0108, tag: 8'h29};
+             requester: 16'h0108, tag: 10'h029};
     push_read(read);
     wait (pieces_seen == pieces_expected);
     @(negedge clk);
@@ -601,7 +611,7 @@ module tb;
     // Containment while a read waits: CA from the bridge, and its answers are unexpected
     hold_answers = 1'b1;
     read = '{addr: 64'h0000_0000_7000_0200, dws: 64, first_be: 4'hF, last_be: 4'hF,
-             requester: 16'h0109, tag: 8'h2A};
+             requester: 16'h0109, tag: 10'h32A};
     push_read(read);
     wait (pieces_seen == pieces_expected);
     repeat (3) @(negedge clk);
@@ -610,7 +620,7 @@ module tb;
     containment = 1'b0;
     hold_answers = 1'b0;
     read = '{addr: 64'h0000_0000_1000_3004, dws: 33, first_be: 4'hF, last_be: 4'h1,
-             requester: 16'h010A, tag: 8'h2B};
+             requester: 16'h010A, tag: 10'h12B};
     push_read(read);
     wait_idle();
 

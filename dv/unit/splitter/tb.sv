@@ -36,7 +36,7 @@ module tb;
   logic [                   `IPN_BE_W-1:0] push_first_be = '0;
   logic [                   `IPN_BE_W-1:0] push_last_be = '0;
   logic [                  `IPN_RID_W-1:0] push_requester_id = '0;
-  logic [                  `IPN_TAG_W-1:0] push_tag = '0;
+  logic [              `IPN_REQ_TAG_W-1:0] push_tag = '0;
   logic [                   `IPN_TC_W-1:0] push_tc = '0;
   logic [                 `IPN_ATTR_W-1:0] push_attr = '0;
   logic [                  `IPN_SEQ_W-1:0] push_stamp = '0;
@@ -50,7 +50,7 @@ module tb;
   wire  [                   `IPN_BE_W-1:0] head_first_be;
   wire  [                   `IPN_BE_W-1:0] head_last_be;
   wire  [                  `IPN_RID_W-1:0] head_requester_id;
-  wire  [                  `IPN_TAG_W-1:0] head_tag;
+  wire  [              `IPN_REQ_TAG_W-1:0] head_tag;
   wire  [                   `IPN_TC_W-1:0] head_tc;
   wire  [                 `IPN_ATTR_W-1:0] head_attr;
   wire  [                  `IPN_SEQ_W-1:0] head_stamp;
@@ -96,7 +96,7 @@ module tb;
   wire                                   alloc_last;
   wire  [           `IPN_REQ_SERIAL_W-1:0] alloc_serial;
   wire  [                  `IPN_RID_W-1:0] alloc_requester_id;
-  wire  [                  `IPN_TAG_W-1:0] alloc_orig_tag;
+  wire  [              `IPN_REQ_TAG_W-1:0] alloc_orig_tag;
   wire  [                   `IPN_TC_W-1:0] alloc_tc;
   wire  [                 `IPN_ATTR_W-1:0] alloc_attr;
   wire                                   alloc_window;
@@ -401,6 +401,8 @@ module tb;
   int mrrs_seen[8];
   int zero_length_reads = 0;
   int single_be_seen[16];
+  // Tracker entries checked, by the requester's tag bits T9 and T8
+  int orig_tag_classes[4];
   int back_to_back = 0;
   int single_dw_rests = 0;
   bit last_issue = 1'b0;
@@ -479,7 +481,7 @@ module tb;
     end
     if (length == 1024) full_reads++;
     r.requester_id = $urandom_range(16'hFFFF);
-    r.tag = $urandom_range(255);
+    r.tag = $urandom_range(1023);
     r.tc = $urandom_range(7);
     r.attr = $urandom_range(7);
     r.window = $urandom_range(1);
@@ -498,7 +500,7 @@ module tb;
     push_first_be = r.first_be[3:0];
     push_last_be = r.last_be[3:0];
     push_requester_id = r.requester_id[15:0];
-    push_tag = r.tag[7:0];
+    push_tag = r.tag[9:0];
     push_tc = r.tc[2:0];
     push_attr = r.attr[2:0];
     push_stamp = r.stamp[7:0];
@@ -607,7 +609,8 @@ module tb;
            alloc_bytes, alloc_remaining, alloc_granules, alloc_first, p.addr, p.length,
            p.first_be, p.last_be, p.bytes, p.remaining, p.granules, r.position == 0));
     end
-    if (alloc_requester_id != r.requester_id[15:0] || alloc_orig_tag != r.tag[7:0] ||
+    orig_tag_classes[r.tag >> 8]++;
+    if (alloc_requester_id != r.requester_id[15:0] || alloc_orig_tag != r.tag[9:0] ||
         alloc_tc != r.tc[2:0] || alloc_attr != r.attr[2:0] || alloc_window != r.window[0] ||
         alloc_epoch != r.epoch[0]) begin
       fail($sformatf("read %0d entry carries wrong request fields", r.id));
@@ -943,6 +946,9 @@ module tb;
       for (int m = 0; m < 6; m++) if (mrrs_seen[m] == 0) fail($sformatf("MRRS %0d never used", m));
     end
     if (knob_stamps && stamp_waits == 0) fail("no read waited for its stamp");
+    foreach (orig_tag_classes[high]) begin
+      if (orig_tag_classes[high] == 0) fail($sformatf("no entry with T9 and T8 of %0d", high));
+    end
     if (knob_tight && (tracker_waits == 0 || tag_waits == 0)) fail("the tracker never ran out");
     if (knob_completer_reset && (y_resets == 0 || dead_by_reset == 0)) fail("no dead entry by reset");
     if (knob_bus_master && (dead_by_bme == 0 || single_dw_rests == 0)) begin
@@ -965,6 +971,8 @@ module tb;
              dead_entries, dead_by_reset, dead_by_bme, dead_by_containment, ends_sent, end_drops,
              ends_mid_request, stale_ends);
     $display("Bus Master Enable drops on a single-DW rest %0d", single_dw_rests);
+    $display("entries by T9 and T8: %0d, %0d, %0d, %0d", orig_tag_classes[0],
+             orig_tag_classes[1], orig_tag_classes[2], orig_tag_classes[3]);
     $display("waits: stamp %0d, tracker %0d, tag %0d; resets X %0d (%0d loaded), Y %0d; MRRS %p",
              stamp_waits, tracker_waits, tag_waits, x_resets, x_resets_loaded, y_resets,
              mrrs_seen);

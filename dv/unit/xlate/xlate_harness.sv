@@ -32,7 +32,7 @@ module xlate_harness #(
     logic [3:0]  first_be;
     logic [3:0]  last_be;
     logic [15:0] requester_id;
-    logic [7:0]  tag;
+    logic [9:0]  tag;
     logic [2:0]  tc;
     logic [2:0]  attr;
     logic [1:0]  at;
@@ -106,7 +106,7 @@ module xlate_harness #(
     logic [2:0]  action;
     logic [3:0]  kind;
     logic [15:0] requester_id;
-    logic [7:0]  tag;
+    logic [9:0]  tag;
     logic [2:0]  tc;
     logic [2:0]  attr;
     logic [9:0]  length;
@@ -121,7 +121,7 @@ module xlate_harness #(
     logic [11:0] byte_count;
     logic [6:0]  lower_addr;
     logic [15:0] requester_id;
-    logic [7:0]  tag;
+    logic [9:0]  tag;
     logic [2:0]  tc;
     logic [2:0]  attr;
     logic [1:0]  length;
@@ -169,7 +169,7 @@ module xlate_harness #(
   logic [2:0]   np_action;
   logic [3:0]   np_kind;
   logic [15:0]  np_requester_id;
-  logic [7:0]   np_tag;
+  logic [9:0]   np_tag;
   logic [2:0]   np_tc;
   logic [2:0]   np_attr;
   logic [9:0]   np_length;
@@ -199,7 +199,7 @@ module xlate_harness #(
   logic [11:0]  cpl_byte_count;
   logic [6:0]   cpl_lower_addr;
   logic [15:0]  cpl_requester_id;
-  logic [7:0]   cpl_tag;
+  logic [9:0]   cpl_tag;
   logic [2:0]   cpl_tc;
   logic [2:0]   cpl_attr;
   logic [1:0]   cpl_length;
@@ -685,7 +685,7 @@ module xlate_harness #(
     r.poisoned = chance(5);
     r.at = chance(92) ? 2'b00 : 2'($urandom % 3 + 1);
     r.requester_id = 16'($urandom);
-    r.tag = 8'($urandom);
+    r.tag = 10'($urandom);
     r.tc = 3'($urandom);
     r.attr = 3'($urandom);
     r.immediate = random64();
@@ -776,6 +776,10 @@ module xlate_harness #(
     r.header[31:29] = fmt;
     r.header[28:24] = kind_type;
     r.header[9:0] = r.length;
+    // The tag as the parser finds it: T9, T8 and Tag[7:0]
+    r.header[23] = r.tag[9];
+    r.header[19] = r.tag[8];
+    r.header[47:40] = r.tag[7:0];
     r.data_credits = fmt[1] ? 9'(((r.length == 0 ? 1024 : int'(r.length)) + 3) / 4) : 9'd0;
     return r;
   endfunction
@@ -833,6 +837,7 @@ module xlate_harness #(
   int              action_seen[8];
   int              kind_seen[4];
   int              cas_seen;
+  int              tag_class_seen[4];
   int              lut_hits;
   int              lut_invalid;
   int              lut_forwarded;
@@ -1016,6 +1021,7 @@ module xlate_harness #(
         if (expected_completions.size() == 0) fail("unexpected completion");
         else begin
           c = expected_completions.pop_front();
+          tag_class_seen[c.tag[9:8]]++;
           if (cpl_status != c.status || cpl_byte_count != c.byte_count ||
               cpl_lower_addr != c.lower_addr || cpl_requester_id != c.requester_id ||
               cpl_tag != c.tag || cpl_tc != c.tc || cpl_attr != c.attr ||
@@ -1356,6 +1362,12 @@ module xlate_harness #(
              SIDE, overflow_forward_drops, overflow_ring_drops, overflow_register_writes,
              overflow_malformed, overflow_reported);
     if (cas_seen == 0) fail("no CAS request");
+    foreach (tag_class_seen[high]) begin
+      if (tag_class_seen[high] == 0)
+        fail($sformatf("no local completion for a tag with T9 and T8 of %0d", high));
+    end
+    $display("side %0d: local completions by T9 and T8: %0d, %0d, %0d, %0d", SIDE,
+             tag_class_seen[0], tag_class_seen[1], tag_class_seen[2], tag_class_seen[3]);
     if (LUT_WINDOW_EN != 0 &&
         (lut_hits == 0 || lut_invalid == 0 || lut_forwarded == 0 || seg_lookups == 0))
       fail($sformatf("lookup-table window: %0d hits, %0d invalid segments, %0d forwarded, %0d lookups",
