@@ -89,6 +89,16 @@ header decode, the checks and the payload rows.
 Store and forward costs nothing here, because a write has to be in the buffer before
 egress can send it anyway.
 
+Both links run at 16 GT/s or more, so the bridge is a 10-bit tag completer. The parser
+takes T9 and T8 (DW0 bits 23 and 19) along with Tag[7:0], and the requester's tag keeps
+all ten bits (``IPN_REQ_TAG_W``) through the translator and the commit hold, and then
+through the local completer, or through the non-posted queue, the splitter, the tracker's
+return RAM and the return engine. The egress puts T9 and T8 back in DW0 of every
+completion it forms from these fields, and the return engine does the same in the header
+of a CA it generates, which the error unit and the audit log record. As a requester we
+issue 8-bit proxy tags (``IPN_TAG_W``), so forwarded writes, read pieces and MSI-X writes
+leave with T9 and T8 clear.
+
 Translation and policy
 ----------------------
 
@@ -268,8 +278,8 @@ Completion intake writes data at its offset in the granules, whole 64-byte rows 
 time. The buffer has even and odd row banks, so a one-beat completion that straddles two
 rows is written in one cycle. Everything intake and the timeout read (length, offset,
 issue time, bytes received, status, flags) is in flops, and the RAM of static fields
-(original requester ID, tag, attributes, window, epoch) is read only by the return
-engine.
+(original requester ID, its ten-bit tag, attributes, window, epoch) is read only by the
+return engine.
 
 The return engine works at the ring head, in issue order. It builds completions for the
 original requester, no larger than that side's MPS and ending only at 128-byte address
@@ -293,7 +303,7 @@ Non-posted queue and splitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ipn_np_queue`` keeps the translated reads of one direction in arrival order, each with
-its stamp, window and epoch. An entry is 120 bits, so the 32 entries stay in flops behind
+its stamp, window and epoch. An entry is 122 bits, so the 32 entries stay in flops behind
 ``ipn_ram_1r1w``. The oldest entry is read ahead into the RAM's output register, which is
 the head the splitter sees, and only entries written in an earlier cycle are read, so a
 read never meets its own write. The queue has no full signal. The 32 non-posted header
@@ -360,6 +370,10 @@ Completion intake and the tracker
 
 A completion's start beat looks its tag up in the tracker's tag map, reads its piece in
 the next cycle and is checked in stage 2 against the bytes the piece still expects.
+The map is indexed by the low byte of the tag alone. Our proxy tags never set T9 or T8,
+so a completion that does belongs to no piece, and stage 1 clears its hit with a flag
+taken from the registered start beat. It then fails its check and is reported as
+unexpected, even when a live piece holds its low byte (tag 105h while piece 05h waits).
 Completions whose parser records have not arrived yet wait in a list of eight contexts,
 and the next completion of the same piece is checked as if they had passed. The oldest
 context commits once its record is there, so pieces change state in completion order.
@@ -598,9 +612,10 @@ Array                      Count  Size                Mapping
 =========================  =====  ==================  ==========================
 Posted payload             2      256 x 512           16 x fakeregfile 128x64
 Posted header queue        2      64 x about 100      macros
-Non-posted queue           2      32 x 120            flops
+Commit hold                2      32 x 270            6 x fakeregfile 32x46
+Non-posted queue           2      32 x 122            flops
 Completion buffer          4      256 x 512           macros
-Tracker static fields      2      128 x about 96      macros
+Tracker static fields      2      128 x 57            1 x fakeregfile 128x64
 Segment shadow tables      4      128 x 19, 128 x 32  flops
 Segment live tables        2      256 x 51            macros
 Audit log                  2      128 x about 180     macros
