@@ -19,10 +19,12 @@ module xlate_harness #(
   // ------------------------------------------------------------------
   // Types
 
-  // The overflow flag stands first, where it moves no other field. Placed between
-  // sender_full and seq, Verilator's build of this bench gave local completions a lower
-  // address one DW off the model's, while the simulator passed.
+  // The overflow flag and the tag's T9 and T8 stand first, where they move no other field.
+  // With the flag between sender_full and seq, or the tag widened in place, Verilator's
+  // build of this bench gave local completions a lower address one DW off the model's,
+  // while the simulator passed.
   typedef struct packed {
+    logic [1:0]  tag_high;
     logic        np_overflow;
     logic        posted;
     logic [3:0]  kind;
@@ -32,7 +34,7 @@ module xlate_harness #(
     logic [3:0]  first_be;
     logic [3:0]  last_be;
     logic [15:0] requester_id;
-    logic [9:0]  tag;
+    logic [7:0]  tag;
     logic [2:0]  tc;
     logic [2:0]  attr;
     logic [1:0]  at;
@@ -267,7 +269,7 @@ module xlate_harness #(
       .req_first_be       (req.first_be),
       .req_last_be        (req.last_be),
       .req_requester_id   (req.requester_id),
-      .req_tag            (req.tag),
+      .req_tag            ({req.tag_high, req.tag}),
       .req_tc             (req.tc),
       .req_attr           (req.attr),
       .req_at             (req.at),
@@ -685,7 +687,7 @@ module xlate_harness #(
     r.poisoned = chance(5);
     r.at = chance(92) ? 2'b00 : 2'($urandom % 3 + 1);
     r.requester_id = 16'($urandom);
-    r.tag = 10'($urandom);
+    {r.tag_high, r.tag} = 10'($urandom);
     r.tc = 3'($urandom);
     r.attr = 3'($urandom);
     r.immediate = random64();
@@ -777,9 +779,9 @@ module xlate_harness #(
     r.header[28:24] = kind_type;
     r.header[9:0] = r.length;
     // The tag as the parser finds it: T9, T8 and Tag[7:0]
-    r.header[23] = r.tag[9];
-    r.header[19] = r.tag[8];
-    r.header[47:40] = r.tag[7:0];
+    r.header[23] = r.tag_high[1];
+    r.header[19] = r.tag_high[0];
+    r.header[47:40] = r.tag;
     r.data_credits = fmt[1] ? 9'(((r.length == 0 ? 1024 : int'(r.length)) + 3) / 4) : 9'd0;
     return r;
   endfunction
@@ -926,8 +928,8 @@ module xlate_harness #(
         end
         if (o.np_valid) begin
           decision_t d;
-          d = '{o.np_action, req.kind, req.requester_id, req.tag, req.tc, req.attr, req.length,
-                req.first_be, req.last_be,
+          d = '{o.np_action, req.kind, req.requester_id, {req.tag_high, req.tag}, req.tc, req.attr,
+                req.length, req.first_be, req.last_be,
                 (o.np_action == `IPN_NP_FORWARD) ? o.rec_addr : req.addr, req.data_credits};
           if (req.kind == `IPN_KIND_ATOMIC && req.header[28:24] == `IPN_TYPE_CAS) begin
             d.kind = `IPN_KIND_ATOMIC_CAS;
