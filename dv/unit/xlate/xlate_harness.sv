@@ -19,10 +19,12 @@ module xlate_harness #(
   // ------------------------------------------------------------------
   // Types
 
-  // The overflow flag stands first, where it moves no other field. Placed between
-  // sender_full and seq, Verilator's build of this bench gave local completions a lower
-  // address one DW off the model's, while the simulator passed.
+  // The overflow flag and the tag's T9 and T8 stand first, where they move no other field.
+  // With the flag between sender_full and seq, or the tag widened in place, Verilator's
+  // build of this bench gave local completions a lower address one DW off the model's,
+  // while the simulator passed.
   typedef struct packed {
+    logic [1:0]  tag_high;
     logic        np_overflow;
     logic        posted;
     logic [3:0]  kind;
@@ -106,7 +108,7 @@ module xlate_harness #(
     logic [2:0]  action;
     logic [3:0]  kind;
     logic [15:0] requester_id;
-    logic [7:0]  tag;
+    logic [9:0]  tag;
     logic [2:0]  tc;
     logic [2:0]  attr;
     logic [9:0]  length;
@@ -121,7 +123,7 @@ module xlate_harness #(
     logic [11:0] byte_count;
     logic [6:0]  lower_addr;
     logic [15:0] requester_id;
-    logic [7:0]  tag;
+    logic [9:0]  tag;
     logic [2:0]  tc;
     logic [2:0]  attr;
     logic [1:0]  length;
@@ -169,7 +171,7 @@ module xlate_harness #(
   logic [2:0]   np_action;
   logic [3:0]   np_kind;
   logic [15:0]  np_requester_id;
-  logic [7:0]   np_tag;
+  logic [9:0]   np_tag;
   logic [2:0]   np_tc;
   logic [2:0]   np_attr;
   logic [9:0]   np_length;
@@ -199,7 +201,7 @@ module xlate_harness #(
   logic [11:0]  cpl_byte_count;
   logic [6:0]   cpl_lower_addr;
   logic [15:0]  cpl_requester_id;
-  logic [7:0]   cpl_tag;
+  logic [9:0]   cpl_tag;
   logic [2:0]   cpl_tc;
   logic [2:0]   cpl_attr;
   logic [1:0]   cpl_length;
@@ -267,7 +269,7 @@ module xlate_harness #(
       .req_first_be       (req.first_be),
       .req_last_be        (req.last_be),
       .req_requester_id   (req.requester_id),
-      .req_tag            (req.tag),
+      .req_tag            ({req.tag_high, req.tag}),
       .req_tc             (req.tc),
       .req_attr           (req.attr),
       .req_at             (req.at),
@@ -685,7 +687,7 @@ module xlate_harness #(
     r.poisoned = chance(5);
     r.at = chance(92) ? 2'b00 : 2'($urandom % 3 + 1);
     r.requester_id = 16'($urandom);
-    r.tag = 8'($urandom);
+    {r.tag_high, r.tag} = 10'($urandom);
     r.tc = 3'($urandom);
     r.attr = 3'($urandom);
     r.immediate = random64();
@@ -776,6 +778,10 @@ module xlate_harness #(
     r.header[31:29] = fmt;
     r.header[28:24] = kind_type;
     r.header[9:0] = r.length;
+    // The tag as the parser finds it: T9, T8 and Tag[7:0]
+    r.header[23] = r.tag_high[1];
+    r.header[19] = r.tag_high[0];
+    r.header[47:40] = r.tag;
     r.data_credits = fmt[1] ? 9'(((r.length == 0 ? 1024 : int'(r.length)) + 3) / 4) : 9'd0;
     return r;
   endfunction
@@ -833,6 +839,7 @@ module xlate_harness #(
   int              action_seen[8];
   int              kind_seen[4];
   int              cas_seen;
+  int              tag_class_seen[4];
   int              lut_hits;
   int              lut_invalid;
   int              lut_forwarded;
@@ -921,8 +928,8 @@ module xlate_harness #(
         end
         if (o.np_valid) begin
           decision_t d;
-          d = '{o.np_action, req.kind, req.requester_id, req.tag, req.tc, req.attr, req.length,
-                req.first_be, req.last_be,
+          d = '{o.np_action, req.kind, req.requester_id, {req.tag_high, req.tag}, req.tc, req.attr,
+                req.length, req.first_be, req.last_be,
                 (o.np_action == `IPN_NP_FORWARD) ? o.rec_addr : req.addr, req.data_credits};
           if (req.kind == `IPN_KIND_ATOMIC && req.header[28:24] == `IPN_TYPE_CAS) begin
             d.kind = `IPN_KIND_ATOMIC_CAS;
@@ -1016,6 +1023,7 @@ module xlate_harness #(
         if (expected_completions.size() == 0) fail("unexpected completion");
         else begin
           c = expected_completions.pop_front();
+          tag_class_seen[c.tag[9:8]]++;
           if (cpl_status != c.status || cpl_byte_count != c.byte_count ||
               cpl_lower_addr != c.lower_addr || cpl_requester_id != c.requester_id ||
               cpl_tag != c.tag || cpl_tc != c.tc || cpl_attr != c.attr ||
@@ -1356,6 +1364,12 @@ module xlate_harness #(
              SIDE, overflow_forward_drops, overflow_ring_drops, overflow_register_writes,
              overflow_malformed, overflow_reported);
     if (cas_seen == 0) fail("no CAS request");
+    foreach (tag_class_seen[high]) begin
+      if (tag_class_seen[high] == 0)
+        fail($sformatf("no local completion for a tag with T9 and T8 of %0d", high));
+    end
+    $display("side %0d: local completions by T9 and T8: %0d, %0d, %0d, %0d", SIDE,
+             tag_class_seen[0], tag_class_seen[1], tag_class_seen[2], tag_class_seen[3]);
     if (LUT_WINDOW_EN != 0 &&
         (lut_hits == 0 || lut_invalid == 0 || lut_forwarded == 0 || seg_lookups == 0))
       fail($sformatf("lookup-table window: %0d hits, %0d invalid segments, %0d forwarded, %0d lookups",
