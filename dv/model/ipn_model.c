@@ -447,6 +447,11 @@ static const char *type_name(int fmt, int type) {
   return "reserved";
 }
 
+/* All ten bits of a tag: T9 and T8 from DW0 bits 23 and 19, Tag[7:0] from bits 15:8 of tag_dw */
+static int header_tag(uint32_t dw0, uint32_t tag_dw) {
+  return (int)(((dw0 >> 14) & 0x200) | ((dw0 >> 11) & 0x100) | ((tag_dw >> 8) & 0xFF));
+}
+
 static void print_header(const char *label, const uint32_t *dw, int ndw, int poison) {
   int fmt;
   int type;
@@ -465,15 +470,15 @@ static void print_header(const char *label, const uint32_t *dw, int ndw, int poi
          (dw[0] >> 14) & 1, (dw[0] >> 10) & 3, dw[0] & 0x3FF, poison, ndw);
   if (ndw < hdr) return;
   if (type == 0x0A || type == 0x0B) {
-    printf("    completer %04x status %d bcm %d byte count %d requester %04x tag %d lower address "
-           "0x%02x\n",
+    printf("    completer %04x status %d bcm %d byte count %d requester %04x tag 0x%03x lower "
+           "address 0x%02x\n",
            dw[1] >> 16, (dw[1] >> 13) & 7, (dw[1] >> 12) & 1, dw[1] & 0xFFF, dw[2] >> 16,
-           (dw[2] >> 8) & 0xFF, dw[2] & 0x7F);
+           header_tag(dw[0], dw[2]), dw[2] & 0x7F);
   } else {
     unsigned long long addr = hdr == 4 ? ((unsigned long long)dw[2] << 32) | (dw[3] & ~3u)
                                        : (dw[2] & ~3u);
-    printf("    requester %04x tag %d last be %x first be %x address 0x%llx\n", dw[1] >> 16,
-           (dw[1] >> 8) & 0xFF, (dw[1] >> 4) & 0xF, dw[1] & 0xF, addr);
+    printf("    requester %04x tag 0x%03x last be %x first be %x address 0x%llx\n", dw[1] >> 16,
+           header_tag(dw[0], dw[1]), (dw[1] >> 4) & 0xF, dw[1] & 0xF, addr);
   }
 }
 

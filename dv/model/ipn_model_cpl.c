@@ -23,8 +23,8 @@ static void unexpected_cpl(tlp_t *tlp, int choice, int alt) {
   tally_add(&m.irq[IRQ_ERR_HOST + tlp->port], choice, alt, lo, hi, 1, 0, 0);
   audit_completion(tlp, ERR_UNEXPECTED_CPL, choice, alt, 0);
   if (m.trace)
-    printf("IPN_MODEL TRACE: port %s rx %lld-%lld completion tag %d is unexpected%s\n",
-           port_names[tlp->port], tlp->start, tlp->end, (int)((tlp->header[2] >> 8) & 0xFF),
+    printf("IPN_MODEL TRACE: port %s rx %lld-%lld completion tag 0x%03x is unexpected%s\n",
+           port_names[tlp->port], tlp->start, tlp->end, header_tag(tlp->header[0], tlp->header[2]),
            choice >= 0 ? " (one alternative)" : "");
   if (contain) contain_enter(alt_state(choice, alt) == STATE_CERTAIN, tlp->end, ERR_UNEXPECTED_CPL);
 }
@@ -148,7 +148,11 @@ static void rx_read_completion(tlp_t *tlp) {
     return;
   }
   if (!piece || !intake_ok(tlp, piece, &why)) {
-    if (m.trace && why) printf("IPN_MODEL TRACE: completion tag %d refused: %s\n", tag, why);
+    if (tlp->tag_high) why = "T9 or T8 set, while the bridge issues 8-bit tags";
+    else if (!piece) why = "no live piece holds the tag";
+    if (m.trace)
+      printf("IPN_MODEL TRACE: completion tag 0x%03x refused: %s\n",
+             header_tag(tlp->header[0], tlp->header[2]), why);
     unexpected_cpl(tlp, -1, 0);
     return;
   }
@@ -401,13 +405,21 @@ static int local_matches(int port, long long start, const uint32_t *dws, int ndw
   return 0;
 }
 
-/* Finds the read a completion on port belongs to: the oldest whose outcome is still open */
+/* Requester ID and all ten bits of the tag of a read, as a returned completion carries them */
+static int read_keyed(const read_t *read, const uint32_t *dws, int exact) {
+  if ((((uint32_t)read->rid << 16) | ((uint32_t)read->tag << 8)) != (dws[2] & 0xFFFFFF00u)) return 0;
+  return !exact || (int)((dws[0] >> 19) & 0x11) == read->tag_high;
+}
+
+/* Finds the read a completion on port belongs to: the oldest whose outcome is still open. A
+ * completion that fits none is reported against the read of its requester ID and tag, or, when
+ * only its tag's low byte matches, against that read, so that a lost T9 or T8 shows there. */
 static int tx_read_return(int port, long long start, long long end, const uint32_t *dws, int ndw,
                           int poison, int *handled) {
   queue_t *queue = &rp.reads[port];
-  uint32_t key = dws[2] & 0xFFFFFF00u;
   int i;
   read_t *keyed = NULL;
+  read_t *low_keyed = NULL;
 
   *handled = 0;
   queue_trim(queue);
@@ -416,7 +428,8 @@ static int tx_read_return(int port, long long start, long long end, const uint32
     int state = read_state(read);
 
     if (state == STATE_DEAD || read->finished || read->discarded) continue;
-    if ((((uint32_t)read->rid << 16) | ((uint32_t)read->tag << 8)) == key && !keyed) keyed = read;
+    if (!keyed && read_keyed(read, dws, 1)) keyed = read;
+    if (!low_keyed && read_keyed(read, dws, 0)) low_keyed = read;
     if (read_return(read, port, start, end, dws, ndw, poison, 0)) {
       int j;
 
@@ -441,6 +454,7 @@ static int tx_read_return(int port, long long start, long long end, const uint32
       return read_return(read, port, start, end, dws, ndw, poison, 1);
     }
   }
+  if (!keyed) keyed = low_keyed;
   if (local_matches(port, start, dws, ndw, poison) || !keyed) return IPN_MODEL_OK;
   *handled = 1;
   return read_return(keyed, port, start, end, dws, ndw, poison, 1);
@@ -478,8 +492,7 @@ static int float_match(int port, int type, const uint32_t *header) {
       floating_error_t *error;
 
       if (read->finished || read->discarded || read_state(read) == STATE_DEAD) continue;
-      if ((((uint32_t)read->rid << 16) | ((uint32_t)read->tag << 8)) != (header[2] & 0xFFFFFF00u))
-        continue;
+      if (!read_keyed(read, header, 1)) continue;
       if (((header[1] >> 13) & 7) != CPL_CA || (header[0] & 0xDF000000u) != 0x0A000000u) continue;
       error = float_error(port, ERR_COMPLETER_ABORT, header, -1, 0, m.now);
       error->read = read;

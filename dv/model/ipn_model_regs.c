@@ -342,7 +342,7 @@ static int msix_header_ok(int port, const uint32_t *dws, int ndw, int poison, ui
   int rid_ok = 0;
 
   if (ndw != (four ? 5 : 4) || poison) return 0;
-  if ((dws[0] & 0xDF77FFFFu) != 0x40000001u) return 0;
+  if ((dws[0] & 0xDFFFFFFFu) != 0x40000001u) return 0;
   if ((dws[1] & 0xFF) != 0x0F) return 0;
   for (i = 0; i < count; i++)
     if ((int)(dws[1] >> 16) == requester_id(cfgs[i])) rid_ok = 1;

@@ -52,12 +52,17 @@ static int build_mwr(uint32_t *dw, uint64_t addr, int len, int first_be, int las
   return hdr + len;
 }
 
+/* T9 and T8 of a ten-bit tag in header DW0 */
+static uint32_t tag_high_bits(int tag) {
+  return ((uint32_t)(tag & 0x200) << 14) | ((uint32_t)(tag & 0x100) << 11);
+}
+
 static int build_mrd(uint32_t *dw, uint64_t addr, int len, int first_be, int last_be, int rid,
                      int tag) {
   int hdr = addr >> 32 ? 4 : 3;
 
-  dw[0] = ((uint32_t)(hdr == 4 ? 1 : 0) << 29) | (uint32_t)(len & 0x3FF);
-  dw[1] = ((uint32_t)rid << 16) | ((uint32_t)tag << 8) | ((uint32_t)last_be << 4) |
+  dw[0] = ((uint32_t)(hdr == 4 ? 1 : 0) << 29) | tag_high_bits(tag) | (uint32_t)(len & 0x3FF);
+  dw[1] = ((uint32_t)rid << 16) | ((uint32_t)(tag & 0xFF) << 8) | ((uint32_t)last_be << 4) |
           (uint32_t)first_be;
   if (hdr == 4) {
     dw[2] = (uint32_t)(addr >> 32);
@@ -72,9 +77,9 @@ static int build_cpl(uint32_t *dw, int completer, int status, int byte_count, in
                      int lower, const uint32_t *data, int len) {
   int i;
 
-  dw[0] = ((uint32_t)(len ? 2 : 0) << 29) | (0x0Au << 24) | (uint32_t)len;
+  dw[0] = ((uint32_t)(len ? 2 : 0) << 29) | (0x0Au << 24) | tag_high_bits(tag) | (uint32_t)len;
   dw[1] = ((uint32_t)completer << 16) | ((uint32_t)status << 13) | (uint32_t)(byte_count & 0xFFF);
-  dw[2] = ((uint32_t)rid << 16) | ((uint32_t)tag << 8) | (uint32_t)lower;
+  dw[2] = ((uint32_t)rid << 16) | ((uint32_t)(tag & 0xFF) << 8) | (uint32_t)lower;
   for (i = 0; i < len; i++) dw[3 + i] = data[i];
   return 3 + len;
 }
@@ -218,6 +223,7 @@ int main(void) {
   test_np_overflow();
   test_registers();
   test_lookup_window();
+  test_msix_tags();
   test_one_way();
   test_pacer();
   test_exit();
@@ -230,6 +236,8 @@ int main(void) {
   test_read_timeout();
   test_read_emulated();
   test_read_limits();
+  test_read_tags();
+  test_local_tags();
   test_audit_log();
   printf("%d passed, %d failed\n", passes, failures);
   return failures ? 1 : 0;

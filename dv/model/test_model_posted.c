@@ -226,3 +226,72 @@ static void test_poisoned_request(void) {
   now += 100;
   check(ipn_model_final_check(now) == before, "poison test ends clean");
 }
+
+/* Local completions carry all ten bits of the request's tag: UR outside a window, CA of the
+ * window policy, CplLk of an MRdLk and BAR0 read data. Each request is first answered with the
+ * wrong tag, which the model refuses, then sent again and answered right. */
+static void test_local_tags(void) {
+  uint32_t in[8];
+  uint32_t out[8];
+  uint32_t zero[2] = {0, 0};
+  uint32_t header[4];
+  int n;
+  int before;
+  int k;
+
+  start();
+  before = ipn_model_error_count();
+  for (k = 0; k < 2; k++) {
+    n = build_mrd(in, HOST_BAR2 + 0x1044, 2, 0xE, 0x7, 0x0300, 0x2A5);
+    ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+    now += 10;
+    n = build_cpl(out, HOST_RID, 1, 6, 0x0300, k ? 0x2A5 : 0x0A5, 0x45, NULL, 0);
+    check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == (k ? IPN_MODEL_OK : IPN_MODEL_MISMATCH),
+          k ? "UR with tag 2A5h" : "UR with tag 0A5h for 2A5h refused");
+    memcpy(header, in, 3 * sizeof(uint32_t));
+    header[3] = 0;
+    check(ipn_model_err_req(HOST, now + 1, 20, header) == IPN_MODEL_OK, "UR reported with T9");
+    ipn_model_rx_release(HOST, now + 2, 0, 0, 1, 0);
+    now += 10;
+
+    n = build_mrd(in, HOST_BAR2 + 0x2000, 1, 0xF, 0, 0x0300, 0x200);
+    in[0] |= 1u << 24;
+    ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+    now += 10;
+    n = build_cpl(out, HOST_RID, 1, 4, 0x0300, k ? 0x200 : 0x000, 0, NULL, 0);
+    out[0] |= 1u << 24;
+    check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == (k ? IPN_MODEL_OK : IPN_MODEL_MISMATCH),
+          k ? "CplLk with tag 200h" : "CplLk without T9 refused");
+    memcpy(header, in, 3 * sizeof(uint32_t));
+    check(ipn_model_err_req(HOST, now + 1, 20, header) == IPN_MODEL_OK, "MRdLk reported");
+    ipn_model_rx_release(HOST, now + 2, 0, 0, 1, 0);
+    now += 10;
+
+    n = build_mrd(in, HOST_BAR0 + 0x8, 2, 0xF, 0xF, 0x0300, 0x3F0);
+    ipn_model_rx_tlp(HOST, now, now, in, n, 1, 0);
+    now += 10;
+    n = build_cpl(out, HOST_RID, 0, 8, 0x0300, k ? 0x3F0 : 0x1F0, 0x08, zero, 2);
+    check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == (k ? IPN_MODEL_OK : IPN_MODEL_MISMATCH),
+          k ? "BAR0 read data with tag 3F0h" : "BAR0 read data with tag 1F0h for 3F0h refused");
+    ipn_model_rx_release(HOST, now + 2, 0, 0, 1, 0);
+    now += 10;
+  }
+
+  /* Window policy without non-posted traffic: CA */
+  open_windows(0x12300000ull, 0x00500000ull, 1);
+  for (k = 0; k < 2; k++) {
+    n = build_mrd(in, HOST_BAR2 + 0x3000, 1, 0x6, 0, 0x0300, 0x1C3);
+    ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+    now += 10;
+    n = build_cpl(out, HOST_RID, 4, 2, 0x0300, k ? 0x1C3 : 0x2C3, 0x01, NULL, 0);
+    check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == (k ? IPN_MODEL_OK : IPN_MODEL_MISMATCH),
+          k ? "policy CA with tag 1C3h" : "policy CA with tag 2C3h for 1C3h refused");
+    memcpy(header, in, 3 * sizeof(uint32_t));
+    header[3] = 0;
+    check(ipn_model_err_req(HOST, now + 1, 15, header) == IPN_MODEL_OK, "policy CA reported with T8");
+    ipn_model_rx_release(HOST, now + 2, 0, 0, 1, 0);
+    now += 10;
+  }
+  now += 100;
+  check(ipn_model_final_check(now) == before + 4, "ten-bit local completions end with four errors");
+}

@@ -263,6 +263,142 @@ static void test_read_limits(void) {
   check(ipn_model_tx_tlp(SECURE, now, now, dw, n, 0) == IPN_MODEL_MISMATCH, "second piece first");
 }
 
+/* Ten-bit tags. The read's tag returns in all ten bits, and a completion with T9 or T8 set
+ * belongs to no piece, whatever its low byte. */
+static void test_read_tags(void) {
+  static const int seen_tags[3] = {0x0A5, 0x3A5, 0x2A4};
+  uint32_t in[8];
+  uint32_t out[80];
+  uint32_t header[4];
+  int n;
+  int before;
+  int piece;
+  int k;
+
+  /* 256 bytes from H with tag 2A5h, two pieces at MRRS 128 with proxy tags A5h and A6h */
+  start_reads(1, 0);
+  before = ipn_model_error_count();
+  n = build_mrd(in, HOST_BAR2 + 0x1000, 64, 0xF, 0xF, 0x0300, 0x2A5);
+  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+  now += 20;
+  for (piece = 0; piece < 2; piece++) {
+    n = piece_mrd(out, 0x50001000ull + 128ull * (uint64_t)piece, 32, 0xF, 0xF, 0xA5 + piece);
+    check(ipn_model_tx_tlp(SECURE, now, now, out, n, 0) == IPN_MODEL_OK, "piece of a ten-bit read");
+    now += 2;
+  }
+  ipn_model_rx_release(HOST, now, 0, 0, 1, 0);
+
+  /* Copies of piece A5h's first completion with tags 1A5h, 2A5h and 3A5h */
+  for (k = 1; k < 4; k++) {
+    n = memory_cpl(out, 0x50001000ull, 0, 16, 128, 0, 0xA5 | k << 8);
+    ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+    memcpy(header, out, 3 * sizeof(uint32_t));
+    header[3] = 0;
+    now += 10;
+    check(ipn_model_err_req(SECURE, now, 16, header) == IPN_MODEL_OK,
+          "completion with T9 or T8 and a live piece's low byte is unexpected");
+  }
+  for (piece = 0; piece < 2; piece++) {
+    uint64_t addr = 0x50001000ull + 128ull * (uint64_t)piece;
+
+    n = memory_cpl(out, addr, 0, 16, 128, 0, 0xA5 + piece);
+    ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+    now += 3;
+    n = memory_cpl(out, addr, 16, 16, 64, 0x40, 0xA5 + piece);
+    ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+    now += 3;
+  }
+  n = returned_cpl(out, 0x50001000ull, 0, 32, 256, 0, 0x0300, 0x2A5);
+  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "first return with tag 2A5h");
+  now += 2;
+  n = returned_cpl(out, 0x50001000ull, 32, 32, 128, 0, 0x0300, 0x2A5);
+  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "last return with tag 2A5h");
+  now += 60;
+  check(accepts(0x02A0, 3), "UNEXPECTED_CPL of S counts the three copies");
+  check(ipn_model_final_check(now) == before, "ten-bit read ends clean");
+
+  /* Returns with tag 0A5h, 3A5h and 2A4h where 2A5h is due */
+  start_reads(1, 2);
+  before = ipn_model_error_count();
+  for (k = 0; k < 3; k++) {
+    uint64_t offset = 0x100ull * (uint64_t)k;
+
+    n = build_mrd(in, HOST_BAR2 + 0x2000 + offset, 1, 0xF, 0, 0x0300, 0x2A5);
+    ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+    now += 20;
+    n = piece_mrd(out, 0x50002000ull + offset, 1, 0xF, 0, 0x10 + k);
+    ipn_model_tx_tlp(SECURE, now, now, out, n, 0);
+    ipn_model_rx_release(HOST, now, 0, 0, 1, 0);
+    now += 10;
+    n = memory_cpl(out, 0x50002000ull + offset, 0, 1, 4, 0, 0x10 + k);
+    ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+    now += 10;
+    n = returned_cpl(out, 0x50002000ull + offset, 0, 1, 4, 0, 0x0300, seen_tags[k]);
+    check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_MISMATCH,
+          "return with the wrong ten-bit tag refused");
+    now += 10;
+  }
+  check(ipn_model_error_count() == before + 3, "one error for each wrong tag");
+
+  /* A piece the bridge issues with T8 set is refused */
+  start_reads(1, 2);
+  before = ipn_model_error_count();
+  n = build_mrd(in, HOST_BAR2 + 0x3000, 1, 0xF, 0, 0x0300, 0x011);
+  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+  now += 20;
+  n = piece_mrd(out, 0x50003000ull, 1, 0xF, 0, 0x105);
+  check(ipn_model_tx_tlp(SECURE, now, now, out, n, 0) == IPN_MODEL_MISMATCH, "piece with T8 refused");
+  check(ipn_model_error_count() == before + 1, "one error for the piece");
+
+  /* UR passed on for tag 140h, CA of the bridge after a timeout for tag 350h */
+  start_reads(1, 2);
+  axi_write(0x0024, 1);
+  axi_write(0x0020, 50);
+  before = ipn_model_error_count();
+  n = build_mrd(in, HOST_BAR2 + 0x4000, 1, 0xF, 0, 0x0300, 0x140);
+  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+  now += 20;
+  n = piece_mrd(out, 0x50004000ull, 1, 0xF, 0, 0x21);
+  ipn_model_tx_tlp(SECURE, now, now, out, n, 0);
+  ipn_model_rx_release(HOST, now, 0, 0, 1, 0);
+  now += 10;
+  n = build_cpl(out, 0x0777, 1, 4, SECURE_RID, 0x21, 0, NULL, 0);
+  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+  now += 10;
+  n = build_cpl(out, HOST_RID, 1, 4, 0x0300, 0x040, 0, NULL, 0);
+  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_MISMATCH, "UR without T8 refused");
+  check(ipn_model_error_count() == before + 1, "one error for the UR without T8");
+  before = ipn_model_error_count();
+  n = build_mrd(in, HOST_BAR2 + 0x4100, 1, 0xF, 0, 0x0300, 0x140);
+  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+  now += 20;
+  n = piece_mrd(out, 0x50004100ull, 1, 0xF, 0, 0x22);
+  ipn_model_tx_tlp(SECURE, now, now, out, n, 0);
+  ipn_model_rx_release(HOST, now, 0, 0, 1, 0);
+  now += 10;
+  n = build_cpl(out, 0x0777, 1, 4, SECURE_RID, 0x22, 0, NULL, 0);
+  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+  now += 10;
+  n = build_cpl(out, HOST_RID, 1, 4, 0x0300, 0x140, 0, NULL, 0);
+  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "UR passed on with tag 140h");
+  n = build_mrd(in, HOST_BAR2 + 0x4200, 1, 0xF, 0, 0x0300, 0x350);
+  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+  now += 20;
+  n = piece_mrd(out, 0x50004200ull, 1, 0xF, 0, 0x23);
+  ipn_model_tx_tlp(SECURE, now, now, out, n, 0);
+  memcpy(header, out, 3 * sizeof(uint32_t));
+  header[3] = 0;
+  ipn_model_rx_release(HOST, now, 0, 0, 1, 0);
+  now += 700;
+  check(ipn_model_err_req(SECURE, now, 14, header) == IPN_MODEL_OK, "timeout of the piece of 350h");
+  n = build_cpl(out, HOST_RID, 4, 4, 0x0300, 0x350, 0, NULL, 0);
+  out[3] = 0;
+  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "bridge CA with tag 350h");
+  check(ipn_model_err_req(HOST, now, 15, out) == IPN_MODEL_OK, "CA reported with tag 350h");
+  now += 60;
+  check(ipn_model_final_check(now) == before, "ten-bit status returns end clean");
+}
+
 /* A bridge that follows the rules, run against the model: random reads both ways, split at
  * MRRS, answered with data in 64-byte pieces, UR, CA, poison or not at all. The model must
  * accept every TLP and error request and end with no error. */

@@ -93,3 +93,52 @@ static void test_lookup_window(void) {
   now += 100;
   check(ipn_model_final_check(now) == before, "lookup-table test ends clean");
 }
+
+/* The bridge's own MSI-X write has T9 and T8 zero */
+static void test_msix_tags(void) {
+  static const uint32_t entry[4] = {0xFEE00010u, 0, 0x00C0FFEEu, 0};
+  uint32_t in[8];
+  uint32_t out[8];
+  int n;
+  int i;
+  int before;
+
+  start();
+  ipn_model_set_features(0, 1, 0);
+  ipn_model_set_cfg(HOST, now, 0x01, 0x01, (long long)HOST_BAR0, (long long)HOST_BAR2, 0, 0, 2, 1,
+                    1, 0);
+  now += 20;
+  before = ipn_model_error_count();
+  for (i = 0; i < 4; i++) {
+    n = build_mwr(in, HOST_BAR0 + 0x2000 + 4ull * (uint64_t)i, 1, 0xF, 0, 0x0300, 50, 0, 0);
+    in[3] = entry[i];
+    ipn_model_rx_tlp(HOST, now, now, in, n, 1, 0);
+    now += 40;
+    release_posted(HOST, 1);
+  }
+  n = build_mwr(in, HOST_BAR0 + 0x4, 1, 0xF, 0, 0x0300, 51, 0, 0);
+  in[3] = 0;
+  ipn_model_rx_tlp(HOST, now, now, in, n, 1, 0);
+  now += 40;
+  release_posted(HOST, 1);
+  n = build_mwr(in, SECURE_BAR0 + 0x8, 1, 0xF, 0, 0x0400, 52, 0, 0);
+  in[3] = 1;
+  ipn_model_rx_tlp(SECURE, now, now, in, n, 1, 0);
+  now += 40;
+  release_posted(SECURE, 1);
+
+  out[0] = 0x40000001u;
+  out[1] = ((uint32_t)HOST_RID << 16) | 0x0F;
+  out[2] = entry[0];
+  out[3] = entry[2];
+  out[0] |= 1u << 23;
+  check(ipn_model_tx_tlp(HOST, now, now, out, 4, 0) == IPN_MODEL_MISMATCH, "MSI-X write with T9 refused");
+  now += 2;
+  out[0] ^= 1u << 23 | 1u << 19;
+  check(ipn_model_tx_tlp(HOST, now, now, out, 4, 0) == IPN_MODEL_MISMATCH, "MSI-X write with T8 refused");
+  now += 2;
+  out[0] ^= 1u << 19;
+  check(ipn_model_tx_tlp(HOST, now, now, out, 4, 0) == IPN_MODEL_OK, "MSI-X write taken");
+  now += 100;
+  check(ipn_model_final_check(now) == before + 2, "MSI-X tag test ends with two errors");
+}
