@@ -217,7 +217,10 @@ static int contiguous_have(const read_t *read) {
   return dw;
 }
 
-/* Checks a completion on X against read; with commit it also reports and applies it */
+/* Checks a completion on X against read; with commit it also reports and applies it. Without
+ * commit it returns 1 when the completion fits, and 2 when it fits but for T9 or T8. A
+ * completion that fits but for T9 or T8 is reported and still applied, so that each such
+ * completion is reported once and the rest of the read is checked as usual. */
 static int read_return(read_t *read, int port, long long start, long long end, const uint32_t *dws,
                        int ndw, int poison, int commit) {
   const port_cfg_t *cfgs[4];
@@ -229,6 +232,7 @@ static int read_return(read_t *read, int port, long long start, long long end, c
   uint32_t expected[3];
   const char *why = NULL;
   int header_ok = 0;
+  int tag_only = 0;
   int i;
   long long latest = read->start;
   long long stamp = -NEVER;
@@ -295,11 +299,25 @@ static int read_return(read_t *read, int port, long long start, long long end, c
   for (i = 0; i < cfg_count && !header_ok; i++) {
     returned_header(read, from, len, with_data ? CPL_SC : status, requester_id(cfgs[i]), expected);
     header_ok = ndw == 3 + len && !memcmp(expected, dws, sizeof(expected));
+    if (ndw == 3 + len && !((expected[0] ^ dws[0]) & ~0x00880000u) && expected[1] == dws[1] &&
+        expected[2] == dws[2])
+      tag_only = 1;
   }
   if (!why && !header_ok) why = "header";
   if (!why && with_data && memcmp(read->data + from, dws + 3, (size_t)len * sizeof(uint32_t)))
     why = "data differ from what the completer returned";
-  if (!commit) return why == NULL;
+  tag_only &= why != NULL && !header_ok && !strcmp(why, "header");
+  if (!commit) return why == NULL ? 1 : (tag_only ? 2 : 0);
+
+  if (tag_only) {
+    model_error("port %s cycle %lld: returned completion for the read of cycle %lld carries tag "
+                "0x%03x, the read's is 0x%03x",
+                port_names[port], end, read->start, header_tag(dws[0], dws[2]),
+                header_tag(expected[0], expected[2]));
+    print_header("expected", expected, 3, 0);
+    print_header("seen", dws, ndw, poison);
+    why = NULL;
+  }
 
   if (why) {
     model_error("port %s cycle %lld: returned completion for the read of cycle %lld: %s",
@@ -375,7 +393,7 @@ static int read_return(read_t *read, int port, long long start, long long end, c
       tally_remove_tag(&m.counter[port][CNT_CA], read_tag_of(read), &i);
     }
   }
-  return why ? IPN_MODEL_MISMATCH : IPN_MODEL_OK;
+  return why || tag_only ? IPN_MODEL_MISMATCH : IPN_MODEL_OK;
 }
 
 /* A local completion of the port that this TLP would match, without settling anything */
@@ -420,17 +438,21 @@ static int tx_read_return(int port, long long start, long long end, const uint32
   int i;
   read_t *keyed = NULL;
   read_t *low_keyed = NULL;
+  read_t *tag_only = NULL;
 
   *handled = 0;
   queue_trim(queue);
   for (i = queue->head; i < queue->count; i++) {
     read_t *read = (read_t *)queue->slot[i];
     int state = read_state(read);
+    int fit;
 
     if (state == STATE_DEAD || read->finished || read->discarded) continue;
     if (!keyed && read_keyed(read, dws, 1)) keyed = read;
     if (!low_keyed && read_keyed(read, dws, 0)) low_keyed = read;
-    if (read_return(read, port, start, end, dws, ndw, poison, 0)) {
+    fit = read_return(read, port, start, end, dws, ndw, poison, 0);
+    if (fit == 2 && !tag_only) tag_only = read;
+    if (fit == 1) {
       int j;
 
       for (j = queue->head; j < i; j++) {
@@ -454,6 +476,7 @@ static int tx_read_return(int port, long long start, long long end, const uint32
       return read_return(read, port, start, end, dws, ndw, poison, 1);
     }
   }
+  if (tag_only) keyed = tag_only;
   if (!keyed) keyed = low_keyed;
   if (local_matches(port, start, dws, ndw, poison) || !keyed) return IPN_MODEL_OK;
   *handled = 1;

@@ -340,6 +340,27 @@ static void test_read_tags(void) {
   }
   check(ipn_model_error_count() == before + 3, "one error for each wrong tag");
 
+  /* A return that lost T9 is reported once, and the rest of its read is checked as usual */
+  start_reads(1, 2);
+  before = ipn_model_error_count();
+  n = build_mrd(in, HOST_BAR2 + 0x2800, 64, 0xF, 0xF, 0x0300, 0x2A5);
+  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+  now += 20;
+  n = piece_mrd(out, 0x50002800ull, 64, 0xF, 0xF, 0x30);
+  ipn_model_tx_tlp(SECURE, now, now, out, n, 0);
+  ipn_model_rx_release(HOST, now, 0, 0, 1, 0);
+  now += 10;
+  n = memory_cpl(out, 0x50002800ull, 0, 64, 256, 0, 0x30);
+  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+  now += 10;
+  n = returned_cpl(out, 0x50002800ull, 0, 32, 256, 0, 0x0300, 0x0A5);
+  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_MISMATCH, "return without T9 refused");
+  now += 2;
+  n = returned_cpl(out, 0x50002800ull, 32, 32, 128, 0, 0x0300, 0x2A5);
+  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "rest of the read still checked");
+  now += 60;
+  check(ipn_model_final_check(now) == before + 1, "a lost T9 is one error");
+
   /* A piece the bridge issues with T8 set is refused */
   start_reads(1, 2);
   before = ipn_model_error_count();
