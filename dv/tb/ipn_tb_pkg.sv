@@ -107,6 +107,10 @@ package ipn_tb_pkg;
   // READ_PATH_EN of the design under test, set by the testbench top
   int build_read_path = 1;
 
+  // Width of the tags the requesters draw. +request_tag_bits=8 keeps T9 and T8 clear, to run
+  // the tests against a design from before it completed ten-bit tags.
+  int request_tag_bits = 10;
+
   // Shared state
   longint tb_cycle;
   int tb_errors;
@@ -154,6 +158,12 @@ package ipn_tb_pkg;
     endcase
   endfunction
 
+  // All ten bits of a tag: T9 and T8 from DW0, Tag[7:0] from DW1 of a request or DW2 of a
+  // completion
+  function automatic bit [9:0] header_tag(bit [31:0] dw0, bit [31:0] tag_dw);
+    return {dw0[23], dw0[19], tag_dw[15:8]};
+  endfunction
+
   function automatic int data_credits(bit [31:0] dw0);
     int length_dw = dw0[9:0] == 0 ? 1024 : int'(dw0[9:0]);
     if (!dw0[30]) return 0;
@@ -172,7 +182,7 @@ package ipn_tb_pkg;
     bit [1:0] at;
     bit [9:0] length;
     bit [15:0] rid;
-    bit [7:0] tag;
+    bit [9:0] tag;
     bit [3:0] last_be;
     bit [3:0] first_be;
     bit [63:0] addr;
@@ -200,11 +210,11 @@ package ipn_tb_pkg;
     function automatic void words(ref int unsigned dws[$]);
       bit [31:0] dw0;
       dws.delete();
-      dw0 = {fmt, typ, 1'b0, tc, 1'b0, attr[2], 1'b0, th, td, ep, attr[1:0], at, length};
+      dw0 = {fmt, typ, tag[9], tc, tag[8], attr[2], 1'b0, th, td, ep, attr[1:0], at, length};
       dws.push_back(dw0);
       if (use_dw1_override) dws.push_back(dw1_override);
-      else if (typ[4:3] == 2'b10) dws.push_back({rid, tag, msg_code});
-      else dws.push_back({rid, tag, last_be, first_be});
+      else if (typ[4:3] == 2'b10) dws.push_back({rid, tag[7:0], msg_code});
+      else dws.push_back({rid, tag[7:0], last_be, first_be});
       if (use_dw2_override) begin
         dws.push_back(dw2_override);
       end else if (fmt[0]) begin
@@ -635,8 +645,15 @@ package ipn_tb_pkg;
     bit log_reads;
     bit [127:0] read_log[$];
 
-    // Completions returned to this port's reader
+    // Headers of the completions and error requests the model took, while enabled
+    bit log_cpls;
+    bit [95:0] checked_cpls[$];
+    bit log_errs;
+    bit [100:0] checked_errs[$];
+
+    // Completions returned to this port's reader, and the reads it has open by tag
     int reader_rid;
+    int reader_open[int];
     longint reader_done;
     longint reader_failed;
     longint reader_payload_bytes;
@@ -661,11 +678,20 @@ package ipn_tb_pkg;
       if (dw0[28:24] == 5'b01010 && reader_rid >= 0 && words[2][31:16] == 16'(reader_rid)) begin
         int length = dw0[30] ? (dw0[9:0] == 0 ? 1024 : int'(dw0[9:0])) : 0;
         int byte_count = words[1][11:0] == 0 ? 4096 : int'(words[1][11:0]);
+        int tag = int'(header_tag(dw0, words[2]));
+        bit last = words[1][15:13] != 0 || 4 * length - int'(words[2][1:0]) >= byte_count;
         if (reader_first_cycle < 0) reader_first_cycle = cycle;
         reader_last_cycle = cycle;
         reader_payload_bytes += 4 * length;
         if (words[1][15:13] != 0) reader_failed++;
-        if (words[1][15:13] != 0 || 4 * length - int'(words[2][1:0]) >= byte_count) reader_done++;
+        if (last) reader_done++;
+        if (!reader_open.exists(tag)) begin
+          tb_fail($sformatf("%s TX: completion for tag %h, which no open read of the reader holds",
+                            port_name(port), 10'(tag)));
+        end else if (last) begin
+          reader_open[tag]--;
+          if (reader_open[tag] == 0) reader_open.delete(tag);
+        end
       end
     endfunction
 
@@ -677,6 +703,11 @@ package ipn_tb_pkg;
         $display("%0d: %s RX %08h %08h %08h %08h poison %0d", cycle, port_name(port), words[0],
                  words[1], words[2], count > 3 ? words[3] : 0, rx_poisoned);
       ipn_model_rx_tlp(port, rx_start, cycle, words, count, rx_bar, rx_poisoned);
+      if (words[0][31:30] == 2'b00 && words[0][28:24] == 5'b00000 && reader_rid >= 0 &&
+          words[1][31:16] == 16'(reader_rid)) begin
+        int tag = int'(header_tag(words[0], words[1]));
+        reader_open[tag] = reader_open.exists(tag) ? reader_open[tag] + 1 : 1;
+      end
       rx_tlps++;
       rx_open = 0;
       rx_words.delete();
@@ -691,6 +722,7 @@ package ipn_tb_pkg;
         rx_words.delete();
         tx_open = 0;
         tx_words.delete();
+        reader_open.delete();
       end
       was_in_reset = in_reset;
     endfunction
@@ -776,6 +808,8 @@ package ipn_tb_pkg;
         mismatches++;
         tb_fail($sformatf("%s TX TLP %08h %08h from cycle %0d does not match the model",
                           port_name(port), words[0], words[1], tx_start));
+      end else if (log_cpls && words[0][28:25] == 4'b0101) begin
+        checked_cpls.push_back({words[2], words[1], words[0]});
       end
       tx_tlps++;
       if (tx_words[0][30]) tx_payload_bytes += 4 * (tx_words[0][9:0] == 0 ? 1024 : int'(tx_words[0][9:0]));
@@ -797,6 +831,8 @@ package ipn_tb_pkg;
         mismatches++;
         tb_fail($sformatf("%s error request type %0d, header %08h, not expected by the model",
                           port_name(port), vif.err_type, header[0]));
+      end else if (log_errs) begin
+        checked_errs.push_back({vif.err_type, header[2], header[1], header[0]});
       end
     endfunction
 
@@ -835,6 +871,7 @@ package ipn_tb_pkg;
     int stale_delay;
     int duplicate_percent;
     int foreign_percent;
+    int alias_percent;
     int overrun_percent;
     int stale_every;
     int stale_phase;
@@ -849,6 +886,7 @@ package ipn_tb_pkg;
     longint pieces;
     longint completions;
     longint injected;
+    longint aliases[4];
     int waiting;
     int peak_waiting;
 
@@ -892,7 +930,7 @@ package ipn_tb_pkg;
       return 4 * length - lead - trail;
     endfunction
 
-    function automatic ipn_tlp completion(bit [15:0] rid, bit [7:0] tag, int status,
+    function automatic ipn_tlp completion(bit [15:0] rid, bit [9:0] tag, int status,
                                           int byte_count, int lower, bit [63:0] first_addr,
                                           int dws, bit [2:0] tc, bit [2:0] attr);
       ipn_tlp tlp = new();
@@ -900,11 +938,12 @@ package ipn_tb_pkg;
       tlp.typ = 5'b01010;
       tlp.tc = tc;
       tlp.attr = attr;
+      tlp.tag = tag;
       tlp.length = 10'(dws);
       tlp.use_dw1_override = 1;
       tlp.dw1_override = {16'(completer_id), 3'(status), 1'b0, 12'(byte_count)};
       tlp.use_dw2_override = 1;
-      tlp.dw2_override = {rid, tag, 1'b0, 7'(lower)};
+      tlp.dw2_override = {rid, tag[7:0], 1'b0, 7'(lower)};
       for (int i = 0; i < dws; i++) tlp.payload.push_back(word_at(port, first_addr + 64'(4 * i)));
       tlp.bar_hit = 3'b000;
       return tlp;
@@ -918,7 +957,7 @@ package ipn_tb_pkg;
       bit [63:0] addr = four ? {header[95:64], header[127:98], 2'b00} : {32'h0, header[95:66], 2'b00};
       int length = dw0[9:0] == 0 ? 1024 : int'(dw0[9:0]);
       bit [15:0] rid = dw1[31:16];
-      bit [7:0] tag = dw1[15:8];
+      bit [9:0] tag = header_tag(dw0, dw1);
       bit [2:0] tc = dw0[22:20];
       bit [2:0] attr = {dw0[18], dw0[13:12]};
       int lead;
@@ -965,6 +1004,19 @@ package ipn_tb_pkg;
         if (cut < take) take = cut;
         tlp = completion(rid, tag, 0, remaining, done_dws == 0 ? int'(here[6:0]) + lead : int'(here[6:0]),
                          here, take, tc, attr);
+
+        // The first completion again, ahead of it, with T9 or T8 set and inverted data. It fits
+        // the live piece in every field but the tag.
+        if (alias_percent > 0 && done_dws == 0 && $urandom_range(99) < alias_percent) begin
+          ipn_tlp copy = completion(rid, tag, 0, remaining, int'(tlp.dw2_override[6:0]), here, take,
+                                    tc, attr);
+          copy.tag[9:8] = 2'($urandom_range(3, 1));
+          foreach (copy.payload[i]) copy.payload[i] = ~copy.payload[i];
+          aliases[copy.tag[9:8]]++;
+          injected++;
+          schedule(due, tag, copy);
+          due += 1;
+        end
         if ($urandom_range(99) < poison_percent) begin
           if ($urandom_range(1)) tlp.ep = 1;
           else tlp.poison_sideband = 1;
@@ -990,10 +1042,10 @@ package ipn_tb_pkg;
       end
       if ($urandom_range(99) < foreign_percent) begin
         ipn_tlp foreign;
-        bit [7:0] other_tag = tag;
+        bit [9:0] other_tag = tag;
         bit [15:0] other_rid = rid;
         if ($urandom_range(1)) other_rid = rid ^ 16'h0100;
-        else while (outstanding.exists(int'(other_tag))) other_tag = 8'($urandom());
+        else while (outstanding.exists(int'(other_tag))) other_tag = 10'($urandom());
         foreign = completion(other_rid, other_tag, 0, 4 * length, int'(addr[6:0]), addr,
                              length < 8 ? length : 8, tc, attr);
         foreign.length = 10'(foreign.payload.size());

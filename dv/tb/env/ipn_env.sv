@@ -181,8 +181,7 @@ class ipn_env extends ipn_env_base;
     if (!full) length = pick_length(length);
     tlp = lut_plain_read(port, index, offset, length);
     tlp.rid = 16'(reader_rid(port));
-    tlp.tag = 8'(reader_tag[port]);
-    reader_tag[port]++;
+    tlp.tag = next_reader_tag(port);
     while (reads_open(port) >= limit) @(negedge mgmt.clk);
     send(port, tlp);
     reads_sent[port]++;
@@ -545,8 +544,8 @@ class ipn_env extends ipn_env_base;
                                 {32'h0, header[95:66], 2'b00};
     int length = dw0[9:0] == 0 ? 1024 : int'(dw0[9:0]);
     bit [63:0] here = addr + 64'(4 * from);
-    return memory[y].completion(dw1[31:16], dw1[15:8], 0, 4 * (length - from), int'(here[6:0]),
-                                here, count, dw0[22:20], {dw0[18], dw0[13:12]});
+    return memory[y].completion(dw1[31:16], header_tag(dw0, dw1), 0, 4 * (length - from),
+                                int'(here[6:0]), here, count, dw0[22:20], {dw0[18], dw0[13:12]});
   endfunction
 
   task automatic wait_read_done(int p);

@@ -244,7 +244,7 @@ class ipn_env_base;
     tlp.attr = 3'($urandom_range(7));
     tlp.length = 10'(length);
     tlp.rid = 16'($urandom());
-    tlp.tag = 8'($urandom());
+    tlp.tag = random_tag();
     tlp.first_be = first_be;
     tlp.last_be = last_be;
     tlp.addr = addr;
@@ -351,10 +351,21 @@ class ipn_env_base;
   endfunction
 
 
+  function automatic bit [9:0] random_tag();
+    return 10'($urandom() & ((1 << request_tag_bits) - 1));
+  endfunction
+
   // Readers
 
   static function automatic int reader_rid(int port);
     return port == 0 ? 'hA100 : 'hB208;
+  endfunction
+
+  // Reader tags step through Tag[9:8] with every read and repeat only after 1024 reads
+  function automatic bit [9:0] next_reader_tag(int port);
+    int count = reader_tag[port]++;
+    if (request_tag_bits < 10) return 10'(count & 'hFF);
+    return {2'(count), 8'(count >> 2)};
   endfunction
 
   function automatic ipn_tlp reader_read(int port, bit [63:0] offset, int length,
@@ -362,8 +373,7 @@ class ipn_env_base;
     ipn_tlp tlp = mem_read(port, bar2_base[port] + offset, length, first_be,
                            length == 1 ? 4'h0 : last_be);
     tlp.rid = 16'(reader_rid(port));
-    tlp.tag = 8'(reader_tag[port]);
-    reader_tag[port]++;
+    tlp.tag = next_reader_tag(port);
     return tlp;
   endfunction
 
@@ -583,6 +593,7 @@ class ipn_env_base;
     void'($value$plusargs("read_unit=%d", read_unit));
     void'($value$plusargs("doorbell_model=%d", doorbell_model));
     void'($value$plusargs("sender=%d", sender));
+    void'($value$plusargs("request_tag_bits=%d", request_tag_bits));
     ipn_model_init(lut_en, doorbell_en, read_path_en);
     ipn_model_set_features(lut_en != 0, doorbell_model, read_unit);
     if ($value$plusargs("tx_ready=%d", tx_ready))

@@ -54,6 +54,7 @@ package ipn_tb_env_pkg;
   // Counter indexes
   localparam int CNT_RX_TLP = 0;
   localparam int CNT_FWD_POSTED = 1;
+  localparam int CNT_UNEXPECTED_CPL = 8;
   localparam int CNT_CPL_TIMEOUT = 9;
   localparam int CNT_OVERFLOW = 10;
   localparam int CNT_OVERFLOW_DROP = 11;

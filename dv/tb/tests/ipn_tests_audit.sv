@@ -319,7 +319,7 @@ class ipn_tests_audit extends ipn_env;
         audit_one("read beyond the window", p, mem_read(p, beyond, 1, 4'hF, 4'h0));
         audit_one("write beyond the window", p, mem_write(p, beyond, 2, 4'hF, 4'h3));
         audit_one("unexpected completion", p,
-                  memory[p].completion(16'h0123, 8'(round), 0, 8, 0, 64'h1000, 2, 3'h0, 3'h0));
+                  memory[p].completion(16'h0123, 10'(round), 0, 8, 0, 64'h1000, 2, 3'h0, 3'h0));
 
         // Destination without Bus Master Enable
         cfg_bme[1 - p] = 0;
@@ -375,7 +375,7 @@ class ipn_tests_audit extends ipn_env;
           cause = window_write(p);
           cause.ep = 1;
         end
-        default: cause = memory[p].completion(16'h0456, 8'(round), 0, 8, 0, 64'h1000, 2, 3'h0,
+        default: cause = memory[p].completion(16'h0456, 10'(round), 0, 8, 0, 64'h1000, 2, 3'h0,
                                               3'h0);
       endcase
       send(p, cause);

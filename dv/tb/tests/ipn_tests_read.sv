@@ -209,7 +209,7 @@ class ipn_tests_read extends ipn_env;
         random_read(p, 1024, 256);
         send(p, window_write(p));
         if (i % 10 == 0)
-          send(p, memory[p].completion(16'($urandom()), 8'(i), 0, 8, 0, 64'h1000, 2, 3'h0, 3'h0));
+          send(p, memory[p].completion(16'($urandom()), 10'(i), 0, 8, 0, 64'h1000, 2, 3'h0, 3'h0));
       end
     min_tx = 2 * 200;
     min_err = 2 * 110;
