@@ -63,6 +63,7 @@ File                         Tests (``+test=`` names)
                              ``oneway_reset_global``, ``oneway_reset_host``, ``oneway_reset_secure``
 ``ipn_tests_perf.sv``        ``perf_throughput``, ``perf_latency``, ``perf_throughput_lut``,
                              ``perf_read``
+``ipn_tests_tags.sv``        ``tag_reads``, ``tag_local``, ``tag_read_status``, ``tag_alias``
 ===========================  =======================================================================
 
 Top-level tests
@@ -121,13 +122,20 @@ memory returns a fixed function of the address and port, so a wrong address show
 wrong data. It can split its completions at every 64-byte boundary, at random 64-byte
 boundaries, at 128-byte boundaries or only at its own MPS, delay them, interleave the
 completions of different tags, poison them, answer UR or CA, never answer, answer after the
-timeout, answer twice, answer with an unknown tag or another requester ID, and send one DW
-more than the piece asked for. The reference model decides what the bridge must do with
+timeout, answer twice, answer with an unknown tag or another requester ID, send one DW
+more than the piece asked for, and send a copy of a piece's first completion with T9 or T8
+set ahead of it. The reference model decides what the bridge must do with
 each completion and checks every piece, every returned completion, every error request and
 every counter. A test fails when a read never gets its outcome.
 
-The readers use their own requester IDs (0xA100 on port H and 0xB208 on port S) and keep at
-most 256 reads open, so their tags are unique. ``+tx_ready=N`` makes both TX streams ready
+The readers use their own requester IDs (0xA100 on port H and 0xB208 on port S). Read n of
+a reader has the ten-bit tag ``{n[1:0], n[9:2]}``, so every Tag[9:8] class comes in turn and
+four reads in a row share their low byte. The readers keep at most 256 reads open, so their
+tags are unique, and the port monitor fails any completion to a reader whose ten bits are
+not the tag of one of its open reads. Every other request draws a random ten-bit tag.
+``+request_tag_bits=8`` keeps T9 and T8 of the requests clear, which is only useful to run
+the tests against a design from before ten-bit tags (the ``tag_*`` tests ignore it).
+``+tx_ready=N`` makes both TX streams ready
 in N percent of the cycles. ``+read_unit=0`` tells the model that the design has no read
 unit although ``READ_PATH_EN`` is 1, which is only useful to run the tests against a design
 from before the read path was built.
@@ -254,6 +262,49 @@ Test                   What it drives
                        the piece. The testbench counts these insertions through the
                        tracker checker, and the test fails if there were none
 =====================  ==============================================================
+
+Ten-bit tag tests
+-----------------
+
+The bridge is a 10-bit tag completer on each port, so every completion it sends carries T9
+(DW0 bit 23), T8 (DW0 bit 19) and Tag[7:0] of its request. The model builds each expected
+completion with all ten bits and compares whole headers, so a completion with tag 0A5h where
+2A5h is due fails. The bridge's own requests have T9 and T8 clear, and it issues 8-bit tags,
+so a completion it receives with T9 or T8 set is unexpected whatever its low byte. The
+monitor keeps the headers of the completions and error requests that the model took, and
+each test fails when a count it needs below is zero for either port or any class.
+
+=====================  ==================================================================
+Test                   What it drives
+=====================  ==================================================================
+``tag_reads``          Reads of 1 to 160 DWs and of 4 KB from both sides, first through
+                       the direct windows and then through the lookup-table windows, with
+                       reader tags of every class. MRRS is 128 bytes, so reads go out in
+                       several pieces, the memories answer in 64-byte completions, and the
+                       requester's MPS is 128 bytes on H and 256 on S. For each window and
+                       port every class needs returned data and a read that came back in
+                       two or more completions, and the pieces must be at least twice the
+                       reads
+``tag_local``          Requests of every class from both sides that the local completer
+                       answers: UR beyond the window, on BAR4 without a lookup-table
+                       window, for IO, configuration, MRdLk (CplLk), CAS and AT set, CA of
+                       a window policy without non-posted traffic and of containment, UR
+                       toward a port without Bus Master Enable, and BAR0 reads of one and
+                       two DWs. Each class needs UR, CA, CplLk and BAR0 data on both ports
+``tag_read_status``    Reads of every class both ways toward memories that answer UR (15
+                       percent), CA (15 percent) or never (12 percent) with a 50 us timeout.
+                       Each class needs the completer's UR and CA passed on and the
+                       bridge's CA after a timeout, told apart by the Completer Abort
+                       error request that carries the CA's header
+``tag_alias``          The test plays the completer for 12 reads of 128 bytes. Ahead of
+                       each of the piece's two completions it sends a copy with Tag[9:8]
+                       01b, 10b or 11b and inverted data that fits the piece in every other
+                       field. Then the memories copy the first completion of half the
+                       pieces of 120 random reads. Each copy must be reported as Unexpected
+                       Completion, ``UNEXPECTED_CPL`` of each port must equal the copies it
+                       received, the log must hold one record with reason 13 and T9 or T8
+                       set per copy in each class, and every read must end with its own data
+=====================  ==================================================================
 
 Lookup-table window tests
 -------------------------
