@@ -127,9 +127,10 @@ class ipn_tests_tags extends ipn_env;
     min_tx = 4 * 48 * 3;
   endtask
 
-  // Read i of a phase: 1 to 160 DWs, and one in four a full page
+  // Read i of a phase: 1 to 160 DWs, and one in five a full page. Five against the four tag
+  // classes gives the full pages every class.
   task automatic tag_read(int port, int window, int i);
-    int length = i % 4 == 3 ? 1024 : 1 + $urandom_range(159);
+    int length = i % 5 == 4 ? 1024 : 1 + $urandom_range(159);
     bit [3:0] first_be;
     bit [3:0] last_be;
     random_be(length, first_be, last_be);
