@@ -23,8 +23,8 @@ static void unexpected_cpl(tlp_t *tlp, int choice, int alt) {
   tally_add(&m.irq[IRQ_ERR_HOST + tlp->port], choice, alt, lo, hi, 1, 0, 0);
   audit_completion(tlp, ERR_UNEXPECTED_CPL, choice, alt, 0);
   if (m.trace)
-    printf("IPN_MODEL TRACE: port %s rx %lld-%lld completion tag %d is unexpected%s\n",
-           port_names[tlp->port], tlp->start, tlp->end, (int)((tlp->header[2] >> 8) & 0xFF),
+    printf("IPN_MODEL TRACE: port %s rx %lld-%lld completion tag 0x%03x is unexpected%s\n",
+           port_names[tlp->port], tlp->start, tlp->end, header_tag(tlp->header[0], tlp->header[2]),
            choice >= 0 ? " (one alternative)" : "");
   if (contain) contain_enter(alt_state(choice, alt) == STATE_CERTAIN, tlp->end, ERR_UNEXPECTED_CPL);
 }
@@ -148,7 +148,11 @@ static void rx_read_completion(tlp_t *tlp) {
     return;
   }
   if (!piece || !intake_ok(tlp, piece, &why)) {
-    if (m.trace && why) printf("IPN_MODEL TRACE: completion tag %d refused: %s\n", tag, why);
+    if (tlp->tag_high) why = "T9 or T8 set, while the bridge issues 8-bit tags";
+    else if (!piece) why = "no live piece holds the tag";
+    if (m.trace)
+      printf("IPN_MODEL TRACE: completion tag 0x%03x refused: %s\n",
+             header_tag(tlp->header[0], tlp->header[2]), why);
     unexpected_cpl(tlp, -1, 0);
     return;
   }
@@ -213,7 +217,10 @@ static int contiguous_have(const read_t *read) {
   return dw;
 }
 
-/* Checks a completion on X against read; with commit it also reports and applies it */
+/* Checks a completion on X against read; with commit it also reports and applies it. Without
+ * commit it returns 1 when the completion fits, and 2 when it fits but for T9 or T8. A
+ * completion that fits but for T9 or T8 is reported and still applied, so that each such
+ * completion is reported once and the rest of the read is checked as usual. */
 static int read_return(read_t *read, int port, long long start, long long end, const uint32_t *dws,
                        int ndw, int poison, int commit) {
   const port_cfg_t *cfgs[4];
@@ -225,6 +232,7 @@ static int read_return(read_t *read, int port, long long start, long long end, c
   uint32_t expected[3];
   const char *why = NULL;
   int header_ok = 0;
+  int tag_only = 0;
   int i;
   long long latest = read->start;
   long long stamp = -NEVER;
@@ -291,11 +299,25 @@ static int read_return(read_t *read, int port, long long start, long long end, c
   for (i = 0; i < cfg_count && !header_ok; i++) {
     returned_header(read, from, len, with_data ? CPL_SC : status, requester_id(cfgs[i]), expected);
     header_ok = ndw == 3 + len && !memcmp(expected, dws, sizeof(expected));
+    if (ndw == 3 + len && !((expected[0] ^ dws[0]) & ~0x00880000u) && expected[1] == dws[1] &&
+        expected[2] == dws[2])
+      tag_only = 1;
   }
   if (!why && !header_ok) why = "header";
   if (!why && with_data && memcmp(read->data + from, dws + 3, (size_t)len * sizeof(uint32_t)))
     why = "data differ from what the completer returned";
-  if (!commit) return why == NULL;
+  tag_only &= why != NULL && !header_ok && !strcmp(why, "header");
+  if (!commit) return why == NULL ? 1 : (tag_only ? 2 : 0);
+
+  if (tag_only) {
+    model_error("port %s cycle %lld: returned completion for the read of cycle %lld carries tag "
+                "0x%03x, the read's is 0x%03x",
+                port_names[port], end, read->start, header_tag(dws[0], dws[2]),
+                header_tag(expected[0], expected[2]));
+    print_header("expected", expected, 3, 0);
+    print_header("seen", dws, ndw, poison);
+    why = NULL;
+  }
 
   if (why) {
     model_error("port %s cycle %lld: returned completion for the read of cycle %lld: %s",
@@ -371,7 +393,7 @@ static int read_return(read_t *read, int port, long long start, long long end, c
       tally_remove_tag(&m.counter[port][CNT_CA], read_tag_of(read), &i);
     }
   }
-  return why ? IPN_MODEL_MISMATCH : IPN_MODEL_OK;
+  return why || tag_only ? IPN_MODEL_MISMATCH : IPN_MODEL_OK;
 }
 
 /* A local completion of the port that this TLP would match, without settling anything */
@@ -401,23 +423,36 @@ static int local_matches(int port, long long start, const uint32_t *dws, int ndw
   return 0;
 }
 
-/* Finds the read a completion on port belongs to: the oldest whose outcome is still open */
+/* Requester ID and all ten bits of the tag of a read, as a returned completion carries them */
+static int read_keyed(const read_t *read, const uint32_t *dws, int exact) {
+  if ((((uint32_t)read->rid << 16) | ((uint32_t)read->tag << 8)) != (dws[2] & 0xFFFFFF00u)) return 0;
+  return !exact || (int)((dws[0] >> 19) & 0x11) == read->tag_high;
+}
+
+/* Finds the read a completion on port belongs to: the oldest whose outcome is still open. A
+ * completion that fits none is reported against the read of its requester ID and tag, or, when
+ * only its tag's low byte matches, against that read, so that a lost T9 or T8 shows there. */
 static int tx_read_return(int port, long long start, long long end, const uint32_t *dws, int ndw,
                           int poison, int *handled) {
   queue_t *queue = &rp.reads[port];
-  uint32_t key = dws[2] & 0xFFFFFF00u;
   int i;
   read_t *keyed = NULL;
+  read_t *low_keyed = NULL;
+  read_t *tag_only = NULL;
 
   *handled = 0;
   queue_trim(queue);
   for (i = queue->head; i < queue->count; i++) {
     read_t *read = (read_t *)queue->slot[i];
     int state = read_state(read);
+    int fit;
 
     if (state == STATE_DEAD || read->finished || read->discarded) continue;
-    if ((((uint32_t)read->rid << 16) | ((uint32_t)read->tag << 8)) == key && !keyed) keyed = read;
-    if (read_return(read, port, start, end, dws, ndw, poison, 0)) {
+    if (!keyed && read_keyed(read, dws, 1)) keyed = read;
+    if (!low_keyed && read_keyed(read, dws, 0)) low_keyed = read;
+    fit = read_return(read, port, start, end, dws, ndw, poison, 0);
+    if (fit == 2 && !tag_only) tag_only = read;
+    if (fit == 1) {
       int j;
 
       for (j = queue->head; j < i; j++) {
@@ -441,6 +476,8 @@ static int tx_read_return(int port, long long start, long long end, const uint32
       return read_return(read, port, start, end, dws, ndw, poison, 1);
     }
   }
+  if (tag_only) keyed = tag_only;
+  if (!keyed) keyed = low_keyed;
   if (local_matches(port, start, dws, ndw, poison) || !keyed) return IPN_MODEL_OK;
   *handled = 1;
   return read_return(keyed, port, start, end, dws, ndw, poison, 1);
@@ -478,8 +515,7 @@ static int float_match(int port, int type, const uint32_t *header) {
       floating_error_t *error;
 
       if (read->finished || read->discarded || read_state(read) == STATE_DEAD) continue;
-      if ((((uint32_t)read->rid << 16) | ((uint32_t)read->tag << 8)) != (header[2] & 0xFFFFFF00u))
-        continue;
+      if (!read_keyed(read, header, 1)) continue;
       if (((header[1] >> 13) & 7) != CPL_CA || (header[0] & 0xDF000000u) != 0x0A000000u) continue;
       error = float_error(port, ERR_COMPLETER_ABORT, header, -1, 0, m.now);
       error->read = read;
