@@ -133,8 +133,6 @@ a reader has the ten-bit tag ``{n[1:0], n[9:2]}``, so every Tag[9:8] class comes
 four reads in a row share their low byte. The readers keep at most 256 reads open, so their
 tags are unique, and the port monitor fails any completion to a reader whose ten bits are
 not the tag of one of its open reads. Every other request draws a random ten-bit tag.
-``+request_tag_bits=8`` keeps T9 and T8 of the requests clear, which is only useful to run
-the tests against a design from before ten-bit tags (the ``tag_*`` tests ignore it).
 ``+tx_ready=N`` makes both TX streams ready
 in N percent of the cycles. ``+read_unit=0`` tells the model that the design has no read
 unit although ``READ_PATH_EN`` is 1, which is only useful to run the tests against a design

@@ -107,10 +107,6 @@ package ipn_tb_pkg;
   // READ_PATH_EN of the design under test, set by the testbench top
   int build_read_path = 1;
 
-  // Width of the tags the requesters draw. +request_tag_bits=8 keeps T9 and T8 clear, to run
-  // the tests against a design from before it completed ten-bit tags.
-  int request_tag_bits = 10;
-
   // Shared state
   longint tb_cycle;
   int tb_errors;

@@ -352,7 +352,7 @@ class ipn_env_base;
 
 
   function automatic bit [9:0] random_tag();
-    return 10'($urandom() & ((1 << request_tag_bits) - 1));
+    return 10'($urandom());
   endfunction
 
   // Readers
@@ -364,7 +364,6 @@ class ipn_env_base;
   // Reader tags step through Tag[9:8] with every read and repeat only after 1024 reads
   function automatic bit [9:0] next_reader_tag(int port);
     int count = reader_tag[port]++;
-    if (request_tag_bits < 10) return 10'(count & 'hFF);
     return {2'(count), 8'(count >> 2)};
   endfunction
 
@@ -593,7 +592,6 @@ class ipn_env_base;
     void'($value$plusargs("read_unit=%d", read_unit));
     void'($value$plusargs("doorbell_model=%d", doorbell_model));
     void'($value$plusargs("sender=%d", sender));
-    void'($value$plusargs("request_tag_bits=%d", request_tag_bits));
     ipn_model_init(lut_en, doorbell_en, read_path_en);
     ipn_model_set_features(lut_en != 0, doorbell_model, read_unit);
     if ($value$plusargs("tx_ready=%d", tx_ready))

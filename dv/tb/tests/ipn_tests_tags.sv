@@ -6,8 +6,6 @@ class ipn_tests_tags extends ipn_env;
   endfunction
 
   virtual task automatic run_test(string name);
-    // These tests are about T9 and T8, so +request_tag_bits does not narrow them
-    request_tag_bits = 10;
     case (name)
       "tag_reads": test_tag_reads();
       "tag_local": test_tag_local();
