@@ -163,6 +163,13 @@
 `ifndef IPN_TAGS
 `define IPN_TAGS 256
 `endif
+// Short tag class and its cap on live pieces, for Extended Tag Field Enable clear
+`ifndef IPN_TAGS_SHORT
+`define IPN_TAGS_SHORT 32
+`endif
+`ifndef IPN_PIECES_SHORT
+`define IPN_PIECES_SHORT 16
+`endif
 `ifndef IPN_GRANULES
 `define IPN_GRANULES 128
 `endif

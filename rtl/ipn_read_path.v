@@ -37,6 +37,7 @@ module ipn_read_path #(
 
     input wire [  `IPN_MRRS_W-1:0] cpl_cfg_mrrs,
     input wire                     cpl_cfg_bus_master_en,
+    input wire                     cpl_cfg_ext_tag_en,
     input wire [   `IPN_BUS_W-1:0] cpl_cfg_bus,
     input wire [`IPN_DEVICE_W-1:0] cpl_cfg_device,
     input wire [   `IPN_MPS_W-1:0] req_cfg_mps,
@@ -130,6 +131,8 @@ module ipn_read_path #(
   wire [               `IPN_TAG_W-1:0] alloc_tag;
   wire [             `IPN_GRANULE_W:0] free_granules;
   wire [               `IPN_PIECE_W:0] free_pieces;
+  wire                                 short_room;
+  wire                                 alloc_ext_tag;
   wire                                 alloc_valid;
   wire                                 alloc_dead;
   wire [              `IPN_ADDR_W-1:0] alloc_addr;
@@ -246,6 +249,7 @@ module ipn_read_path #(
       .fwd_arrival_count    (fwd_arrival_count),
       .cpl_cfg_mrrs         (cpl_cfg_mrrs),
       .cpl_cfg_bus_master_en(cpl_cfg_bus_master_en),
+      .cpl_cfg_ext_tag_en   (cpl_cfg_ext_tag_en),
       .containment          (containment),
       .piece_valid          (piece_valid),
       .piece_ready          (piece_ready),
@@ -260,6 +264,8 @@ module ipn_read_path #(
       .alloc_tag            (alloc_tag),
       .free_granules        (free_granules),
       .free_pieces          (free_pieces),
+      .short_room           (short_room),
+      .alloc_ext_tag        (alloc_ext_tag),
       .alloc_valid          (alloc_valid),
       .alloc_dead           (alloc_dead),
       .alloc_addr           (alloc_addr),
@@ -299,6 +305,8 @@ module ipn_read_path #(
       .alloc_tag          (alloc_tag),
       .free_granules      (free_granules),
       .free_pieces        (free_pieces),
+      .short_room         (short_room),
+      .alloc_ext_tag      (alloc_ext_tag),
       .alloc_valid        (alloc_valid),
       .alloc_dead         (alloc_dead),
       .alloc_addr         (alloc_addr),

@@ -1,6 +1,7 @@
 // Ring space of the tracker: the issue, return and retire pointers, the free granules and
 // ring slots, and the retire decision at the head. A piece retires once its tag is free and
-// the builder has sent every completion the return engine planned for it.
+// the builder has sent every completion the return engine planned for it. A flag tells
+// whether fewer entries are in use than the short tag class allows.
 
 `include "ipn_defs.vh"
 
@@ -27,13 +28,19 @@ module ipn_ring_space (
     output wire [`IPN_GRANULE_W-1:0] gran_tail,
     output wire                      retire,
     output wire [  `IPN_GRANULE_W:0] free_granules,
-    output wire [    `IPN_PIECE_W:0] free_pieces
+    output wire [    `IPN_PIECE_W:0] free_pieces,
+    output wire                      short_room
 );
 
   localparam integer IndexW = `IPN_PIECE_W;
   localparam reg [IndexW:0] RingSize = `IPN_PIECES;
   localparam reg [`IPN_GRANULE_W:0] GranuleCount = `IPN_GRANULES;
   localparam integer GranulePadW = `IPN_GRANULE_W + 1 - `IPN_MAX_PIECE_GRANULES_W;
+  // Free slots at the short class's cap, and that number plus one
+  localparam reg [IndexW:0] ShortFree =
+      (`IPN_PIECES_SHORT < `IPN_PIECES) ? `IPN_PIECES - `IPN_PIECES_SHORT : 0;
+  localparam reg [IndexW:0] ShortFreeAfterIssue =
+      (`IPN_PIECES_SHORT < `IPN_PIECES) ? `IPN_PIECES - `IPN_PIECES_SHORT + 1 : 1;
 
   // Ring pointers, one wrap bit above the index
   reg [IndexW:0] tail_reg;
@@ -42,6 +49,7 @@ module ipn_ring_space (
   reg [`IPN_GRANULE_W:0] gran_tail_reg;
   reg [`IPN_GRANULE_W:0] free_granules_reg;
   reg [IndexW:0] free_pieces_reg;
+  reg short_room_reg;
   wire [IndexW-1:0] tail_index = tail_reg[IndexW-1:0];
   wire [IndexW-1:0] return_index = return_reg[IndexW-1:0];
   wire [IndexW-1:0] retire_index = retire_reg[IndexW-1:0];
@@ -91,6 +99,7 @@ module ipn_ring_space (
       gran_tail_reg     <= {(`IPN_GRANULE_W + 1) {1'b0}};
       free_granules_reg <= GranuleCount;
       free_pieces_reg   <= RingSize;
+      short_room_reg    <= 1'b1;
     end else begin
       if (alloc_valid) begin
         tail_reg <= tail_reg + 1'b1;
@@ -119,6 +128,14 @@ module ipn_ring_space (
         2'b10:   free_pieces_reg <= pieces_after_in;
         default: free_pieces_reg <= free_pieces_reg;
       endcase
+      // Entries in use under the short class's cap
+      case ({
+        alloc_valid, retire
+      })
+        2'b01:   short_room_reg <= free_pieces_reg >= ShortFree;
+        2'b10:   short_room_reg <= free_pieces_reg > ShortFreeAfterIssue;
+        default: short_room_reg <= free_pieces_reg > ShortFree;
+      endcase
     end
   end
 
@@ -128,5 +145,6 @@ module ipn_ring_space (
   assign gran_tail     = gran_tail_reg[`IPN_GRANULE_W-1:0];
   assign free_granules = free_granules_reg;
   assign free_pieces   = free_pieces_reg;
+  assign short_room    = short_room_reg;
 
 endmodule

@@ -4,7 +4,9 @@
 // second copy of the cutting logic prepares the next piece from that position (or from the
 // queue head), so pieces of one request and of consecutive requests leave back to back.
 // While the piece is not yet offered it is cut again every cycle, so MRRS is sampled just
-// before the offer. Reads that cannot be issued end here as one dead tracker entry.
+// before the offer. Reads that cannot be issued end here as one dead tracker entry. The
+// splitter also samples the port's Extended Tag Field Enable, which picks the tag class and
+// the cap on live pieces.
 
 `include "ipn_defs.vh"
 
@@ -39,6 +41,7 @@ module ipn_splitter (
     input wire [`IPN_SEQ_W-1:0] fwd_arrival_count,
     input wire [`IPN_MRRS_W-1:0] cpl_cfg_mrrs,
     input wire cpl_cfg_bus_master_en,
+    input wire cpl_cfg_ext_tag_en,
     input wire containment,
 
     // piece toward the egress arbiter
@@ -57,6 +60,8 @@ module ipn_splitter (
     input  wire [               `IPN_TAG_W-1:0] alloc_tag,
     input  wire [             `IPN_GRANULE_W:0] free_granules,
     input  wire [               `IPN_PIECE_W:0] free_pieces,
+    input  wire                                 short_room,
+    output wire                                 alloc_ext_tag,
     output wire                                 alloc_valid,
     output wire                                 alloc_dead,
     output wire [              `IPN_ADDR_W-1:0] alloc_addr,
@@ -100,6 +105,7 @@ module ipn_splitter (
   localparam reg [BytesWidth-1:0] ThreeBytes = 3;
   localparam integer GranuleDwW = `IPN_GRANULE_DW_W;
   localparam reg [DwWidth-1:0] GranuleDwsLess1 = (1 << GranuleDwW) - 1;
+  localparam integer ShortTagW = $clog2(`IPN_TAGS_SHORT);
 
   // ------------------------------------------------------------------
   // Byte counts of the PCI Express Base Specification, section 2.2.9
@@ -219,6 +225,8 @@ module ipn_splitter (
   // Registered inputs
 
   reg                   bus_master_reg;
+  reg                   ext_tag_reg;
+  reg                   short_tag_reg;
   reg                   containment_reg;
   reg                   cpl_rst_n_reg;
   reg [`IPN_MRRS_W-1:0] mrrs_reg;
@@ -229,10 +237,12 @@ module ipn_splitter (
   always @(posedge clk) begin
     if (!rst_n) begin
       bus_master_reg  <= 1'b0;
+      ext_tag_reg     <= 1'b0;
       containment_reg <= 1'b0;
       cpl_rst_n_reg   <= 1'b0;
     end else begin
       bus_master_reg  <= cpl_cfg_bus_master_en;
+      ext_tag_reg     <= cpl_cfg_ext_tag_en;
       containment_reg <= containment;
       cpl_rst_n_reg   <= cpl_rst_n;
     end
@@ -242,6 +252,11 @@ module ipn_splitter (
     mrrs_reg    <= cpl_cfg_mrrs;
     retire_reg  <= fwd_retire_count;
     arrival_reg <= fwd_arrival_count;
+  end
+
+  // Class of the tag shown in the last cycle, for a piece held across a fall of the enable
+  always @(posedge clk) begin
+    short_tag_reg <= ~|alloc_tag[`IPN_TAG_W-1:ShortTagW];
   end
 
   // A stamp holds its read while it lies between the retire and arrival counts
@@ -307,6 +322,8 @@ module ipn_splitter (
   wire doom_now;
   wire kill;
   wire tracker_room;
+  wire piece_room;
+  wire held_allowed;
   wire offer_ok;
   wire issue;
   wire unheld;
@@ -322,15 +339,19 @@ module ipn_splitter (
   assign doom_now = !cpl_rst_n_reg || containment_reg;
   assign kill = !cpl_rst_n || kill_held_reg;
   assign tracker_room = free_pieces != 0;
-  assign offer_ok = !kill && alloc_tag_valid && tracker_room &&
+  assign piece_room = ext_tag_reg ? tracker_room : short_room;
+  assign offer_ok = !kill && alloc_tag_valid && piece_room &&
       (free_granules >= {{(`IPN_GRANULE_W + 1 - GranWidth) {1'b0}}, cut_granules});
 
   // An offered piece is held until taken, even if its request ends meanwhile. It is
-  // withdrawn only when Bus Master Enable clears, because the port must then send no
-  // request, and the piece may be waiting at the arbiter for credits. The arbiter reads
-  // piece_valid live.
+  // withdrawn when Bus Master Enable clears, because the port must then send no request,
+  // and the piece may be waiting at the arbiter for credits. A fall of the Extended Tag
+  // Field Enable withdraws it too when its tag is above 31 or the live pieces have reached
+  // the short cap, and it is offered again under the short class. The tag on offer changes
+  // there without an issue or a free, and nowhere else. The arbiter reads piece_valid live.
+  assign held_allowed = ext_tag_reg || (short_tag_reg && short_room);
   assign piece_valid = offer_valid_reg && req_rst_n && cpl_rst_n &&
-      (offered_reg ? bus_master_reg : (stamp_ok_reg && !ended && offer_ok));
+      (offered_reg ? (bus_master_reg && held_allowed) : (stamp_ok_reg && !ended && offer_ok));
   assign issue = piece_valid && piece_ready;
   assign unheld = !offered_reg || !bus_master_reg;
   assign dead_fire = offer_valid_reg && req_rst_n && unheld && kill && tracker_room && !ended;
@@ -480,6 +501,9 @@ module ipn_splitter (
   assign piece_tag = alloc_tag;
   assign piece_tc = tc_reg;
   assign piece_attr = attr_reg;
+
+  // Tag class the pool may show
+  assign alloc_ext_tag = ext_tag_reg;
 
   // A dead entry describes the rest of the request, from its first byte not issued
   assign alloc_valid = issue || dead_fire;

@@ -1,8 +1,8 @@
-// Tag pool of one read path: 256 proxy tags, a free FIFO and a quarantine FIFO.
-// Tags are first handed out from a counter, then from the free FIFO, which takes the tags
-// of pieces that ended normally or with the completer's UR or CA. A tag whose piece ended
-// without its data waits in the quarantine FIFO with its entry time and moves to the free
-// FIFO one timeout period later.
+// Tag pool of one read path: the proxy tags in a short class (0 to 31) and a long class (32
+// to 255), and one quarantine. Each class hands out tags from its own counter first and then
+// from its own free FIFO, which takes the tags of pieces that ended normally or with the
+// completer's UR or CA. A tag whose piece ended without its data waits in the quarantine
+// FIFO with its entry time and goes back to the free FIFO of its class one timeout later.
 
 `include "ipn_defs.vh"
 
@@ -12,6 +12,9 @@ module ipn_tag_pool (
 
     input wire [`IPN_US_W-1:0] time_us,
     input wire [`IPN_US_W-1:0] cpl_timeout_us,
+
+    // Extended Tag Field Enable of the completer port, registered by the splitter
+    input wire ext_tag,
 
     output wire                  alloc_tag_valid,
     output wire [`IPN_TAG_W-1:0] alloc_tag,
@@ -27,61 +30,109 @@ module ipn_tag_pool (
     output wire [`IPN_TAG_W:0] quarantine_count
 );
 
-  localparam integer QuarantineWidth = `IPN_TAG_W + `IPN_US_W;
+  localparam integer TagW = `IPN_TAG_W;
+  localparam integer ShortTags = `IPN_TAGS_SHORT;
+  localparam integer ShortW = $clog2(ShortTags);
+  localparam integer LongDepth = 1 << $clog2(`IPN_TAGS - ShortTags);
+  localparam integer LongW = $clog2(LongDepth);
+  localparam integer QuarantineWidth = TagW + `IPN_US_W;
+  localparam reg [TagW:0] FirstLong = `IPN_TAGS_SHORT;
 
-  // Tags never handed out since reset
-  reg  [       `IPN_TAG_W:0] fresh_reg;
-  wire                       fresh_left = ~fresh_reg[`IPN_TAG_W];
+  // Tags of each class never handed out since reset
+  reg [ShortW:0] short_fresh_reg;
+  reg [TagW:0] long_fresh_reg;
+  wire short_fresh_left = ~short_fresh_reg[ShortW];
+  wire long_fresh_left = ~long_fresh_reg[TagW];
+  wire [TagW-1:0] short_fresh_tag = {{(TagW - ShortW) {1'b0}}, short_fresh_reg[ShortW-1:0]};
 
-  // Free FIFO
-  wire                       free_push;
-  wire [     `IPN_TAG_W-1:0] free_push_tag;
-  wire                       free_head_valid;
-  wire [     `IPN_TAG_W-1:0] free_head_tag;
-  wire                       free_pop = alloc_pop & ~fresh_left;
+  // Free FIFOs
+  wire short_push;
+  wire long_push;
+  wire [TagW-1:0] push_tag;
+  wire short_head_valid;
+  wire long_head_valid;
+  wire [TagW-1:0] short_head_tag;
+  wire [TagW-1:0] long_head_tag;
+  wire [ShortW:0] short_count;
+  wire [LongW:0] long_count;
 
   // Quarantine FIFO
-  wire                       quarantine_head_valid;
+  wire quarantine_head_valid;
   wire [QuarantineWidth-1:0] quarantine_head;
-  wire [     `IPN_TAG_W-1:0] quarantine_head_tag = quarantine_head[`IPN_TAG_W-1:0];
-  wire [      `IPN_US_W-1:0] quarantine_head_time = quarantine_head[QuarantineWidth-1:`IPN_TAG_W];
-  wire [      `IPN_US_W-1:0] quarantine_age = time_us - quarantine_head_time;
-  reg                        expired_reg;
-  reg                        released_reg;
+  wire [TagW-1:0] quarantine_head_tag = quarantine_head[TagW-1:0];
+  wire [`IPN_US_W-1:0] quarantine_head_time = quarantine_head[QuarantineWidth-1:TagW];
+  wire [`IPN_US_W-1:0] quarantine_age = time_us - quarantine_head_time;
+  reg expired_reg;
+  reg released_reg;
 
   // The expiry is registered, so the cycle after a release waits for the new head's compare.
-  // Completions on this port take the free FIFO's write port first.
-  wire                       release_now = expired_reg & ~released_reg & ~free_valid;
+  // Completions on this port take the free FIFOs' write ports first.
+  wire release_now = expired_reg & ~released_reg & ~free_valid;
+  wire push_valid = free_valid | release_now;
+  wire push_long = |push_tag[TagW-1:ShortW];
 
-  assign free_push     = free_valid | release_now;
-  assign free_push_tag = free_valid ? free_tag : quarantine_head_tag;
+  assign push_tag   = free_valid ? free_tag : quarantine_head_tag;
+  assign short_push = push_valid & ~push_long;
+  assign long_push  = push_valid & push_long;
+
+  // Class on show
+  // The choice of class is kept until a pop or until its class runs dry, so the tag on
+  // show does not move when the other class fills up. It falls back to the short class in
+  // the cycle the enable clears.
+  reg  long_chosen_reg;
+  wire short_valid = short_fresh_left | short_head_valid;
+  wire long_valid = long_fresh_left | long_head_valid;
+  wire chosen_valid = long_chosen_reg ? long_valid : short_valid;
+  wire show_long = ext_tag & long_chosen_reg;
+  wire short_pop = alloc_pop & ~show_long;
+  wire long_pop = alloc_pop & show_long;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fresh_reg    <= {(`IPN_TAG_W + 1) {1'b0}};
-      expired_reg  <= 1'b0;
-      released_reg <= 1'b0;
+      short_fresh_reg <= {(ShortW + 1) {1'b0}};
+      long_fresh_reg  <= FirstLong;
+      long_chosen_reg <= 1'b0;
+      expired_reg     <= 1'b0;
+      released_reg    <= 1'b0;
     end else begin
-      if (alloc_pop & fresh_left) begin
-        fresh_reg <= fresh_reg + {{`IPN_TAG_W{1'b0}}, 1'b1};
+      if (short_pop & short_fresh_left) begin
+        short_fresh_reg <= short_fresh_reg + {{ShortW{1'b0}}, 1'b1};
       end
-      expired_reg  <= quarantine_head_valid & (quarantine_age >= cpl_timeout_us);
+      if (long_pop & long_fresh_left) begin
+        long_fresh_reg <= long_fresh_reg + {{TagW{1'b0}}, 1'b1};
+      end
+      long_chosen_reg <= ext_tag & ((alloc_pop | ~chosen_valid) ? long_valid : long_chosen_reg);
+      expired_reg <= quarantine_head_valid & (quarantine_age >= cpl_timeout_us);
       released_reg <= release_now;
     end
   end
 
   ipn_tag_fifo #(
-      .DEPTH(`IPN_TAGS),
-      .WIDTH(`IPN_TAG_W)
-  ) u_free (
+      .DEPTH(ShortTags),
+      .WIDTH(TagW)
+  ) u_short_free (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (free_push),
-      .push_data (free_push_tag),
-      .pop       (free_pop),
-      .head_valid(free_head_valid),
-      .head_data (free_head_tag),
-      .count     (free_count)
+      .push      (short_push),
+      .push_data (push_tag),
+      .pop       (short_pop & ~short_fresh_left),
+      .head_valid(short_head_valid),
+      .head_data (short_head_tag),
+      .count     (short_count)
+  );
+
+  ipn_tag_fifo #(
+      .DEPTH(LongDepth),
+      .WIDTH(TagW)
+  ) u_long_free (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (long_push),
+      .push_data (push_tag),
+      .pop       (long_pop & ~long_fresh_left),
+      .head_valid(long_head_valid),
+      .head_data (long_head_tag),
+      .count     (long_count)
   );
 
   ipn_tag_fifo #(
@@ -98,7 +149,10 @@ module ipn_tag_pool (
       .count     (quarantine_count)
   );
 
-  assign alloc_tag_valid = fresh_left | free_head_valid;
-  assign alloc_tag       = fresh_left ? fresh_reg[`IPN_TAG_W-1:0] : free_head_tag;
+  assign alloc_tag_valid = show_long ? long_valid : short_valid;
+  assign alloc_tag = show_long ? (long_fresh_left ? long_fresh_reg[TagW-1:0] : long_head_tag) :
+      (short_fresh_left ? short_fresh_tag : short_head_tag);
+  assign free_count = {{(TagW - ShortW) {1'b0}}, short_count} +
+      {{(TagW - LongW) {1'b0}}, long_count};
 
 endmodule

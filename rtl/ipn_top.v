@@ -294,6 +294,7 @@ module ipn_top #(
   wire cfg_bus_master_en [0:Ports-1];
   wire cfg_msix_en [0:Ports-1];
   wire cfg_msix_mask [0:Ports-1];
+  wire cfg_ext_tag_en [0:Ports-1];
 
   assign cfg_bus[Host] = host_cfg_bus;
   assign cfg_bus[Secure] = secure_cfg_bus;
@@ -313,6 +314,8 @@ module ipn_top #(
   assign cfg_msix_en[Secure] = secure_cfg_msix_en;
   assign cfg_msix_mask[Host] = host_cfg_msix_mask;
   assign cfg_msix_mask[Secure] = secure_cfg_msix_mask;
+  assign cfg_ext_tag_en[Host] = host_cfg_ext_tag_en;
+  assign cfg_ext_tag_en[Secure] = secure_cfg_ext_tag_en;
 
   // Live configuration
   wire                                        live_epoch;
@@ -785,6 +788,7 @@ module ipn_top #(
           .ingress_cfg_device          (cfg_device[side]),
           .egress_cfg_mrrs             (cfg_mrrs[Far]),
           .egress_cfg_bus_master_en    (cfg_bus_master_en[Far]),
+          .egress_cfg_ext_tag_en       (cfg_ext_tag_en[Far]),
           .egress_cfg_bus              (cfg_bus[Far]),
           .egress_cfg_device           (cfg_device[Far]),
           .containment                 (containment),

@@ -23,6 +23,8 @@ module ipn_tracker (
     output wire [               `IPN_TAG_W-1:0] alloc_tag,
     output wire [             `IPN_GRANULE_W:0] free_granules,
     output wire [               `IPN_PIECE_W:0] free_pieces,
+    output wire                                 short_room,
+    input  wire                                 alloc_ext_tag,
     input  wire                                 alloc_valid,
     input  wire                                 alloc_dead,
     input  wire [              `IPN_ADDR_W-1:0] alloc_addr,
@@ -272,7 +274,8 @@ module ipn_tracker (
       .gran_tail           (gran_tail),
       .retire              (retire),
       .free_granules       (free_granules),
-      .free_pieces         (free_pieces)
+      .free_pieces         (free_pieces),
+      .short_room          (short_room)
   );
 
   // Tags freed by a commit reach the pool a cycle later, off the commit's long path
@@ -359,6 +362,7 @@ module ipn_tracker (
       .rst_n           (rst_n),
       .time_us         (time_us),
       .cpl_timeout_us  (cpl_timeout_us),
+      .ext_tag         (alloc_ext_tag),
       .alloc_tag_valid (alloc_tag_valid),
       .alloc_tag       (alloc_tag),
       .alloc_pop       (alloc_piece),
