@@ -9,6 +9,9 @@ module ipn_read_path_checker (
     input wire cpl_rst_n,
 
     input wire                   cpl_cfg_bus_master_en,
+    input wire                   cpl_cfg_ext_tag_en,
+    input wire                   ext_tag,
+    input wire [ `IPN_PIECE_W:0] ring_used,
     input wire                   piece_valid,
     input wire                   piece_ready,
     input wire [`IPN_ADDR_W-1:0] piece_addr,
@@ -67,11 +70,26 @@ module ipn_read_path_checker (
     piece_addr, piece_length, piece_first_be, piece_last_be, piece_tag
   };
 
-  // An offered piece is withdrawn when Y's Bus Master Enable clears
+  // An offered piece is withdrawn when Y's Bus Master Enable or Extended Tag Field Enable
+  // clears
   a_piece_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       piece_valid && !piece_ready |=> !req_rst_n || !cpl_rst_n || !cpl_cfg_bus_master_en ||
-      !$past(cpl_cfg_bus_master_en) || (piece_valid && $stable(piece_fields)));
+      !$past(cpl_cfg_bus_master_en) || !$past(cpl_cfg_ext_tag_en) ||
+      (piece_valid && $stable(piece_fields)));
+
+  // A piece leaves with a tag of the class that the enable of a cycle before allows, and
+  // while fewer pieces are live, dead entries and orphans included, than that class's cap
+  localparam integer ShortCap = (`IPN_PIECES_SHORT < `IPN_PIECES) ? `IPN_PIECES_SHORT :
+      `IPN_PIECES;
+
+  a_issue_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_valid && piece_ready && !$past(cpl_cfg_ext_tag_en) |->
+      !ext_tag && (int'(piece_tag) < `IPN_TAGS_SHORT));
+  a_issue_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_valid && piece_ready |-> int'(ring_used) < (ext_tag ? `IPN_PIECES : ShortCap));
   a_piece_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       piece_valid && piece_ready |-> alloc_valid && !alloc_dead && alloc_tag_valid &&
@@ -135,6 +153,9 @@ endmodule
 
 bind ipn_read_path ipn_read_path_checker u_checker (
     .cpl_cfg_bus_master_en(cpl_cfg_bus_master_en),
+    .cpl_cfg_ext_tag_en(cpl_cfg_ext_tag_en),
+    .ext_tag         (u_splitter.ext_tag_reg),
+    .ring_used       (u_tracker.u_ring.tail_reg - u_tracker.u_ring.retire_reg),
     .clk             (clk),
     .rst_n           (rst_n),
     .req_rst_n       (req_rst_n),

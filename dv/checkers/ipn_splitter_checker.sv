@@ -24,6 +24,7 @@ module ipn_splitter_checker (
     input logic                                 alloc_tag_valid,
     input logic [             `IPN_GRANULE_W:0] free_granules,
     input logic [               `IPN_PIECE_W:0] free_pieces,
+    input logic                                 short_room,
     input logic                                 alloc_valid,
     input logic                                 alloc_dead,
     input logic [              `IPN_ADDR_W-1:0] alloc_addr,
@@ -37,6 +38,7 @@ module ipn_splitter_checker (
     input logic                                 offered,
     input logic                                 advance,
     input logic                                 bus_master,
+    input logic                                 ext_tag,
     input logic                                 fresh,
     input logic                                 leave,
     input logic [               `IPN_SEQ_W-1:0] stamp,
@@ -68,7 +70,12 @@ module ipn_splitter_checker (
     return 128 << ((mrrs > 5) ? 5 : mrrs);
   endfunction
 
-  // Piece handshake: held until taken, withdrawn only for a reason
+  function automatic logic short_tag(input logic [`IPN_TAG_W-1:0] tag);
+    return int'(tag) < `IPN_TAGS_SHORT;
+  endfunction
+
+  // Piece handshake: held until taken, withdrawn only for a reason. Extended Tag Field
+  // Enable clearing withdraws a piece with a long tag, or one over the short class's cap.
   a_piece_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       piece_valid && !piece_ready ##1 piece_valid |-> $stable(
@@ -77,7 +84,17 @@ module ipn_splitter_checker (
 
   a_withdraw_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
-      piece_valid && !piece_ready |=> piece_valid || !req_rst_n || !cpl_rst_n || !bus_master);
+      piece_valid && !piece_ready |=> piece_valid || !req_rst_n || !cpl_rst_n || !bus_master ||
+      (!ext_tag && (!short_tag($past(piece_tag)) || !short_room)));
+
+  // The tag class and the cap on live pieces of the enable in force
+  a_offer_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_valid && !ext_tag |-> short_tag(piece_tag));
+
+  a_offer_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      piece_valid |-> (ext_tag ? (free_pieces != 0) : short_room));
 
   a_offer_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -242,6 +259,7 @@ bind ipn_splitter ipn_splitter_checker u_checker (
     .alloc_tag_valid  (alloc_tag_valid),
     .free_granules    (free_granules),
     .free_pieces      (free_pieces),
+    .short_room       (short_room),
     .alloc_valid      (alloc_valid),
     .alloc_dead       (alloc_dead),
     .alloc_addr       (alloc_addr),
@@ -255,6 +273,7 @@ bind ipn_splitter ipn_splitter_checker u_checker (
     .offered          (offered_reg),
     .advance          (advance),
     .bus_master       (bus_master_reg),
+    .ext_tag          (ext_tag_reg),
     .fresh            (fresh_reg),
     .leave            (leave),
     .stamp            (stamp_reg),

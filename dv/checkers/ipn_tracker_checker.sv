@@ -10,6 +10,8 @@ module ipn_tracker_checker (
     input wire                                 alloc_piece,
     input wire [               `IPN_TAG_W-1:0] alloc_tag,
     input wire                                 alloc_tag_valid,
+    input wire                                 alloc_ext_tag,
+    input wire                                 short_room,
     input wire [`IPN_MAX_PIECE_GRANULES_W-1:0] alloc_granules,
     input wire [             `IPN_GRANULE_W:0] free_granules,
     input wire [           `IPN_GRANULE_W-1:0] gran_tail,
@@ -124,6 +126,18 @@ module ipn_tracker_checker (
   a_one_release_per_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(free_push && quarantine_push && free_tag == quarantine_tag));
+
+  // What the splitter sees changes only through its ring entries and our frees, so a piece
+  // on offer keeps its tag and its room. The one exception is a fall of Extended Tag Field
+  // Enable, after which the pool shows a tag of the short class.
+  a_tag_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_tag_valid && !alloc_piece ##1 (alloc_ext_tag || !$past(alloc_ext_tag)) |->
+      alloc_tag_valid && $stable(alloc_tag));
+  a_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !alloc_valid |=> (free_pieces >= $past(free_pieces)) &&
+      (free_granules >= $past(free_granules)) && (short_room || !$past(short_room)));
 
   // Granules: each is reserved by one piece at a time
   reg [`IPN_GRANULES-1:0] granule_busy_reg;
@@ -356,6 +370,8 @@ bind ipn_tracker ipn_tracker_checker u_checker (
     .alloc_piece           (alloc_piece),
     .alloc_tag             (alloc_tag),
     .alloc_tag_valid       (alloc_tag_valid),
+    .alloc_ext_tag         (alloc_ext_tag),
+    .short_room            (short_room),
     .alloc_granules        (alloc_granules),
     .free_granules         (u_ring.free_granules_reg),
     .gran_tail             (u_ring.gran_tail_reg[`IPN_GRANULE_W-1:0]),

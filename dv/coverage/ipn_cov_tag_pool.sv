@@ -1,4 +1,4 @@
-// Cover points bound into ipn_tag_pool
+// Cover points bound into ipn_tag_pool: tags back from quarantine, and each class at work
 
 `include "ipn_defs.vh"
 
@@ -6,9 +6,11 @@ module ipn_cov_tag_pool (
     input wire                  clk,
     input wire                  rst_n,
     input wire                  alloc_pop,
+    input wire                  alloc_long,
     input wire                  fresh_left,
     input wire [`IPN_TAG_W-1:0] alloc_tag,
     input wire                  release_now,
+    input wire                  release_long,
     input wire [`IPN_TAG_W-1:0] release_tag,
     input wire                  free_valid,
     input wire [`IPN_TAG_W-1:0] free_tag,
@@ -39,15 +41,23 @@ module ipn_cov_tag_pool (
   cpl_on_tag_back_from_quarantine: cover property (
       @(posedge clk) rst_n && free_valid && reissued_reg[free_tag]);
 
+  // Issues from each class, and quarantine releases into each class's free FIFO
+  issue_short_tag: cover property (@(posedge clk) rst_n && alloc_pop && !alloc_long);
+  issue_long_tag: cover property (@(posedge clk) rst_n && alloc_pop && alloc_long);
+  release_short_tag: cover property (@(posedge clk) rst_n && release_now && !release_long);
+  release_long_tag: cover property (@(posedge clk) rst_n && release_now && release_long);
+
 endmodule
 
 bind ipn_tag_pool ipn_cov_tag_pool u_cov (
     .clk             (clk),
     .rst_n           (rst_n),
     .alloc_pop       (alloc_pop),
-    .fresh_left      (fresh_left),
+    .alloc_long      (show_long),
+    .fresh_left      (show_long ? long_fresh_left : short_fresh_left),
     .alloc_tag       (alloc_tag),
     .release_now     (release_now),
+    .release_long    (long_push),
     .release_tag     (quarantine_head_tag),
     .free_valid      (free_valid),
     .free_tag        (free_tag),
