@@ -54,6 +54,7 @@ enum {
   IN_RCPL_SENT,
   IN_CBUF_RD_EN,
   IN_CBUF_RD_ROW,
+  IN_EXT_TAG,
   IN_COUNT
 };
 
@@ -113,6 +114,12 @@ enum { EVH_CPL = 0, EVH_TIMEOUT = 4, EVH_ABORT = 8, EVH_COUNT = 12 };
 #define MAX_LIVE_PIECES 128
 #define GRANULES 128
 
+/* Tag classes of the completer port's Extended Tag Field Enable: clear allows tags 0 to 31
+   and fewer than 16 live pieces, set allows 0 to 255 and fewer than 128 */
+#define TAGS 256
+#define SHORT_TAGS 32
+#define SHORT_MAX_LIVE 16
+
 /* Events the tests must have seen */
 enum {
   COUNT_TIMEOUTS,
@@ -128,6 +135,13 @@ enum {
   COUNT_RETURN_POISON,
   COUNT_STATUS_UR,
   COUNT_STATUS_CA,
+  COUNT_ISSUE_SHORT,
+  COUNT_ISSUE_LONG,
+  COUNT_ISSUE_SHORT_EXTENDED,
+  COUNT_REUSE_SHORT,
+  COUNT_REUSE_LONG,
+  COUNT_EXT_WITHDRAW,
+  COUNT_CAP_HELD,
   COUNT_KINDS
 };
 

@@ -143,6 +143,18 @@ static long long cpl_next, cpl_head;
 static long long tag_owner[256];
 static long long tag_quarantine[256];
 
+/* What the model knows of each tag's place in the unit's pool, for the rule that an issue
+   under Extended Tag Field Enable takes a long tag when one is free. A tag is certainly
+   free when it was never issued since the global reset, when a completion freed it a while
+   ago, or when its quarantine ended long enough ago for every release to have happened. */
+enum { T_FRESH, T_LIVE, T_FREED, T_QUARANTINED, T_UNSURE };
+#define FREE_SETTLE 64
+static int tag_state[256];
+static long long tag_freed_at[256];
+static int long_due;
+static int ext_low_seen;
+static long long last_flush = -1000000;
+
 static uint32_t seen_cpl[64][4];
 static int seen_cpl_type[64], seen_cpl_reason[64], seen_cpl_epoch[64];
 static int seen_cpl_count;
@@ -159,7 +171,7 @@ static sendq_t sendq[1024];
 static int sendq_head, sendq_count;
 
 /* History of the configuration inputs, one entry per cycle */
-static unsigned char *hist_mrrs, *hist_bme, *hist_mps, *hist_contain;
+static unsigned char *hist_mrrs, *hist_bme, *hist_mps, *hist_contain, *hist_ext;
 static long long hist_size;
 
 static long long cycle_now;
@@ -267,10 +279,12 @@ static void hist_grow(long long cycle) {
   hist_bme = (unsigned char *)realloc(hist_bme, (size_t)size);
   hist_mps = (unsigned char *)realloc(hist_mps, (size_t)size);
   hist_contain = (unsigned char *)realloc(hist_contain, (size_t)size);
+  hist_ext = (unsigned char *)realloc(hist_ext, (size_t)size);
   memset(hist_mrrs + hist_size, 0, size - hist_size);
   memset(hist_bme + hist_size, 0, size - hist_size);
   memset(hist_mps + hist_size, 0, size - hist_size);
   memset(hist_contain + hist_size, 0, size - hist_size);
+  memset(hist_ext + hist_size, 0, size - hist_size);
   hist_size = size;
 }
 
@@ -307,10 +321,33 @@ static void add_failure(read_t *r, long long cycle, int status, int bridge, int 
   }
 }
 
+/* A tag goes to quarantine, from a timeout or a flush */
+static void quarantine_tag(int tag, long long until) {
+  if (until > tag_quarantine[tag]) tag_quarantine[tag] = until;
+  tag_state[tag] = T_QUARANTINED;
+}
+
 /* Piece ends its life with the tag either free at once or quarantined */
 static void piece_retire_tag(piece_t *p, long long quarantine_until) {
   if (tag_owner[p->tag] == p->id) tag_owner[p->tag] = -1;
-  if (quarantine_until > tag_quarantine[p->tag]) tag_quarantine[p->tag] = quarantine_until;
+  if (quarantine_until > 0) {
+    quarantine_tag(p->tag, quarantine_until);
+  } else if (tag_state[p->tag] == T_LIVE) {
+    tag_state[p->tag] = T_FREED;
+    tag_freed_at[p->tag] = cycle_now;
+  }
+}
+
+/* A long tag, other than the one just issued, that the pool certainly holds free */
+static int long_free_certain(long long cycle, int exclude) {
+  long long settle = 2 * tick_period + 2 * TAGS + FREE_SETTLE;
+  for (int t = SHORT_TAGS; t < TAGS; t++) {
+    if (t == exclude || tag_owner[t] >= 0) continue;
+    if (tag_state[t] == T_FRESH) return 1;
+    if (tag_state[t] == T_FREED && cycle - tag_freed_at[t] >= FREE_SETTLE) return 1;
+    if (tag_state[t] == T_QUARANTINED && cycle >= tag_quarantine[t] + settle) return 1;
+  }
+  return 0;
 }
 
 static long long quarantine_end(long long from, int timeout_us) {
@@ -342,7 +379,9 @@ static void model_global_reset(void) {
   for (int t = 0; t < 256; t++) {
     tag_owner[t] = -1;
     tag_quarantine[t] = 0;
+    tag_state[t] = T_FRESH;
   }
+  long_due = 0;
   for (long long id = read_head; id < read_next; id++) {
     read_t *r = read_of(id);
     if (r) r->used = 0;
@@ -390,6 +429,10 @@ static void model_x_reset(long long cycle) {
 
 /* Y's reset or containment: queued reads and live pieces end with CA from the bridge */
 static void model_end_all(long long cycle, int kind) {
+  /* A tag freed just before may have been flushed into quarantine instead */
+  for (int t = 0; t < TAGS; t++)
+    if (tag_state[t] == T_FREED && tag_freed_at[t] >= cycle - 2 * RACE) tag_state[t] = T_UNSURE;
+  last_flush = cycle;
   /* Completions still in the intake pipeline may be dropped, or lost with the parser */
   for (long long id = cpl_head; id < cpl_next; id++) {
     cpl_t *c = &cpls[id % CPLS];
@@ -518,10 +561,28 @@ static void check_piece(long long cycle, const int *in, const int *out, long lon
     model_fail(cycle, "tag %d reused %lld cycles before its quarantine ends", tag,
                tag_quarantine[tag] - cycle);
 
+  /* Tag class and cap of the Extended Tag Field Enable, registered a cycle before the issue.
+     A short tag under the enable follows only an issue that left no long tag free. */
+  {
+    int ext = cycle > 0 && hist_ext[cycle - 1];
+    int cap = ext ? MAX_LIVE_PIECES : SHORT_MAX_LIVE;
+    if (!ext && tag >= SHORT_TAGS)
+      model_fail(cycle, "tag %d issued with Extended Tag Field Enable clear", tag);
+    if (live_now + 1 > cap)
+      model_fail(cycle, "piece issued with %d pieces live, %d allowed", live_now, cap);
+    if (ext && tag < SHORT_TAGS && long_due && !ext_low_seen)
+      model_fail(cycle, "short tag %d issued while a long tag was free at the issue before", tag);
+    counts[tag < SHORT_TAGS ? COUNT_ISSUE_SHORT : COUNT_ISSUE_LONG]++;
+    if (ext && tag < SHORT_TAGS) counts[COUNT_ISSUE_SHORT_EXTENDED]++;
+    if (tag_state[tag] == T_QUARANTINED)
+      counts[tag < SHORT_TAGS ? COUNT_REUSE_SHORT : COUNT_REUSE_LONG]++;
+    long_due = ext && long_free_certain(cycle, tag);
+    ext_low_seen = 0;
+    tag_state[tag] = T_LIVE;
+  }
+
   {
     int granules = (int)(((addr % 256) + (uint64_t)dws * 4 + 255) / 256);
-    if (live_now + 1 > MAX_LIVE_PIECES)
-      model_fail(cycle, "piece issued with %d pieces live", live_now);
     if (granules_now + granules > GRANULES)
       model_fail(cycle, "piece of %d granules issued with %d granules held", granules,
                  granules_now);
@@ -570,6 +631,7 @@ static void check_piece(long long cycle, const int *in, const int *out, long lon
       p->state = P_KILLED;
       p->done_cycle = cycle;
       tag_quarantine[tag] = quarantine_end(cycle, p->timeout_us);
+      tag_state[tag] = T_QUARANTINED;
       add_failure(r, cycle, ST_CA, 1, F_CONTAIN);
     } else {
       tag_owner[tag] = p->id;
@@ -1051,8 +1113,7 @@ static void take_timeout(long long cycle, const int *out, const int *event_heade
   p->done_cycle = cycle;
   tag_timed_out[tag] = 1;
   if (tag_owner[tag] == p->id) tag_owner[tag] = -1;
-  if (quarantine_end(cycle, p->timeout_us) > tag_quarantine[tag])
-    tag_quarantine[tag] = quarantine_end(cycle, p->timeout_us);
+  quarantine_tag(tag, quarantine_end(cycle, p->timeout_us));
 }
 
 static int header_equal(const uint32_t *a, const uint32_t *b) {
@@ -1316,9 +1377,17 @@ static void take_sent(long long cycle) {
 static void check_held(long long cycle, const int *in, const int *out) {
   int resets = !in[IN_RST_N] || !in[IN_REQ_RST_N] || !in[IN_CPL_RST_N] || !last_in[IN_RST_N] ||
                !last_in[IN_REQ_RST_N] || !last_in[IN_CPL_RST_N];
-  /* Bus Master Enable clearing withdraws the offered piece */
+  /* Bus Master Enable clearing withdraws the offered piece, and so does Extended Tag Field
+     Enable clearing, a cycle after the input */
   int withdrawn = !out[OUT_PIECE_VALID] && (!in[IN_BME] || !last_in[IN_BME]);
+  int ext_withdrawn = !out[OUT_PIECE_VALID] && !last_in[IN_EXT_TAG];
   if (!last_valid || resets) return;
+  if (out[OUT_PIECE_VALID] && !last_in[IN_EXT_TAG] && (out[OUT_PIECE_TAG] & 0xFF) >= SHORT_TAGS)
+    model_fail(cycle, "piece offered with tag %d while Extended Tag Field Enable is clear",
+               out[OUT_PIECE_TAG] & 0xFF);
+  if (last_out[OUT_PIECE_VALID] && !last_in[IN_PIECE_READY] && !withdrawn && ext_withdrawn)
+    counts[COUNT_EXT_WITHDRAW]++;
+  withdrawn |= ext_withdrawn;
   if (last_out[OUT_PIECE_VALID] && !last_in[IN_PIECE_READY] && !withdrawn) {
     for (int i = OUT_PIECE_VALID; i <= OUT_PIECE_ATTR; i++)
       if (out[i] != last_out[i]) {
@@ -1412,6 +1481,7 @@ void rp_observe(long long cycle, const int *in, const int *beat, const int *head
   hist_bme[cycle] = (unsigned char)(in[IN_BME] & 1);
   hist_mps[cycle] = (unsigned char)(in[IN_MPS] & 7);
   hist_contain[cycle] = (unsigned char)(in[IN_CONTAINMENT] & 1);
+  hist_ext[cycle] = (unsigned char)(in[IN_EXT_TAG] & 1);
 
   if (in[IN_US_TICK]) {
     if (last_tick >= 0) tick_period = cycle - last_tick;
@@ -1477,6 +1547,20 @@ void rp_observe(long long cycle, const int *in, const int *beat, const int *head
 
   count_live();
   check_held(cycle, in, out);
+  if (trace && last_valid && in[IN_EXT_TAG] != last_in[IN_EXT_TAG])
+    printf("trace %lld: Extended Tag Field Enable %d, %d pieces live\n", cycle, in[IN_EXT_TAG],
+           live_now);
+
+  /* Reads wait while the enable is clear and at least the short cap of pieces is live */
+  if (last_valid && !last_in[IN_EXT_TAG] && live_now >= SHORT_MAX_LIVE) {
+    for (long long id = split_head; id < read_next; id++) {
+      read_t *r = read_of(id);
+      if (r && !r->split_done && !r->discarded && !read_has_failure(r)) {
+        counts[COUNT_CAP_HELD]++;
+        break;
+      }
+    }
+  }
 
   if (out[OUT_PIECE_VALID] && !(last_valid && last_out[OUT_PIECE_VALID] && !last_in[IN_PIECE_READY]))
     piece_first_offer = cycle;
@@ -1566,6 +1650,8 @@ void rp_observe(long long cycle, const int *in, const int *beat, const int *head
     piece_low++;
   }
 
+  if (!in[IN_EXT_TAG]) ext_low_seen = 1;
+
   stim_observe(cycle, in, out, event_header);
   memcpy(last_in, in, sizeof(last_in));
   memcpy(last_out, out, sizeof(last_out));
@@ -1601,6 +1687,12 @@ int rp_finish(const int *out) {
          "completions that beat their timeout %lld and lost to it %lld\n",
          counts[COUNT_STATUS_UR], counts[COUNT_STATUS_CA], counts[COUNT_RETURN_POISON],
          counts[COUNT_TAG_REUSE], counts[COUNT_TIE_WON], counts[COUNT_TIE_LOST]);
+  printf("tags issued short %lld (%lld under the enable), long %lld, back from quarantine "
+         "short %lld, long %lld; offers withdrawn by the enable %lld, cycles held by the "
+         "short cap %lld\n",
+         counts[COUNT_ISSUE_SHORT], counts[COUNT_ISSUE_SHORT_EXTENDED], counts[COUNT_ISSUE_LONG],
+         counts[COUNT_REUSE_SHORT], counts[COUNT_REUSE_LONG], counts[COUNT_EXT_WITHDRAW],
+         counts[COUNT_CAP_HELD]);
   return (int)errors;
 }
 

@@ -36,11 +36,13 @@ typedef struct {
   int retire_stalls;   /* posted retirement stalls */
   int record_lag;      /* most cycles from an end beat to its record, 1 when left out */
   int stale_lead;      /* percent of split pieces led by a malformed first completion */
+  int ext_lows;        /* windows with Extended Tag Field Enable clear */
+  int ext_low_max;     /* longest of them, in cycles */
 } profile_t;
 
 static const profile_t profiles[] = {
     /* name       reads rate len a64 mrrs mps shr s64 dly poi ur ca par sil late tie bad prdy rrdy tmo tick xr yr gr con bme fill fg ro st lag */
-    {"random",      900, 20, 0, 30, -1, -1, 0, 40, 400, 4, 3, 3, 3, 2, 2, 0, 6, 70, 60, 60, 24, 1, 1, 1, 1, 2, 0, 0, 20, 4},
+    {"random",      900, 20, 0, 30, -1, -1, 0, 40, 400, 4, 3, 3, 3, 2, 2, 0, 6, 70, 60, 60, 24, 1, 1, 1, 1, 2, 0, 0, 20, 4, 0, 0, 2, 400},
     {"sizes",       700, 25, 0, 50, -1, -1, 0, 30, 200, 0, 0, 0, 0, 0, 0, 0, 0, 80, 80, 200, 16, 0, 0, 0, 0, 0, 0, 0, 10, 2},
     {"fill",        400, 60, 3, 20, 0, 0, 0, 0, 40, 0, 0, 0, 0, 0, 0, 0, 0, 100, 70, 400, 16, 0, 0, 0, 0, 0, 128, 0, 0, 0},
     {"buffer",       60, 30, 2, 20, 5, 1, 0, 50, 60, 0, 0, 0, 0, 0, 0, 0, 0, 100, 50, 400, 16, 0, 0, 0, 0, 0, 0, 128, 0, 0},
@@ -57,11 +59,12 @@ static const profile_t profiles[] = {
     {"reset_all",   600, 20, 0, 30, -1, -1, 0, 40, 400, 2, 2, 2, 0, 0, 0, 0, 4, 80, 60, 80, 16, 0, 0, 3, 0, 0, 0, 0, 10, 0},
     {"containment", 500, 20, 0, 30, -1, -1, 0, 40, 500, 0, 0, 0, 0, 0, 0, 0, 0, 80, 60, 80, 16, 0, 0, 0, 4, 0, 0, 0, 0, 0},
     {"bme",         500, 20, 0, 30, -1, -1, 0, 40, 300, 0, 0, 0, 0, 0, 0, 0, 0, 80, 60, 200, 16, 0, 0, 0, 0, 6, 0, 0, 0, 0},
-    {"soak",       4000, 20, 0, 30, -1, -1, 0, 40, 400, 4, 3, 3, 3, 2, 2, 2, 6, 70, 60, 60, 24, 4, 4, 2, 4, 6, 0, 0, 20, 8},
+    {"soak",       4000, 20, 0, 30, -1, -1, 0, 40, 400, 4, 3, 3, 3, 2, 2, 2, 6, 70, 60, 60, 24, 4, 4, 2, 4, 6, 0, 0, 20, 8, 0, 0, 6, 600},
     {"backpressure", 400, 30, 0, 30, -1, -1, 0, 40, 300, 2, 1, 1, 1, 0, 0, 0, 2, 30, 5, 400, 16, 0, 0, 0, 0, 0, 0, 0, 20, 2},
     {"fast",        1500, 90, 1, 30, -1, -1, 0, 50, 20, 2, 1, 1, 1, 0, 0, 0, 2, 100, 100, 400, 16, 0, 0, 0, 0, 0, 0, 0, 20, 0},
     {"stamps",      500, 20, 1, 30, 0, 0, 0, 20, 100, 0, 0, 0, 0, 0, 0, 0, 0, 90, 90, 200, 16, 0, 0, 0, 0, 0, 0, 0, 30, 20},
     {"stale",       300, 20, 0, 30, 2, 1, 0, 30, 200, 0, 0, 0, 0, 0, 0, 0, 0, 80, 60, 200, 16, 0, 0, 0, 0, 0, 0, 0, 20, 0, 0, 50},
+    {"ext_tag",    1500, 30, 0, 30, -1, -1, 0, 40, 300, 2, 2, 2, 2, 2, 2, 0, 4, 30, 60, 60, 16, 1, 1, 0, 2, 2, 0, 0, 20, 4, 0, 0, 40, 1500},
 };
 
 typedef struct {
@@ -108,6 +111,8 @@ static int time_us;
 static int mrrs = 1, mps = 1, bme = 1, containment;
 static int x_reset_left, y_reset_left, global_reset_left, contain_left, bme_low_left;
 static int x_resets_done, y_resets_done, global_resets_done, containments_done, bme_lows_done;
+static int ext_low_left, ext_lows_done;
+static long long next_ext_event;
 static long long next_event;
 static int after_x_reset, after_y_reset;
 static int retire_stall;
@@ -156,6 +161,7 @@ void stim_init(const char *test, unsigned seed) {
   bus = range(0, 255);
   device = range(0, 31);
   next_event = range(1000, 3000);
+  next_ext_event = range(500, 2000);
   global_reset_left = 4;
 }
 
@@ -538,6 +544,15 @@ int stim_drive(long long cycle, int *in, int *beat, int *header) {
   in[IN_CPL_RST_N] = !y_down;
   containment = contain_left > 0;
   bme = bme_low_left == 0;
+
+  /* Extended Tag Field Enable windows, apart from the others so that they overlap them.
+     Some are a few cycles long, to fall while a piece waits at the arbiter. */
+  if (ext_lows_done < prof->ext_lows && !ext_low_left && cycle >= next_ext_event) {
+    ext_low_left = chance(40) ? range(1, 8) : range(50, prof->ext_low_max);
+    next_ext_event = cycle + ext_low_left + range(300, 3000);
+    ext_lows_done++;
+  }
+  in[IN_EXT_TAG] = ext_low_left == 0;
   if (global_down) {
     drop_link(0);
     x_credits = 32;
@@ -620,6 +635,7 @@ int stim_drive(long long cycle, int *in, int *beat, int *header) {
   }
   if (contain_left > 0) contain_left--;
   if (bme_low_left > 0) bme_low_left--;
+  if (ext_low_left > 0) ext_low_left--;
 
   if (cycle >= MAX_CYCLES) {
     printf("ERROR cycle %lld: watchdog, the run did not drain\n", cycle);
@@ -702,7 +718,8 @@ void stim_observe(long long cycle, const int *in, const int *out, const int *eve
   /* Finish once everything has drained and the quarantines have run out */
   if (reads_pushed >= prof->reads && !held_answers && link_count == 0 && !current_active &&
       !record_count && !x_reset_left && !y_reset_left && !global_reset_left && !contain_left &&
-      !bme_low_left && accepted_count == 0 && !sending && model_quiet()) {
+      !bme_low_left && ext_lows_done >= prof->ext_lows && !ext_low_left && accepted_count == 0 &&
+      !sending && model_quiet()) {
     /* The unit may take a while to retire orphans and dead entries before it is empty */
     if (drain_start < 0) drain_start = cycle;
     if (!finished && cycle > drain_start + 64 && ((out[OUT_EMPTY] && !out[OUT_WIN_BUSY]) ||
@@ -753,6 +770,13 @@ static const need_t needs[] = {
     {"containment", COUNT_UNEXPECTED, "completions in containment"},
     {"stale", COUNT_UNEXPECTED, "completions behind a malformed one"},
     {"bme", COUNT_STATUS_CA, "CA outcomes"},
+    {"ext_tag", COUNT_ISSUE_SHORT, "short tags issued"},
+    {"ext_tag", COUNT_ISSUE_LONG, "long tags issued"},
+    {"ext_tag", COUNT_REUSE_SHORT, "short tags issued again after quarantine"},
+    {"ext_tag", COUNT_REUSE_LONG, "long tags issued again after quarantine"},
+    {"ext_tag", COUNT_EXT_WITHDRAW, "offers withdrawn by the Extended Tag Field Enable"},
+    {"ext_tag", COUNT_CAP_HELD, "reads held by the short cap"},
+    {"ext_tag", COUNT_TIMEOUTS, "timeouts"},
 };
 
 int stim_finish(void) {
@@ -791,8 +815,9 @@ int stim_finish(void) {
   }
   if (x_resets_done < prof->x_resets || y_resets_done < prof->y_resets ||
       global_resets_done < prof->global_resets || containments_done < prof->containments ||
-      bme_lows_done < prof->bme_lows) {
-    printf("ERROR not every reset, containment or Bus Master Enable window was applied\n");
+      bme_lows_done < prof->bme_lows || ext_lows_done < prof->ext_lows) {
+    printf("ERROR not every reset, containment, Bus Master Enable or Extended Tag Field Enable "
+           "window was applied\n");
     stim_errors++;
   }
   return stim_errors;

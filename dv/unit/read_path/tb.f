@@ -24,4 +24,6 @@ dv/checkers/ipn_tag_pool_checker.sv
 dv/checkers/ipn_cpl_timeout_checker.sv
 dv/checkers/ipn_cpl_return_checker.sv
 dv/checkers/ipn_read_path_checker.sv
+dv/coverage/ipn_cov_tag_pool.sv
+dv/coverage/ipn_cov_splitter.sv
 dv/unit/read_path/tb.sv

@@ -69,6 +69,7 @@ module tb;
   localparam int I_RCPL_SENT = 40;
   localparam int I_CBUF_RD_EN = 41;
   localparam int I_CBUF_RD_ROW = 42;
+  localparam int I_EXT_TAG = 43;
 
   localparam int O_NP_RELEASE = 0;
   localparam int O_PIECE_VALID = 1;
@@ -134,6 +135,7 @@ module tb;
   // Configuration, containment and time
   logic [          `IPN_MRRS_W-1:0] cpl_cfg_mrrs = '0;
   logic                             cpl_cfg_bus_master_en = 1'b0;
+  logic                             cpl_cfg_ext_tag_en = 1'b0;
   logic [           `IPN_BUS_W-1:0] cpl_cfg_bus = '0;
   logic [        `IPN_DEVICE_W-1:0] cpl_cfg_device = '0;
   logic [           `IPN_MPS_W-1:0] req_cfg_mps = '0;
@@ -226,6 +228,7 @@ module tb;
       .ret_arrival_count    (ret_arrival_count),
       .cpl_cfg_mrrs         (cpl_cfg_mrrs),
       .cpl_cfg_bus_master_en(cpl_cfg_bus_master_en),
+      .cpl_cfg_ext_tag_en   (cpl_cfg_ext_tag_en),
       .cpl_cfg_bus          (cpl_cfg_bus),
       .cpl_cfg_device       (cpl_cfg_device),
       .req_cfg_mps          (req_cfg_mps),
@@ -314,6 +317,7 @@ module tb;
     ret_arrival_count = in_vec[I_RET_ARRIVAL][`IPN_SEQ_W-1:0];
     cpl_cfg_mrrs = in_vec[I_MRRS][`IPN_MRRS_W-1:0];
     cpl_cfg_bus_master_en = in_vec[I_BME][0];
+    cpl_cfg_ext_tag_en = in_vec[I_EXT_TAG][0];
     cpl_cfg_bus = in_vec[I_BUS][`IPN_BUS_W-1:0];
     cpl_cfg_device = in_vec[I_DEVICE][`IPN_DEVICE_W-1:0];
     req_cfg_mps = in_vec[I_MPS][`IPN_MPS_W-1:0];

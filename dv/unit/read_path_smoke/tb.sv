@@ -104,6 +104,7 @@ module tb;
       .ret_arrival_count    (8'd0),
       .cpl_cfg_mrrs         (3'd2),
       .cpl_cfg_bus_master_en(1'b1),
+      .cpl_cfg_ext_tag_en   (1'b1),
       .cpl_cfg_bus          (Bus),
       .cpl_cfg_device       (Device),
       .req_cfg_mps          (`IPN_MPS_256),

@@ -5,4 +5,5 @@ rtl/ipn_splitter.v
 -f dv/macros/macros.f
 dv/checkers/ipn_np_queue_checker.sv
 dv/checkers/ipn_splitter_checker.sv
+dv/coverage/ipn_cov_splitter.sv
 dv/unit/splitter/tb.sv

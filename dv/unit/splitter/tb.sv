@@ -15,6 +15,7 @@ module tb;
   bit knob_containment = 1'b0;
   bit knob_end = 1'b0;
   bit knob_requester_reset = 1'b0;
+  bit knob_ext_tag = 1'b0;
   int ready_mode = 0;
   int trace_from = -1;
   int trace_to = -1;
@@ -65,6 +66,7 @@ module tb;
   logic [                  `IPN_SEQ_W-1:0] fwd_arrival_count = '0;
   logic [                 `IPN_MRRS_W-1:0] cfg_mrrs = '0;
   logic                                  cfg_bme = 1'b1;
+  logic                                  cfg_ext_tag = 1'b1;
   logic                                  containment = 1'b0;
 
   // Egress
@@ -83,6 +85,8 @@ module tb;
   logic [                  `IPN_TAG_W-1:0] alloc_tag = '0;
   logic [               `IPN_GRANULE_W:0] free_granules = '0;
   logic [                 `IPN_PIECE_W:0] free_pieces = '0;
+  logic                                  short_room = 1'b0;
+  wire                                   alloc_ext_tag;
   wire                                   alloc_valid;
   wire                                   alloc_dead;
   wire  [                 `IPN_ADDR_W-1:0] alloc_addr;
@@ -164,6 +168,7 @@ module tb;
       .fwd_arrival_count    (fwd_arrival_count),
       .cpl_cfg_mrrs         (cfg_mrrs),
       .cpl_cfg_bus_master_en(cfg_bme),
+      .cpl_cfg_ext_tag_en   (cfg_ext_tag),
       .containment          (containment),
       .piece_valid          (piece_valid),
       .piece_ready          (piece_ready),
@@ -178,6 +183,8 @@ module tb;
       .alloc_tag            (alloc_tag),
       .free_granules        (free_granules),
       .free_pieces          (free_pieces),
+      .short_room           (short_room),
+      .alloc_ext_tag        (alloc_ext_tag),
       .alloc_valid          (alloc_valid),
       .alloc_dead           (alloc_dead),
       .alloc_addr           (alloc_addr),
@@ -318,7 +325,12 @@ module tb;
   endfunction
 
   // ------------------------------------------------------------------
-  // Tracker stand-in: a tag FIFO, granules and ring slots, each freed some time after use
+  // Tracker stand-in: a tag FIFO per class, granules and ring slots, each freed some time
+  // after use. It shows a long tag only while the splitter's registered enable is set, and
+  // picks its class again only at an issue or when the class it shows runs dry.
+
+  localparam int ShortTags = `IPN_TAGS_SHORT;
+  localparam int ShortCap = (`IPN_PIECES_SHORT < `IPN_PIECES) ? `IPN_PIECES_SHORT : `IPN_PIECES;
 
   typedef struct {
     int tag;
@@ -326,7 +338,10 @@ module tb;
     int free_cycle;
   } live_t;
 
-  int tag_fifo[$];
+  int short_fifo[$];
+  int long_fifo[$];
+  bit long_choice = 1'b0;
+  bit show_long = 1'b0;
   live_t live[$];
   int granules_used = 0;
   int pieces_used = 0;
@@ -336,8 +351,13 @@ module tb;
   int hold_left = 0;
 
   function automatic void tracker_reset();
-    tag_fifo.delete();
-    for (int t = 0; t < `IPN_TAGS; t++) tag_fifo.push_back(t);
+    short_fifo.delete();
+    long_fifo.delete();
+    for (int t = 0; t < `IPN_TAGS; t++) begin
+      if (t < ShortTags) short_fifo.push_back(t);
+      else long_fifo.push_back(t);
+    end
+    long_choice = 1'b0;
     live.delete();
     granules_used = 0;
     pieces_used = 0;
@@ -354,8 +374,17 @@ module tb;
   endfunction
 
   function automatic int free_tag_count();
-    int free = tag_fifo.size() - held_tags;
+    int free = (show_long ? long_fifo.size() : short_fifo.size()) - held_tags;
     return (free < 0) ? 0 : free;
+  endfunction
+
+  function automatic int shown_tag();
+    if (show_long) return (long_fifo.size() != 0) ? long_fifo[0] : 0;
+    return (short_fifo.size() != 0) ? short_fifo[0] : 0;
+  endfunction
+
+  function automatic int live_pieces();
+    return `IPN_PIECES - free_piece_count();
   endfunction
 
   // ------------------------------------------------------------------
@@ -372,6 +401,7 @@ module tb;
 
   int mrrs_history[];
   bit bme_history[];
+  bit ext_history[];
   bit contain_history[];
   bit cpl_rst_history[];
   int offer_start = -1;
@@ -404,12 +434,22 @@ module tb;
   int back_to_back = 0;
   int single_dw_rests = 0;
   bit last_issue = 1'b0;
+  int short_issues = 0;
+  int long_issues = 0;
+  int ext_withdrawals = 0;
+  int reoffers = 0;
+  int cap_waits = 0;
+  int ext_withdrawn_read = -1;
+  int ext_withdrawn_position = -1;
+  int last_shown_tag = 0;
+  bit popped_last = 1'b0;
 
   bit force_single_rest = 1'b0;
 
   int x_reset_left = 0;
   int y_reset_left = 0;
   int bme_low_left = 0;
+  int ext_low_left = 0;
   int contain_left = 0;
   int stamp_hold_left = 0;
   bit x_reset_last = 1'b0;
@@ -591,7 +631,18 @@ module tb;
              r.id, piece_addr, piece_length, piece_first_be, piece_last_be, p.addr, p.length,
              p.first_be, p.last_be, mrrs_bytes));
       end
-      if (free_tag_count() == 0 || piece_tag != tag_fifo[0][7:0]) fail("piece tag not the free one");
+      if (free_tag_count() == 0 || piece_tag != shown_tag()) fail("piece tag not the free one");
+      // Tag class and live cap of the Extended Tag Field Enable a cycle before the issue
+      if (!ext_history[cycle-1] && (piece_tag >= ShortTags || live_pieces() >= ShortCap)) begin
+        fail($sformatf("piece issued with tag %0d and %0d pieces live, enable clear", piece_tag,
+                       live_pieces()));
+      end
+      if (piece_tag < ShortTags) short_issues++;
+      else long_issues++;
+      if (ext_withdrawn_read == r.id && ext_withdrawn_position == r.position) begin
+        reoffers++;
+        ext_withdrawn_read = -1;
+      end
       if (p.granules > free_granule_count() || free_piece_count() == 0) begin
         fail("piece issued without tracker room");
       end
@@ -627,7 +678,8 @@ module tb;
       live.push_back('{tag: -1, granules: 0, free_cycle: cycle + $urandom_range(1, 20)});
       pieces_used++;
     end else begin
-      live.push_back('{tag: tag_fifo.pop_front(), granules: p.granules,
+      live.push_back('{tag: show_long ? long_fifo.pop_front() : short_fifo.pop_front(),
+                       granules: p.granules,
                        free_cycle: cycle + $urandom_range(1, knob_tight ? 400 : 120)});
       pieces_used++;
       granules_used += p.granules;
@@ -659,6 +711,7 @@ module tb;
     knob_containment = $test$plusargs("containment");
     knob_end = $test$plusargs("end");
     knob_requester_reset = $test$plusargs("requester_reset");
+    knob_ext_tag = $test$plusargs("ext_tag");
     if ($test$plusargs("all")) begin
       knob_stamps = 1;
       knob_tight = 1;
@@ -668,15 +721,18 @@ module tb;
       knob_containment = 1;
       knob_end = 1;
       knob_requester_reset = 1;
+      knob_ext_tag = 1;
     end
 
     mrrs_history = new[max_cycles + 8];
     bme_history = new[max_cycles + 8];
+    ext_history = new[max_cycles + 8];
     contain_history = new[max_cycles + 8];
     cpl_rst_history = new[max_cycles + 8];
     for (int c = 0; c < 4; c++) begin
       mrrs_history[c] = 0;
       bme_history[c] = 1;
+      ext_history[c] = 1;
       contain_history[c] = 0;
       cpl_rst_history[c] = 0;
     end
@@ -723,6 +779,18 @@ module tb;
       end
       cfg_bme = (bme_low_left == 0);
 
+      // Extended Tag Field Enable: short drops that meet a piece held at the arbiter, and
+      // long ones that meet more pieces live than the short class allows
+      if (ext_low_left > 0) begin
+        ext_low_left--;
+      end else if (knob_ext_tag && $urandom_range(399) == 0) begin
+        ext_low_left = $urandom_range(0, 1) ? $urandom_range(1, 3) : $urandom_range(20, 400);
+      end else if (knob_ext_tag && piece_held_last && last_shown_tag >= ShortTags &&
+                   $urandom_range(29) == 0) begin
+        ext_low_left = $urandom_range(1, 3);
+      end
+      cfg_ext_tag = (ext_low_left == 0);
+
       if (contain_left > 0) begin
         contain_left--;
       end else if (knob_containment && pending.size() > 1 && $urandom_range(1999) == 0) begin
@@ -753,6 +821,7 @@ module tb;
 
       mrrs_history[cycle] = cfg_mrrs;
       bme_history[cycle] = cfg_bme;
+      ext_history[cycle] = cfg_ext_tag;
       contain_history[cycle] = containment;
       cpl_rst_history[cycle] = rst_n && y_port_rst_n;
 
@@ -770,7 +839,8 @@ module tb;
       // Tracker stand-in: frees, holds, then its registered outputs
       for (int k = live.size() - 1; k >= 0; k--) begin
         if (live[k].free_cycle <= cycle) begin
-          if (live[k].tag >= 0) tag_fifo.push_back(live[k].tag);
+          if (live[k].tag >= ShortTags) long_fifo.push_back(live[k].tag);
+          else if (live[k].tag >= 0) short_fifo.push_back(live[k].tag);
           granules_used -= live[k].granules;
           pieces_used--;
           live.delete(k);
@@ -793,10 +863,20 @@ module tb;
           endcase
         end
       end
+      // The class is picked again at an issue or when it runs dry, never under a held piece,
+      // and a clear enable shows the short class from the cycle the splitter registers it
+      if (!alloc_ext_tag) begin
+        long_choice = 1'b0;
+      end else if (popped_last ||
+                   (!piece_held_last && (long_choice ? long_fifo.size() : short_fifo.size()) == 0)) begin
+        long_choice = (long_fifo.size() != 0) && ($urandom_range(3) != 0);
+      end
+      show_long = alloc_ext_tag && long_choice;
       alloc_tag_valid = free_tag_count() != 0;
-      alloc_tag = (tag_fifo.size() != 0) ? tag_fifo[0][7:0] : 8'd0;
+      alloc_tag = shown_tag();
       free_granules = free_granule_count();
       free_pieces = free_piece_count();
+      short_room = live_pieces() < ShortCap;
 
       // Egress ready
       case (ready_mode)
@@ -899,6 +979,32 @@ module tb;
       end
       last_issue = alloc_valid && !alloc_dead;
 
+      // A held piece is withdrawn as the enable clears when its tag is long or the live
+      // pieces are at the short cap, is kept otherwise, and comes back at the same position
+      if (piece_held_last && req_rst_n && cpl_rst_n && bme_history[cycle-1] &&
+          cpl_rst_history[cycle-1] && u_splitter.offer_valid_reg) begin
+        bit keep;
+        keep = ext_history[cycle-1] || (last_shown_tag < ShortTags && short_room);
+        if (piece_valid != keep) begin
+          fail($sformatf("held piece %s with the enable %0d, tag %0d, %0d pieces live",
+                         piece_valid ? "kept" : "withdrawn", ext_history[cycle-1], last_shown_tag,
+                         live_pieces()));
+        end
+        if (!keep && pending.size() != 0) begin
+          ext_withdrawals++;
+          ext_withdrawn_read = pending[0].id;
+          ext_withdrawn_position = pending[0].position;
+        end
+      end
+      if (piece_valid && !ext_history[cycle-1] && piece_tag >= ShortTags) begin
+        fail($sformatf("piece offered with tag %0d while the enable is clear", piece_tag));
+      end
+      if (u_splitter.offer_valid_reg && !u_splitter.offered_reg && !piece_valid &&
+          u_splitter.stamp_ok_reg && cfg_bme && alloc_tag_valid && free_pieces != 0 &&
+          !short_room && !ext_history[cycle-1] && free_granules >= alloc_granules) begin
+        cap_waits++;
+      end
+
       // Waits worth counting
       if (pending.size() != 0 && pending[0].position == 0 && retires < pending[0].stamp) begin
         stamp_waits++;
@@ -917,6 +1023,8 @@ module tb;
       end
 
       piece_held_last = piece_valid && !piece_ready;
+      popped_last = alloc_valid && !alloc_dead;
+      last_shown_tag = alloc_tag;
       x_reset_last = !x_port_rst_n;
       y_reset_last = !y_port_rst_n;
       global_reset_last = 1'b0;
@@ -953,6 +1061,11 @@ module tb;
       fail("early ends missing");
     end
     if (knob_requester_reset && x_resets_loaded == 0) fail("no requester reset with reads queued");
+    // A piece is held at the arbiter only when ready can be low
+    if (knob_ext_tag && (short_issues == 0 || long_issues == 0 || cap_waits == 0 ||
+                         (ready_mode != 0 && (ext_withdrawals == 0 || reoffers == 0)))) begin
+      fail("Extended Tag Field Enable cases missing");
+    end
     if (first_cycle_pushes == 0) fail("no push in the first cycle after a reset");
     if (reads_released + reads_discarded != reads_pushed) begin
       fail($sformatf("%0d reads pushed, %0d released, %0d discarded", reads_pushed,
@@ -965,6 +1078,8 @@ module tb;
              dead_entries, dead_by_reset, dead_by_bme, dead_by_containment, ends_sent, end_drops,
              ends_mid_request, stale_ends);
     $display("Bus Master Enable drops on a single-DW rest %0d", single_dw_rests);
+    $display("tags short %0d, long %0d; withdrawn by the enable %0d, offered again %0d, cap waits %0d",
+             short_issues, long_issues, ext_withdrawals, reoffers, cap_waits);
     $display("waits: stamp %0d, tracker %0d, tag %0d; resets X %0d (%0d loaded), Y %0d; MRRS %p",
              stamp_waits, tracker_waits, tag_waits, x_resets, x_resets_loaded, y_resets,
              mrrs_seen);
