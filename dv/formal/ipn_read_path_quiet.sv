@@ -35,6 +35,7 @@ module ipn_read_path_quiet #(
     input  wire [           `IPN_SEQ_W-1:0] ret_arrival_count,
     input  wire [          `IPN_MRRS_W-1:0] cpl_cfg_mrrs,
     input  wire                             cpl_cfg_bus_master_en,
+    input  wire                             cpl_cfg_ext_tag_en,
     input  wire [           `IPN_BUS_W-1:0] cpl_cfg_bus,
     input  wire [        `IPN_DEVICE_W-1:0] cpl_cfg_device,
     input  wire [           `IPN_MPS_W-1:0] req_cfg_mps,

@@ -23,6 +23,7 @@ module ipn_ring_harness #(
   localparam integer Granules = `IPN_GRANULES;
   localparam integer GranuleW = `IPN_GRANULE_W;
   localparam integer CountW = `IPN_MAX_PIECE_GRANULES_W;
+  localparam integer ShortCap = (`IPN_PIECES_SHORT < Pieces) ? `IPN_PIECES_SHORT : Pieces;
 
   // Reset: held in the first cycle only
   reg started_reg = 1'b0;
@@ -36,6 +37,7 @@ module ipn_ring_harness #(
   wire retire;
   wire [GranuleW:0] free_granules;
   wire [IndexW:0] free_pieces;
+  wire short_room;
 
   wire [IndexW-1:0] tail_index = tail_ptr[IndexW-1:0];
   wire [IndexW-1:0] retire_index = retire_ptr[IndexW-1:0];
@@ -150,6 +152,8 @@ module ipn_ring_harness #(
       end
       // An issued piece's granules belong to no live piece, not even one retiring now
       a_granules_once : assert (!clash);
+      // The short class's room is set exactly while fewer entries are in use than its cap
+      a_short_room : assert (short_room == (used < ShortCap));
     end
   end
 
@@ -171,7 +175,8 @@ module ipn_ring_harness #(
       .gran_tail           (gran_tail),
       .retire              (retire),
       .free_granules       (free_granules),
-      .free_pieces         (free_pieces)
+      .free_pieces         (free_pieces),
+      .short_room          (short_room)
   );
 
 endmodule

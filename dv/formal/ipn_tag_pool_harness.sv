@@ -1,4 +1,5 @@
-// Tag pool proof: every tag is in exactly one place
+// Tag pool proof: every tag is in exactly one place, each class hands out and takes back only
+// its own tags, and the enable decides the class on show
 
 `include "ipn_defs.vh"
 
@@ -11,6 +12,7 @@ module ipn_tag_pool_harness #(
 
     input wire [`IPN_US_W-1:0] time_us,
     input wire [`IPN_US_W-1:0] cpl_timeout_us,
+    input wire                  ext_tag,
     input wire                  alloc_pop,
     input wire                  free_valid,
     input wire [`IPN_TAG_W-1:0] free_tag,
@@ -20,6 +22,10 @@ module ipn_tag_pool_harness #(
 
   localparam integer Tags = `IPN_TAGS;
   localparam integer TagW = `IPN_TAG_W;
+  localparam integer ShortTags = `IPN_TAGS_SHORT;
+  localparam integer ShortW = $clog2(ShortTags);
+  localparam integer LongDepth = 1 << $clog2(Tags - ShortTags);
+  localparam integer LongW = $clog2(LongDepth);
   localparam integer Depth = `IPN_TAGS;
 
   // Reset: held in the first cycle only
@@ -79,64 +85,111 @@ module ipn_tag_pool_harness #(
     end
   end
 
-  // Where each tag is: fresh, in the free FIFO, in quarantine or held
-  wire [TagW:0] fresh = dut.fresh_reg;
-  wire [TagW-1:0] free_rd = dut.u_free.rd_ptr_reg;
-  wire [TagW:0] free_fill = dut.u_free.count_reg;
+  // Where each tag is: fresh in its class, in a free FIFO, in quarantine or held
+  wire [ShortW:0] short_fresh = dut.short_fresh_reg;
+  wire [TagW:0] long_fresh = dut.long_fresh_reg;
+  wire [ShortW-1:0] short_rd = dut.u_short_free.rd_ptr_reg;
+  wire [ShortW:0] short_fill = dut.u_short_free.count_reg;
+  wire [LongW-1:0] long_rd = dut.u_long_free.rd_ptr_reg;
+  wire [LongW:0] long_fill = dut.u_long_free.count_reg;
   wire [TagW-1:0] quarantine_rd = dut.u_quarantine.rd_ptr_reg;
   wire [TagW:0] quarantine_fill = dut.u_quarantine.count_reg;
 
   reg  [Tags-1:0] one_place;
+  reg  [Tags-1:0] own_class;
   wire [Tags-1:0] quarantined;
 
   genvar tag;
   genvar slot;
   generate
     for (tag = 0; tag < Tags; tag = tag + 1) begin : g_tag
-      wire [Depth-1:0] free_hits;
+      wire [ShortTags-1:0] short_hits;
+      wire [LongDepth-1:0] long_hits;
       wire [Depth-1:0] quarantine_hits;
-      wire is_fresh = (fresh[TagW] == 1'b0) && (fresh[TagW-1:0] <= tag);
-      for (slot = 0; slot < Depth; slot = slot + 1) begin : g_slot
-        wire [TagW-1:0] free_offset = slot - free_rd;
-        wire [TagW-1:0] quarantine_offset = slot - quarantine_rd;
-        assign free_hits[slot] = ({1'b0, free_offset} < free_fill) &&
-            (dut.u_free.u_ram.g_flops.storage[slot] == tag);
-        assign quarantine_hits[slot] = ({1'b0, quarantine_offset} < quarantine_fill) &&
+      wire is_fresh = (tag < ShortTags) ?
+          ((short_fresh[ShortW] == 1'b0) && (short_fresh[ShortW-1:0] <= tag)) :
+          ((long_fresh[TagW] == 1'b0) && (long_fresh[TagW-1:0] <= tag));
+      for (slot = 0; slot < ShortTags; slot = slot + 1) begin : g_short
+        wire [ShortW-1:0] offset = slot - short_rd;
+        assign short_hits[slot] = ({1'b0, offset} < short_fill) &&
+            (dut.u_short_free.u_ram.g_flops.storage[slot] == tag);
+      end
+      for (slot = 0; slot < LongDepth; slot = slot + 1) begin : g_long
+        wire [LongW-1:0] offset = slot - long_rd;
+        assign long_hits[slot] = ({1'b0, offset} < long_fill) &&
+            (dut.u_long_free.u_ram.g_flops.storage[slot] == tag);
+      end
+      for (slot = 0; slot < Depth; slot = slot + 1) begin : g_quarantine
+        wire [TagW-1:0] offset = slot - quarantine_rd;
+        assign quarantine_hits[slot] = ({1'b0, offset} < quarantine_fill) &&
             (dut.u_quarantine.u_ram.g_flops.storage[slot][TagW-1:0] == tag);
       end
       assign quarantined[tag] = (quarantine_hits != 0);
       always @* begin
-        one_place[tag] = ($countones({held_reg[tag], is_fresh, free_hits, quarantine_hits}) == 1);
+        one_place[tag] = ($countones(
+            {held_reg[tag], is_fresh, short_hits, long_hits, quarantine_hits}
+        ) == 1);
+        own_class[tag] = (tag < ShortTags) ? (long_hits == 0) : (short_hits == 0);
       end
     end
   endgenerate
 
   // Each FIFO shows the entry at its read pointer as the head
-  wire free_head_ok = (free_fill == 0) ||
-      (dut.u_free.head_now == dut.u_free.u_ram.g_flops.storage[free_rd]);
+  wire short_head_ok = (short_fill == 0) ||
+      (dut.u_short_free.head_now == dut.u_short_free.u_ram.g_flops.storage[short_rd]);
+  wire long_head_ok = (long_fill == 0) ||
+      (dut.u_long_free.head_now == dut.u_long_free.u_ram.g_flops.storage[long_rd]);
   wire quarantine_head_ok = (quarantine_fill == 0) ||
       (dut.u_quarantine.head_now == dut.u_quarantine.u_ram.g_flops.storage[quarantine_rd]);
 
-  // Pointers, counts and the pending release agree
-  wire pointers_ok = (free_fill <= Depth) && (quarantine_fill <= Depth) &&
-      (dut.u_free.wr_ptr_reg == free_rd + free_fill[TagW-1:0]) &&
+  // Pointers, counts and the pending release agree, and every tag handed out is counted
+  wire [TagW+1:0] handed_out = {1'b0, short_fresh} + {1'b0, long_fresh} - ShortTags;
+  wire pointers_ok = (short_fill <= ShortTags) && (long_fill <= LongDepth) &&
+      (quarantine_fill <= Depth) &&
+      (dut.u_short_free.wr_ptr_reg == short_rd + short_fill[ShortW-1:0]) &&
+      (dut.u_long_free.wr_ptr_reg == long_rd + long_fill[LongW-1:0]) &&
       (dut.u_quarantine.wr_ptr_reg == quarantine_rd + quarantine_fill[TagW-1:0]) &&
-      (fresh <= Tags) &&
+      (short_fresh <= ShortTags) && (long_fresh >= ShortTags) && (long_fresh <= Tags) &&
       (held_count_reg <= Tags) &&
-      ({1'b0, free_fill} + {1'b0, quarantine_fill} + {1'b0, held_count_reg} == {1'b0, fresh}) &&
+      ({2'b00, short_fill} + {1'b0, long_fill} + {1'b0, quarantine_fill} +
+       {1'b0, held_count_reg} == handed_out) &&
       (!dut.expired_reg || dut.released_reg || (quarantine_fill != 0));
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (INVARIANTS != 0) begin
         assert (pointers_ok);
-        assert (free_head_ok && quarantine_head_ok);
+        assert (short_head_ok && long_head_ok && quarantine_head_ok);
       end
       a_one_place : assert (&one_place);
+      // A free FIFO holds only its class's tags, so a tag back from quarantine or from a
+      // completion returns to its own class
+      a_own_class : assert (&own_class);
       if (alloc_pop) begin
         a_alloc_not_held : assert (!held_reg[alloc_tag]);
         a_alloc_not_quarantined : assert (!quarantined[alloc_tag]);
       end
+      // With the enable clear, only the short class is on show
+      if (alloc_tag_valid && !ext_tag) begin
+        a_alloc_class : assert (alloc_tag < ShortTags);
+      end
+    end
+  end
+
+  // The tag on show stays while no pop takes it, unless the enable falls
+  reg shown_reg = 1'b0;
+  reg ext_tag_reg;
+  reg [TagW-1:0] shown_tag_reg;
+
+  always @(posedge clk) begin
+    shown_reg     <= rst_n && alloc_tag_valid && !alloc_pop;
+    ext_tag_reg   <= ext_tag;
+    shown_tag_reg <= alloc_tag;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && shown_reg && (ext_tag || !ext_tag_reg)) begin
+      a_shown_kept : assert (alloc_tag_valid && (alloc_tag == shown_tag_reg));
     end
   end
 
@@ -145,6 +198,7 @@ module ipn_tag_pool_harness #(
       .rst_n           (rst_n),
       .time_us         (time_us),
       .cpl_timeout_us  (cpl_timeout_us),
+      .ext_tag         (ext_tag),
       .alloc_tag_valid (alloc_tag_valid),
       .alloc_tag       (alloc_tag),
       .alloc_pop       (alloc_pop),

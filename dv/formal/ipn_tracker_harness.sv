@@ -15,6 +15,7 @@ module ipn_tracker_harness #(
     input wire [    `IPN_US_W-1:0] cpl_timeout_us,
     input wire [   `IPN_BUS_W-1:0] cpl_cfg_bus,
     input wire [`IPN_DEVICE_W-1:0] cpl_cfg_device,
+    input wire                     alloc_ext_tag,
 
     input wire                                 alloc_valid,
     input wire                                 alloc_dead,
@@ -232,6 +233,8 @@ module ipn_tracker_harness #(
       .alloc_tag          (alloc_tag),
       .free_granules      (free_granules),
       .free_pieces        (free_pieces),
+      .short_room         (),
+      .alloc_ext_tag      (alloc_ext_tag),
       .alloc_valid        (alloc_valid),
       .alloc_dead         (alloc_dead),
       .alloc_addr         (alloc_addr),
