@@ -260,9 +260,9 @@ At the egress port a splitter cuts each read at Max Read Request Size boundaries
 tracker of that direction reserves completion space for each piece before it is issued,
 because an endpoint advertises infinite completion credits and must never refuse a
 completion. The completion buffer is 32 KB in 256-byte granules, used as a ring, so
-pieces are allocated and retired in issue order. Each piece also takes a tag from a pool
-of 256, and a tag-to-granule map finds the piece when a completion arrives. At most 128
-pieces are live per direction.
+pieces are allocated and retired in issue order. Each piece also takes a proxy tag, and a
+tag-to-granule map finds the piece when a completion arrives. At most 128 pieces are live
+per direction.
 
 Completion intake writes data at its offset in the granules, whole 64-byte rows at a
 time. The buffer has even and odd row banks, so a one-beat completion that straddles two
@@ -289,6 +289,21 @@ discarded quietly. Without this, a 16-piece read answered UR on its first piece 
 free 15 pieces whose URs then arrive as unexpected completions. A tag whose piece ended
 without all its data waits in a quarantine for one timeout period before reuse.
 
+The tag pool (``ipn_tag_pool``) splits the 256 tags into a short class, 0 to 31, and a
+long class, 32 to 255, because Y may use only the short tags while its Extended Tag Field
+Enable is clear. Each class hands out tags from a counter after reset and then from a
+free FIFO of its own. The quarantine is shared, and a tag that leaves it goes back to the
+FIFO of its class. With the enable set, the pool shows a long tag when it has one and a
+short tag otherwise. The class it shows is chosen again only at an issue or when that
+class runs dry, because a piece on offer must keep its tag while the other class fills
+up. When the enable clears, the pool shows a short tag from the cycle the splitter has
+registered the bit. The enable also caps the live pieces at half of its class: fewer than
+16 with the enable clear and fewer than 128 with it set, counted as ring entries in use,
+orphans and dead entries included. After a containment or a reset of Y has flushed every
+live piece, half of the class is therefore still free for new reads while the flushed
+tags wait out their quarantine. The ring space keeps a registered flag for the short cap
+beside its free counts.
+
 Non-posted queue and splitter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -304,20 +319,25 @@ the splitter. A reset of the requester port (X) empties the queue at once.
 holds the piece on offer together with the position in its request that follows the
 piece. While the piece is not on offer it is cut again every cycle from its own start, so
 the MRRS that counts is the one of two or three cycles before the offer. Once offered, the
-piece is held until the arbiter takes it, whatever MRRS does meanwhile. The one exception
-is Bus Master Enable: when it clears, the offer is withdrawn at once, because the piece
-may wait at the arbiter for credits and the port must not send a request once the bit is
-clear. The arbiter reads ``piece_valid`` in the cycle it grants. A second copy of
-the cutting logic prepares the next piece, either from the rest of the request or from
-the queue head, so the arbiter can take one piece per cycle, also across requests.
+piece is held until the arbiter takes it, whatever MRRS does meanwhile. There are two
+exceptions. When Bus Master Enable clears, the offer is withdrawn at once, because the
+piece may wait at the arbiter for credits and the port must not send a request once the
+bit is clear. When Extended Tag Field Enable clears while the piece holds a tag above 31,
+or while 16 or more pieces are live, the offer is withdrawn as well. The read does not end
+then: the piece is cut again and offered with a short tag once the short class has a tag
+and room for it. The splitter registers both bits with the other inputs of the completer
+port and passes the registered Extended Tag Field Enable to the tag pool
+(``alloc_ext_tag``). The arbiter reads ``piece_valid`` in the cycle it grants. A second
+copy of the cutting logic prepares the next piece, either from the rest of the request or
+from the queue head, so the arbiter can take one piece per cycle, also across requests.
 
 A piece runs from its start to the next multiple of MRRS or to the end of the request,
 whichever comes first. For example, a 600-byte read at 0x1040 with an MRRS of 256 bytes
 leaves as 192 bytes at 0x1040, 256 bytes at 0x1100 and 152 bytes at 0x1200. MRRS
 encodings 6 and 7 are reserved and we treat them as 4096 bytes. A piece is offered only
 when its request's stamp is clear of the posted queue of X toward Y, the tracker shows a
-free tag, a free ring slot and enough free granules, Y is out of reset, its Bus Master
-Enable is set and containment is low. The stamp is checked once, when the request reaches
+free tag of the allowed class, a free ring slot under the cap of that class and enough
+free granules, Y is out of reset, its Bus Master Enable is set and containment is low. The stamp is checked once, when the request reaches
 the stage, and stays clear from then on, because the 8-bit counts could wrap past it
 later. The piece takes the tag the tracker shows (``alloc_tag``), and the ring entry is
 written in the cycle the arbiter takes the piece.
@@ -351,7 +371,8 @@ the tracker orphans the pieces that were already issued.
 
 The tracker must keep three promises for this to work. Its free counts and the tag it
 shows change only through our ring entries and its own frees, so a piece on offer keeps
-its room. It names on ``end_valid`` only requests that have issued a piece. And it sends only
+its room. The one exception is a fall of Extended Tag Field Enable, after which the pool
+shows a short tag and the splitter withdraws a piece that held a long one. It names on ``end_valid`` only requests that have issued a piece. And it sends only
 the first outcome of a request, because a piece already on offer is still issued after
 its request ended, and a dead entry can come in the cycle of ``end_valid``.
 

@@ -235,8 +235,8 @@ Read path unit tests
 The unit testbench of ``dv/unit/read_path`` drives one direction of the read path
 (``ipn_read_path``) with a C stimulus that plays the requester on X and the completer on
 Y, and checks every output cycle by cycle against its own C model. Each ``read_path_*``
-test picks a traffic profile with ``+test=``. Only the profile below is described here so
-far. It aims at a single cycle of the completion intake.
+test picks a traffic profile with ``+test=``. Only the profiles below are described here so
+far. The first aims at a single cycle of the completion intake.
 
 =====================  ==============================================================
 Test                   What it drives
@@ -253,7 +253,26 @@ Test                   What it drives
                        unexpected, and the good completions that follow to complete
                        the piece. The testbench counts these insertions through the
                        tracker checker, and the test fails if there were none
+``read_path_ext_tag``  Y's Extended Tag Field Enable drops 40 times, for 1 to 8 cycles
+                       or for 50 to 1500, over traffic with completions up to 300
+                       cycles late, timeouts, containment, both port resets and Bus
+                       Master Enable drops. The model checks that every piece offered
+                       or issued a cycle after the enable was clear has a tag below 32,
+                       that no piece is issued with 16 pieces live then (128 with the
+                       enable set), that a piece held at an enable drop may be
+                       withdrawn, and that a short tag follows an issue under the
+                       enable only when no long tag was certainly free at it. It fails
+                       unless short and long tags were issued, both came back from
+                       quarantine, an offer was withdrawn and reads waited for the
+                       short cap
 =====================  ==============================================================
+
+The splitter unit tests ``unit_splitter_ext_tag_*`` drop the enable in short and long
+windows, and also while a piece with a long tag waits at the arbiter. Their tracker
+stand-in keeps one tag FIFO per class and shows a long tag only under the registered
+enable. The test checks in every cycle that a held piece is withdrawn exactly when the
+enable is clear and its tag is long or 16 pieces are live, and that the read is offered
+again at the same position with a short tag.
 
 Lookup-table window tests
 -------------------------
@@ -814,6 +833,16 @@ Cover point                          Meaning                                    
 ``tracker_full``                     A tracker has no free piece entry                            ``top_dr9_1``
 ``cbuf_full``                        A piece waits because the completion buffer lacks the        ``top_dr11_1``
                                      granules it needs
+``offer_withdrawn_ext_tag``          A piece held at the arbiter is withdrawn because Extended    ``unit_splitter_ext_tag_1``
+                                     Tag Field Enable cleared under its long tag or with 16
+                                     pieces live
+``issue_refused_short_cap``          A piece that has its stamp, a short tag, a ring slot and     ``unit_splitter_ext_tag_1``
+                                     its granules waits because 16 pieces are live while the
+                                     enable is clear
+``issue_short_tag``,                 A piece is issued with a tag of the short class (0 to 31),   ``read_path_ext_tag_1``
+``issue_long_tag``                   and one with a tag of the long class (32 to 255)
+``release_short_tag``,               A tag leaves the quarantine into the free FIFO of the short  ``read_path_ext_tag_1``
+``release_long_tag``                 class, and one into that of the long class
 ``audit_log_full``                   The audit log holds 256 records                              ``top_dr10_1``
 ``hold_fifo_full``                   A port's hold FIFO of non-posted requests is full            ``top_random_1``
 ``audit_reason_N_*``                 A record of audit reason N offered to the log, N from 0      ``top_audit_errors_1`` and
