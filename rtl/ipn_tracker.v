@@ -357,6 +357,9 @@ module ipn_tracker (
       .ev_timeout_epoch  (ev_timeout_epoch)
   );
 
+  // What the splitter sees moves only with its ring entries and our frees, so a piece on
+  // offer keeps its tag and its room. The one exception is a fall of the Extended Tag Field
+  // Enable, after which the pool shows a short tag and the splitter withdraws a long one.
   ipn_tag_pool u_tag_pool (
       .clk             (clk),
       .rst_n           (rst_n),
