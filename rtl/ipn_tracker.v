@@ -23,6 +23,8 @@ module ipn_tracker (
     output wire [               `IPN_TAG_W-1:0] alloc_tag,
     output wire [             `IPN_GRANULE_W:0] free_granules,
     output wire [               `IPN_PIECE_W:0] free_pieces,
+    output wire                                 short_room,
+    input  wire                                 alloc_ext_tag,
     input  wire                                 alloc_valid,
     input  wire                                 alloc_dead,
     input  wire [              `IPN_ADDR_W-1:0] alloc_addr,
@@ -272,7 +274,8 @@ module ipn_tracker (
       .gran_tail           (gran_tail),
       .retire              (retire),
       .free_granules       (free_granules),
-      .free_pieces         (free_pieces)
+      .free_pieces         (free_pieces),
+      .short_room          (short_room)
   );
 
   // Tags freed by a commit reach the pool a cycle later, off the commit's long path
@@ -354,11 +357,15 @@ module ipn_tracker (
       .ev_timeout_epoch  (ev_timeout_epoch)
   );
 
+  // What the splitter sees moves only with its ring entries and our frees, so a piece on
+  // offer keeps its tag and its room. The one exception is a fall of the Extended Tag Field
+  // Enable, after which the pool shows a short tag and the splitter withdraws a long one.
   ipn_tag_pool u_tag_pool (
       .clk             (clk),
       .rst_n           (rst_n),
       .time_us         (time_us),
       .cpl_timeout_us  (cpl_timeout_us),
+      .ext_tag         (alloc_ext_tag),
       .alloc_tag_valid (alloc_tag_valid),
       .alloc_tag       (alloc_tag),
       .alloc_pop       (alloc_piece),
