@@ -7,6 +7,8 @@ export DESIGN_NICKNAME = ipn_top
 export PLATFORM = asap7
 
 export SDC_FILE = $(PNR_ROOT)/syn/ipn_top.sdc
+# The port clock is generated at the AXI read valid register, which drives s_axil_rvalid
+export PORT_CLOCK_PIN = u_ctrl_regs.u_read.rvalid_reg*/CLK
 
 # Register-file macros of the RAM wrapper
 PNR_MACROS ?= fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46

@@ -22,15 +22,38 @@ set_clock_uncertainty -hold 10 [get_clocks core_clk]
 # Port clock
 # The controllers' and the AXI master's port registers hang on the same clock
 # tree as ours, so we time the ports against a copy of the clock that arrives
-# with the insertion delay we expect of the tree. Before the tree is built the
-# core clock gets the same figure as ideal latency, which the propagated clock
-# replaces once the tree exists.
+# with the insertion delay of the tree. Before the tree is built, both clocks
+# get the 500 ps we expect of it at the slow corner.
+#
+# In synthesis the copy is a virtual clock. The layout names the clock pin of
+# one of our own port registers in PORT_CLOCK_PIN and generates the copy there,
+# so once the tree is built the port clock follows it at every corner. A
+# virtual clock keeps its 500 ps at the fast corner too, where our registers
+# see the clock some 200 ps earlier, and output hold there would ask for that
+# much delay that no partner needs. The register itself is then clocked by the
+# copy, which has the same edges.
 set tree_latency 500
-create_clock -name port_clk -period $clock_period
-set_clock_latency -source $tree_latency [get_clocks port_clk]
 set_clock_latency $tree_latency [get_clocks core_clk]
+if {[info exists ::env(PORT_CLOCK_PIN)]} {
+  set port_clock_pins [get_pins $::env(PORT_CLOCK_PIN)]
+  if {[llength $port_clock_pins] != 1} {
+    error "PORT_CLOCK_PIN $::env(PORT_CLOCK_PIN) names [llength $port_clock_pins] pins, not one"
+  }
+  create_generated_clock -name port_clk -source [get_ports $clock_port] \
+    -master_clock [get_clocks core_clk] -divide_by 1 $port_clock_pins
+  set_clock_latency $tree_latency [get_clocks port_clk]
+} else {
+  create_clock -name port_clk -period $clock_period
+  set_clock_latency -source $tree_latency [get_clocks port_clk]
+}
+
+# The partners' registers can sit anywhere on the tree, so at hold the port
+# paths keep the whole spread between its earliest and latest leaves, as they
+# do within the setup uncertainty. The layout's sign-off fails on a tree that
+# spreads wider than 50 ps.
 set_clock_uncertainty -setup 50 [get_clocks port_clk]
-set_clock_uncertainty -hold 10 [get_clocks port_clk]
+set_clock_uncertainty -hold 50 [get_clocks port_clk]
+set_clock_uncertainty -hold 50 -from [get_clocks port_clk] -to [get_clocks core_clk]
 
 # Data ports
 # The three resets get no delay before placement because their buffer trees
