@@ -9,7 +9,12 @@ CORNERS = ("WC", "BC")
 NUMBERS = ["cells", "physical_cells", "unrouted_nets"]
 for corner in CORNERS:
     NUMBERS += [f"setup_wns_{corner}", f"setup_tns_{corner}", f"hold_wns_{corner}",
-                f"hold_tns_{corner}"]
+                f"hold_tns_{corner}", f"tree_early_{corner}", f"tree_late_{corner}",
+                f"port_clock_early_{corner}", f"port_clock_late_{corner}"]
+
+# The hold uncertainty of the port clock in syn/ipn_top.sdc, which stands for the
+# partners' registers anywhere on the tree
+PORT_CLOCK_UNCERTAINTY = 50.0
 
 
 def read_signoff(path):
@@ -79,7 +84,13 @@ def main():
     for corner in CORNERS:
         rows += [(f"Worst setup slack, {corner}", f"{figures[f'setup_wns_{corner}']:+.1f} ps"),
                  (f"Total negative setup slack, {corner}", f"{figures[f'setup_tns_{corner}']:.1f} ps"),
-                 (f"Worst hold slack, {corner}", f"{figures[f'hold_wns_{corner}']:+.1f} ps")]
+                 (f"Worst hold slack, {corner}", f"{figures[f'hold_wns_{corner}']:+.1f} ps"),
+                 (f"Total negative hold slack, {corner}", f"{figures[f'hold_tns_{corner}']:.1f} ps"),
+                 (f"Clock tree latency, {corner}",
+                  f"{figures[f'tree_early_{corner}']:.1f} to {figures[f'tree_late_{corner}']:.1f} ps"),
+                 (f"Port clock arrival, {corner}",
+                  f"{figures[f'port_clock_early_{corner}']:.1f} to "
+                  f"{figures[f'port_clock_late_{corner}']:.1f} ps")]
     width = max(len(name) for name, _ in rows)
     for name, value in rows:
         print(f"{name:<{width}}  {value}")
@@ -96,6 +107,10 @@ def main():
             failures.append(f"negative setup slack at {corner}")
         if figures[f"hold_wns_{corner}"] < 0:
             failures.append(f"negative hold slack at {corner}")
+        spread = figures[f"tree_late_{corner}"] - figures[f"tree_early_{corner}"]
+        if spread > PORT_CLOCK_UNCERTAINTY:
+            failures.append(f"a clock tree spread of {spread:.1f} ps at {corner}, wider than the "
+                            f"port clock's {PORT_CLOCK_UNCERTAINTY:.0f} ps")
     if failures:
         print("FAIL: " + ", ".join(failures))
         sys.exit(1)

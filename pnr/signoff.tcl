@@ -23,6 +23,28 @@ foreach corner $::env(CORNERS) {
   puts "@@ hold_tns_$corner [total_negative_slack -corner $corner -min]"
 }
 
+# Clock arrival per corner
+# The port clock is generated at one register of the tree and its hold uncertainty
+# stands for the partners' registers anywhere else on it, so the spread of the tree
+# is reported beside the port clock and checked against that uncertainty.
+proc clock_arrival {clock corner} {
+  with_output_to_variable report { report_clock_latency -clocks $clock -corner $corner }
+  foreach line [split $report "\n"] {
+    if {[regexp {^\s*(\S+)\s+(\S+)\s+latency$} $line -> early late]} {
+      return [list $early $late]
+    }
+  }
+  error "signoff.tcl: no latency of $clock at $corner"
+}
+foreach corner $::env(CORNERS) {
+  lassign [clock_arrival core_clk $corner] early late
+  puts "@@ tree_early_$corner $early"
+  puts "@@ tree_late_$corner $late"
+  lassign [clock_arrival port_clk $corner] early late
+  puts "@@ port_clock_early_$corner $early"
+  puts "@@ port_clock_late_$corner $late"
+}
+
 # Worst paths at each corner
 foreach corner $::env(CORNERS) {
   puts "@@ section setup path $corner"
