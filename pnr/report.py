@@ -12,8 +12,8 @@ for corner in CORNERS:
                 f"hold_tns_{corner}", f"tree_early_{corner}", f"tree_late_{corner}",
                 f"port_clock_early_{corner}", f"port_clock_late_{corner}"]
 
-# The hold uncertainty of the port clock in syn/ipn_top.sdc, which stands for the
-# partners' registers anywhere on the tree
+# The uncertainty of the port clock in syn/ipn_top.sdc, which stands for the partners'
+# registers anywhere on the tree
 PORT_CLOCK_UNCERTAINTY = 50.0
 
 
@@ -67,6 +67,12 @@ def count_drc(path):
     return count
 
 
+def leaf_distance(figures, corner):
+    """How far the earliest and the latest leaf of the tree lie from the port clock's arrival"""
+    return max(figures[f"tree_late_{corner}"] - figures[f"port_clock_late_{corner}"],
+               figures[f"port_clock_early_{corner}"] - figures[f"tree_early_{corner}"])
+
+
 def main():
     if len(sys.argv) != 3:
         sys.exit("usage: report.py SIGNOFF_LOG REPORTS_DIR")
@@ -90,7 +96,9 @@ def main():
                   f"{figures[f'tree_early_{corner}']:.1f} to {figures[f'tree_late_{corner}']:.1f} ps"),
                  (f"Port clock arrival, {corner}",
                   f"{figures[f'port_clock_early_{corner}']:.1f} to "
-                  f"{figures[f'port_clock_late_{corner}']:.1f} ps")]
+                  f"{figures[f'port_clock_late_{corner}']:.1f} ps"),
+                 (f"Farthest tree leaf from the port clock, {corner}",
+                  f"{leaf_distance(figures, corner):.1f} ps")]
     width = max(len(name) for name, _ in rows)
     for name, value in rows:
         print(f"{name:<{width}}  {value}")
@@ -107,10 +115,9 @@ def main():
             failures.append(f"negative setup slack at {corner}")
         if figures[f"hold_wns_{corner}"] < 0:
             failures.append(f"negative hold slack at {corner}")
-        spread = figures[f"tree_late_{corner}"] - figures[f"tree_early_{corner}"]
-        if spread > PORT_CLOCK_UNCERTAINTY:
-            failures.append(f"a clock tree spread of {spread:.1f} ps at {corner}, wider than the "
-                            f"port clock's {PORT_CLOCK_UNCERTAINTY:.0f} ps")
+        if leaf_distance(figures, corner) > PORT_CLOCK_UNCERTAINTY:
+            failures.append(f"a clock tree leaf beyond the port clock's {PORT_CLOCK_UNCERTAINTY:.0f} ps "
+                            f"at {corner}")
     if failures:
         print("FAIL: " + ", ".join(failures))
         sys.exit(1)

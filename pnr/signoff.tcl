@@ -24,9 +24,9 @@ foreach corner $::env(CORNERS) {
 }
 
 # Clock arrival per corner
-# The port clock is generated at one register of the tree and its hold uncertainty
-# stands for the partners' registers anywhere else on it, so the spread of the tree
-# is reported beside the port clock and checked against that uncertainty.
+# The port clock is generated at one register of the tree and its uncertainty stands
+# for the partners' registers anywhere else on it, so the earliest and the latest leaf
+# are reported beside the port clock's arrival and checked against that uncertainty.
 proc clock_arrival {clock corner} {
   with_output_to_variable report { report_clock_latency -clocks $clock -corner $corner }
   foreach line [split $report "\n"] {

@@ -47,10 +47,10 @@ if {[info exists ::env(PORT_CLOCK_PIN)]} {
   set_clock_latency -source $tree_latency [get_clocks port_clk]
 }
 
-# The partners' registers can sit anywhere on the tree, so at hold the port
-# paths keep the whole spread between its earliest and latest leaves, as they
-# do within the setup uncertainty. The layout's sign-off fails on a tree that
-# spreads wider than 50 ps.
+# The partners' registers can sit anywhere on the tree, earlier or later than
+# ours, so the port paths keep 50 ps of uncertainty at hold as at setup. The
+# layout's sign-off fails where a leaf of the tree lies further than that from
+# the port clock's arrival.
 set_clock_uncertainty -setup 50 [get_clocks port_clk]
 set_clock_uncertainty -hold 50 [get_clocks port_clk]
 set_clock_uncertainty -hold 50 -from [get_clocks port_clk] -to [get_clocks core_clk]
