@@ -6,6 +6,7 @@ dv/tb/ipn_port_if.sv
 dv/tb/ipn_mgmt_if.sv
 dv/tb/ipn_tb_dut.sv
 dv/tb/ipn_tb_pkg.sv
+dv/tb/ipn_tb_tag_checker.sv
 dv/coverage/ipn_cov_pkg.sv
 dv/tb/env/ipn_tb_env_pkg.sv
 dv/tb/tests/ipn_tests_pkg.sv

@@ -52,6 +52,24 @@ module tb;
       .port(secure_if)
   );
 
+  ipn_tb_tag_checker #(
+      .PORT(PORT_HOST)
+  ) host_tags (
+      .clk  (clk),
+      .port (host_if),
+      .other(secure_if),
+      .mgmt (mgmt)
+  );
+
+  ipn_tb_tag_checker #(
+      .PORT(PORT_SECURE)
+  ) secure_tags (
+      .clk  (clk),
+      .port (secure_if),
+      .other(host_if),
+      .mgmt (mgmt)
+  );
+
   ipn_tb_mgmt_checker mgmt_check (
       .clk (clk),
       .mgmt(mgmt)
