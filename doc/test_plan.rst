@@ -63,6 +63,8 @@ File                         Tests (``+test=`` names)
                              ``oneway_reset_global``, ``oneway_reset_host``, ``oneway_reset_secure``
 ``ipn_tests_perf.sv``        ``perf_throughput``, ``perf_latency``, ``perf_throughput_lut``,
                              ``perf_read``
+``ipn_tests_ext_tag.sv``     ``ext_tag_toggle``, ``ext_tag_live16``, ``ext_tag_containment``,
+                             ``ext_tag_reset_y``
 ===========================  =======================================================================
 
 Top-level tests
@@ -228,6 +230,78 @@ options are parameters. Their tests use the file lists ``dv/tb/tb_no_read.f``,
 ``IPN_TB_LUT_WINDOW_EN`` or ``IPN_TB_DOORBELL_EN`` to 0 ahead of the usual list, and tell
 the model with ``+lut=0`` or ``+doorbell=0``. ``top_no_lut_*`` and ``top_no_doorbell_*``
 run the random mix and the BAR0 test on those builds.
+
+Proxy tags
+~~~~~~~~~~
+
+The reference model does not see Extended Tag Field Enable and holds the read path to 128
+live pieces only, so each port of the testbench has a tag checker
+(``dv/tb/ipn_tb_tag_checker.sv``), which runs in every top-level test. It checks every read
+piece the bridge sends on its port. T9 and T8 must be zero, and once the port's enable has
+been clear for 32 cycles with TX ready high, the tag must be 31 or less. The checker also
+counts the pieces that are surely still live and fails a piece that leaves while that count
+is already at the cap, which is 16 after such a settle and 128 otherwise.
+
+A piece is counted from its start beat on TX until we see something that may have ended it:
+
+* the start beat of a completion on the port with the piece's tag that has a status other
+  than SC, or whose data reaches the byte count it carries;
+* the earliest cycle its timeout can fire. The timer may have started up to 64 cycles before
+  the oldest of the last 32 ready cycles before the start beat, and the period is
+  (``CPL_TIMEOUT`` - 1) times ``TICK_DIV`` cycles, taking the smallest values written since
+  the global reset;
+* a reset of the port or a global reset;
+* any error request offered on either port, because containment cannot be seen at the ports.
+  The count is then emptied in every cycle from the request until 64 cycles and 32 ready
+  cycles have passed, and a violation seen in the 64 cycles before the request is dropped.
+
+Taking a piece as ended too early only makes the check weaker, so the count never exceeds
+the pieces the tracker holds live. This rests on two bounds that we read from the
+specification: a piece that the egress has taken leaves within 32 ready cycles, and
+containment lands within 64 cycles of one of its error requests being offered.
+
+At the end of each test the checker prints a ``TAGS`` line per port with the pieces it
+checked, those checked with the enable settled clear, the tags above 31, the pieces that left
+with exactly 15 or 127 counted live, and the peak count. These are kept in ``ipn_tb_tag_pkg``,
+and a test that relies on one of them fails when it is zero.
+
+=========================  ================================================================
+Test                       What it drives
+=========================  ================================================================
+``ext_tag_toggle``         Six rounds, Y alternating between the ports. Y's memory holds 48
+                           one-piece reads with the enable set, so at least 16 live pieces
+                           carry tags above 31, which the test requires. Y's partner then
+                           withholds its non-posted credits, 24 more reads queue so that a
+                           piece waits on offer, and the enable falls. The memory answers,
+                           the credits come back, and three more rises and falls follow under
+                           random reads from both ports, with the credits withheld around
+                           each fall. The test fails unless pieces left Y with the enable
+                           settled clear, and no read may fail
+``ext_tag_live16``         The test plays the completer. With the enable clear, 24 one-piece
+                           reads: exactly 16 pieces must leave, with distinct tags of 0 to 31,
+                           and nothing more for 600 cycles. One answer must let exactly one
+                           more piece out, and the rest are then answered one at a time. Next,
+                           40 pieces go live with the enable set, the enable falls and 10
+                           more reads wait. The pieces are answered one by one in random
+                           order, 150 cycles apart, and after answer k there must be k - 24
+                           new pieces from the 25th answer on and none before. Every read must
+                           end with its data, and the test fails unless the checker saw a
+                           piece leave at 15 live
+``ext_tag_containment``,   The test plays the completer, with a timeout of 100 us at 100
+``ext_tag_reset_y``        cycles per microsecond. For each port and class, every piece the
+                           class allows goes live (16 with the enable clear, 128 with it set)
+                           with 8 or 4 reads queued behind them. Then containment by a
+                           malformed write from Y, left as soon as ``CONTAIN_STATUS`` shows
+                           it, or a reset of Y for 20 cycles. New reads are sent at once (16,
+                           or 124 so that the reader keeps at most 256 open) and must all
+                           issue while none is answered. Each new piece must leave within 400
+                           cycles of the one before it (the first within 400 cycles of the
+                           flush), on no tag of a flushed piece and, with the enable clear,
+                           on a tag below 32. A bridge short of free tags would wait for the
+                           quarantine instead, which is 9,900 cycles. Every old read must end
+                           with CA and every new one with its data, and each round waits one
+                           timeout period before the next
+=========================  ================================================================
 
 Read path unit tests
 ~~~~~~~~~~~~~~~~~~~~

@@ -14,6 +14,7 @@ package ipn_tests_pkg;
   `include "ipn_tests_audit.sv"
   `include "ipn_tests_reset.sv"
   `include "ipn_tests_perf.sv"
+  `include "ipn_tests_ext_tag.sv"
 
 `define IPN_OWNER(feature) \
     if (feature::owns(name)) begin \
@@ -38,6 +39,7 @@ package ipn_tests_pkg;
     `IPN_OWNER(ipn_tests_audit)
     `IPN_OWNER(ipn_tests_reset)
     `IPN_OWNER(ipn_tests_perf)
+    `IPN_OWNER(ipn_tests_ext_tag)
     env = new();
     env.connect(host, secure, mgmt);
     return env;
