@@ -659,7 +659,8 @@ Variant  Receiver from the flip
          80 one-DW writes past its credits
 11       Unexpected completions at the actions (tags in quarantine, tags never
          used, malformed, poisoned, stale and foreign) over a light stream of them
-12       Bus Master Enable, MPS, MRRS, bus number and MSI-X Enable changes
+12       Bus Master Enable, MPS, MRRS, bus number, MSI-X Enable and Extended Tag
+         Field Enable changes
 13       The actions of 9 to 12, or TX ready, error ready and credits held for 50 to
          250 cycles, in a new order for every five actions, over random traffic
 14       Random traffic with no gap between TLPs
@@ -706,7 +707,8 @@ Y's completions with a tag in quarantine                                 11     
 Y's completions with a tag never used                                    11        612
 Y's malformed and poisoned completions                                   11        17, 18
 Unexpected Completion requests taken from Y after the flip               11, 15    756, 3201
-Y's Bus Master Enable, MPS and other config changes                      12        5, 5, 14
+Y's Bus Master Enable, MPS and other config changes                      12        4, 4, 12
+Y's Extended Tag Field Enable changes                                    12        4
 Y's Bus Master Enable and MPS changes                                    13        2
 Y's holds of TX ready, error ready and credits                           13        5
 Y's start beats while the commit that stays in the mode ran              14        104

@@ -108,7 +108,7 @@ module tb_iso;
   int actions_on_x_cpl, actions_in_stay;
   bit y_reset_at_stay_live;
   int resets_started, link_errors, completions_injected, contained_by_y, overflow_contained;
-  int bme_toggles, mps_changes, other_changes, holds;
+  int bme_toggles, mps_changes, other_changes, ext_tag_toggles, holds;
   int stay_commit_cycle = -1;
   int stay_live_cycle = -1;
   int x_reads_at_stay, x_reads_held, y_starts_in_stay;
@@ -439,13 +439,14 @@ module tb_iso;
   endfunction
 
   task automatic change_config();
-    case (mix_rng.range(0, 5))
+    case (mix_rng.range(0, 6))
       0: y_agent.vif.cfg_bus_master_en <= !y_agent.vif.cfg_bus_master_en;
       1: y_agent.vif.cfg_msix_en <= !y_agent.vif.cfg_msix_en;
       2: y_agent.vif.cfg_msix_mask <= !y_agent.vif.cfg_msix_mask;
       3: y_agent.vif.cfg_mps <= 3'(mix_rng.range(0, 5));
       4: y_agent.vif.cfg_bus <= 8'(mix_rng.next());
-      default: y_agent.vif.cfg_mrrs <= 3'(mix_rng.range(0, 5));
+      5: y_agent.vif.cfg_mrrs <= 3'(mix_rng.range(0, 5));
+      default: y_agent.vif.cfg_ext_tag_en <= !y_agent.vif.cfg_ext_tag_en;
     endcase
   endtask
 
@@ -644,7 +645,7 @@ module tb_iso;
         completions_injected++;
       end
       12: begin
-        case ((bme_toggles + mps_changes + other_changes) % 5)
+        case ((bme_toggles + mps_changes + other_changes + ext_tag_toggles) % 6)
           0: begin
             y_agent.vif.cfg_bus_master_en <= !y_agent.vif.cfg_bus_master_en;
             bme_toggles++;
@@ -661,9 +662,13 @@ module tb_iso;
             y_agent.vif.cfg_bus <= y_agent.vif.cfg_bus + 8'd1;
             other_changes++;
           end
-          default: begin
+          4: begin
             y_agent.vif.cfg_msix_en <= !y_agent.vif.cfg_msix_en;
             other_changes++;
+          end
+          default: begin
+            y_agent.vif.cfg_ext_tag_en <= !y_agent.vif.cfg_ext_tag_en;
+            ext_tag_toggles++;
           end
         endcase
       end
@@ -778,6 +783,7 @@ module tb_iso;
         reach("Y's Bus Master Enable changes after the flip", bme_toggles);
         reach("Y's Max Payload Size changes after the flip", mps_changes);
         reach("Y's other config changes after the flip", other_changes);
+        reach("Y's Extended Tag Field Enable changes after the flip", ext_tag_toggles);
       end
       13: begin
         reach("Y's port resets after the flip", resets_started);
