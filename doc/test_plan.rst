@@ -294,13 +294,13 @@ Test                       What it drives
                            malformed write from Y, left as soon as ``CONTAIN_STATUS`` shows
                            it, or a reset of Y for 20 cycles. New reads are sent at once (16,
                            or 124 so that the reader keeps at most 256 open) and must all
-                           issue while none is answered. Each new piece must leave within 400
-                           cycles of the one before it (the first within 400 cycles of the
-                           flush), on no tag of a flushed piece and, with the enable clear,
-                           on a tag below 32. A bridge short of free tags would wait for the
-                           quarantine instead, which is 9,900 cycles. Every old read must end
-                           with CA and every new one with its data, and each round waits one
-                           timeout period before the next
+                           issue while none is answered. New piece k must leave within
+                           400 + 8k cycles of the flush (1,392 for the last of 124), on no tag
+                           of a flushed piece and, with the enable clear, on a tag below 32.
+                           A bridge short of free tags would wait for the quarantine instead,
+                           which is 9,900 cycles. Every old read must end with CA and every
+                           new one with its data, and each round waits one timeout period
+                           before the next
 =========================  ================================================================
 
 Read path unit tests

@@ -16,10 +16,11 @@ class ipn_tests_ext_tag extends ipn_env;
     endcase
   endtask
 
-  // After a flush each new piece must leave within FLUSH_GAP cycles of the one before it,
-  // the first within FLUSH_GAP of the flush. The new reads are all sent at once, so a bridge
-  // short of free tags would stall for the quarantine, one timeout period of 9,900 cycles.
-  localparam int FLUSH_GAP = 400;
+  // New piece k after a flush must leave within FLUSH_FIRST + FLUSH_EACH * k cycles of it,
+  // at most 1,392 for 124 pieces. The new reads are all sent at once, so a bridge short of
+  // free tags would wait for the quarantine, one timeout period of 9,900 cycles.
+  localparam int FLUSH_FIRST = 400;
+  localparam int FLUSH_EACH = 8;
   localparam int FLUSH_TIMEOUT_US = 100;
   localparam int FLUSH_TICK_DIV = 100;
 
@@ -302,12 +303,12 @@ class ipn_tests_ext_tag extends ipn_env;
         next_piece(y, header, issued);
         fresh.push_back(header);
         if (issued - last > gap) gap = issued - last;
-        if (issued - last > FLUSH_GAP) begin
-          tb_fail($sformatf("%s: new piece %0d left %0d cycles after the %s", what, i,
-                            issued - last, i == 0 ? "flush" : "one before it"));
+        last = issued;
+        if (issued - flushed_at > FLUSH_FIRST + FLUSH_EACH * i) begin
+          tb_fail($sformatf("%s: new piece %0d left %0d cycles after the flush, bound %0d", what,
+                            i, issued - flushed_at, FLUSH_FIRST + FLUSH_EACH * i));
           break;
         end
-        last = issued;
         if (quarantined[piece_tag(header)])
           tb_fail($sformatf("%s: new piece %0d took tag %0d of a flushed piece", what, i,
                             piece_tag(header)));
