@@ -172,7 +172,6 @@ class ipn_tests_ext_tag extends ipn_env;
       int unsigned tight = ipn_tb_tag_pkg::at_cap_16[y];
       longint failed = monitor.ports[x].reader_failed;
       bit [127:0] live[$];
-      bit [127:0] later[$];
       bit used[256];
       int pick;
       string what = $sformatf("%s, enable clear", port_name(y));
