@@ -282,9 +282,11 @@ Test                       What it drives
                            and nothing more for 600 cycles. One answer must let exactly one
                            more piece out, and the rest are then answered one at a time. Next,
                            40 pieces go live with the enable set, the enable falls and 10
-                           more reads wait. The pieces are answered one by one in random
-                           order, 150 cycles apart, and after answer k there must be k - 24
-                           new pieces from the 25th answer on and none before. Every read must
+                           more reads wait. The pieces are answered one by one, 150 cycles
+                           apart, and after answer k there must be k - 24 new pieces from the
+                           25th answer on and none before. The oldest piece is the one
+                           answered each time, because a piece whose data waits behind older
+                           reads to return to X may stay live. Every read must
                            end with its data, and the test fails unless the checker saw a
                            piece leave at 15 live
 ``ext_tag_containment``,   The test plays the completer, with a timeout of 100 us at 100

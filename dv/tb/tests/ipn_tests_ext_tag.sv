@@ -161,7 +161,9 @@ class ipn_tests_ext_tag extends ipn_env;
 
   // With the enable clear exactly 16 pieces go out while none is answered, and the 17th
   // only after an answer. Then 40 pieces live with the enable set, and after it falls one
-  // new piece per answer from the 25th answer on, when fewer than 16 are live.
+  // new piece per answer from the 25th answer on, when fewer than 16 are live. The oldest
+  // piece is always the one answered, because a piece whose data waits behind older reads to
+  // return to X may stay live.
   task automatic test_ext_tag_live16();
     bring_up(layout);
     for (int p = 0; p < 2; p++) set_mrrs(p, 0);
@@ -173,7 +175,6 @@ class ipn_tests_ext_tag extends ipn_env;
       longint failed = monitor.ports[x].reader_failed;
       bit [127:0] live[$];
       bit used[256];
-      int pick;
       string what = $sformatf("%s, enable clear", port_name(y));
 
       set_ext_tag(y, 0);
@@ -189,9 +190,7 @@ class ipn_tests_ext_tag extends ipn_env;
         used[tag] = 1;
       end
 
-      pick = $urandom_range(15);
-      answer(y, live[pick]);
-      live.delete(pick);
+      answer(y, live.pop_front());
       take_pieces(y, 1, live);
       cycles(400);
       expect_pieces(y, 0, {what, ", one answered"});
@@ -219,9 +218,7 @@ class ipn_tests_ext_tag extends ipn_env;
       expect_pieces(y, 0, what);
       for (int answered = 1; answered <= 34; answered++) begin
         int expected = answered < 25 ? 0 : answered - 24;
-        pick = $urandom_range(live.size() - 1);
-        answer(y, live[pick]);
-        live.delete(pick);
+        answer(y, live.pop_front());
         cycles(150);
         if (pieces_out(y) != expected) begin
           tb_fail($sformatf("%s: %0d new pieces after %0d answers, expected %0d", what,
