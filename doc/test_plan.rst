@@ -286,9 +286,9 @@ Test                       What it drives
                            apart, and after answer k there must be k - 24 new pieces from the
                            25th answer on and none before. The oldest piece is the one
                            answered each time, because a piece whose data waits behind older
-                           reads to return to X may stay live. Every read must
-                           end with its data, and the test fails unless the checker saw a
-                           piece leave at 15 live
+                           reads to return to X may stay live. Every read must end with its
+                           data, and the test fails unless the checker saw a piece leave at
+                           15 live
 ``ext_tag_containment``,   The test plays the completer, with a timeout of 100 us at 100
 ``ext_tag_reset_y``        cycles per microsecond. For each port and class, every piece the
                            class allows goes live (16 with the enable clear, 128 with it set)
