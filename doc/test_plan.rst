@@ -190,7 +190,10 @@ Test                               What it drives
                                    end with its data, and the test fails unless
                                    ``timeout_tie_last_cpl`` counted one
 ``reuse_after_timeout``            A piece of 8 bytes at offset 8 times out. One-DW reads
-                                   follow until a piece takes its tag again, then a stale
+                                   follow until a piece takes its tag again, with Extended
+                                   Tag Field Enable clear so that only 32 tags are in
+                                   turn (which free tag a piece takes is not specified),
+                                   then a stale
                                    completion of the old piece arrives ahead of the new
                                    piece's own. The stale one must be unexpected and the new
                                    one taken, and the test fails unless

@@ -270,6 +270,13 @@ class ipn_tests_completion extends ipn_env;
     bring_up(layout);
     set_timeout(50, 2);
     answer_pieces_self(1);
+    // Which free tag a piece takes is not specified, so the test waits for the timed-out
+    // tag to come back among the 32 tags that a clear Extended Tag Field Enable allows.
+    for (int port = 0; port < 2; port++) begin
+      cfg_ext_tag_en[port] = 0;
+      drive_cfg(port);
+    end
+    cycles(4);
     for (int round = 0; round < 4; round++) begin
       int p = round % 2;
       int y = 1 - p;
