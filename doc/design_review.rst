@@ -8,7 +8,8 @@ R5, and a reading of the first RTL added RF1 to RF4. The one-way engine's design
 isolation runs added RF5 to RF8, and the sign-off work (structure, timing, proofs,
 coverage, mutants, tests and layout) added RF9 to RF19, and its closing work added RF20 to
 RF23. The proof of the entry into one-way mode added RF24, and the isolation runs' reach added
-RF25. The last column names the test or run that covers each finding, and every one of them
+RF25. A review of the tag rules added DR15 to DR17, of which the parts that concern the
+bridge as a completer and the Extended Tag Field Enable are built. The last column names the test or run that covers each finding, and every one of them
 exists.
 
 .. list-table::
@@ -469,3 +470,47 @@ exists.
        counted, and a zero count fails the run.
      - ``make isolation`` (32 runs) and ``make isolation-seeds`` (seeds 2 to 21, 640 runs),
        no difference.
+   * - DR15
+     - A secure-side requester with 10-Bit Tag Requester Enable reads through a window with
+       tag 2A5h. The bridge carried eight bits of the tag and returned its completion with
+       tag 0A5h, which the requester drops, so the read times out there. Functions of
+       16 GT/s links must be 10-bit tag completers.
+     - high
+     - All ten bits of the requester's tag are carried through the parser, the translator,
+       the commit hold, the non-posted queue, the tracker's return fields, the local
+       completer and BAR0 reads, and the builder puts T9 and T8 back into DW0 of every
+       completion. A completion received with T9 or T8 set belongs to no piece, because the
+       bridge issues 8-bit tags, and is unexpected.
+     - ``top_tag_reads_*`` (reads through both windows with tags of every Tag[9:8] class),
+       ``top_tag_local_*`` (UR, CA, CplLk and BAR0 answers), ``top_tag_read_status_*``
+       (UR and CA passed on and the bridge's CA after a timeout), ``top_tag_alias_*``
+       (copies of a piece's completions with T9 or T8 set), the unit benches of the
+       parser, translator, builder, splitter and read path with tags of every class, and the
+       model's self-test.
+   * - DR16
+     - Extended Tag Field Enable clear at port Y. The pool handed out tags up to 255, where
+       only 0 to 31 are allowed. When the enable cleared while a piece with tag 40h waited at
+       the arbiter for non-posted credits, the offer left with that tag once credits came.
+     - medium
+     - The enable is a config shadow input per port. The pool keeps a free list for 0 to 31
+       and one for 32 to 255, and its quarantine returns each tag to its own list. The enable
+       is sampled per piece, and an offer whose tag it no longer allows is withdrawn as for
+       Bus Master Enable and offered again with an allowed tag. Tags already issued stay
+       valid. The part of this finding about 8-bit and 10-bit tags live together belongs to
+       the 10-bit requester and is not built.
+     - ``top_ext_tag_toggle_*`` (the enable dropped under read traffic on each port with
+       pieces waiting for credits), ``top_ext_tag_live16_*``, the tag checker on each port
+       of the top-level testbench, ``read_path_ext_tag_*``, ``unit_splitter_ext_tag_*``, the
+       proof ``tag_pool`` with both classes, and the cover point
+       ``offer_withdrawn_ext_tag``.
+   * - DR17
+     - With as many live pieces as tags (256 on 256, or 32 on 32 with the enable clear), a
+       containment or a reset of Y quarantined every tag, and every window's reads waited a
+       whole timeout period (up to 50 ms) for a tag.
+     - medium
+     - Live pieces are capped at half the tags of the class in use, 16 with the enable clear
+       and 128 with it set, so a flush of every live piece leaves half the tags free.
+     - ``top_ext_tag_containment_*`` and ``top_ext_tag_reset_y_*`` (a flush with 16 pieces
+       live and the enable clear, and with 128 and the enable set, then new reads that must
+       issue on free tags within a bound far inside the quarantine), ``top_ext_tag_live16_*``
+       and the proof ``ring_space``.
