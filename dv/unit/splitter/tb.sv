@@ -425,6 +425,8 @@ module tb;
   int x_resets = 0;
   int x_resets_loaded = 0;
   int y_resets = 0;
+  int contain_forced = 0;
+  bit force_contain;
   int first_cycle_pushes = 0;
   int wide_addresses = 0;
   int full_reads = 0;
@@ -794,9 +796,15 @@ module tb;
       end
       cfg_ext_tag = (ext_low_left == 0);
 
+      // Containment is forced at three quarters when the draws gave no dead entry by it yet,
+      // away from the forced reset, so that every random stream meets that case too
+      force_contain = dead_by_containment == 0 && contain_forced == 0 &&
+          reads_pushed > (3 * reads_wanted) / 4;
       if (contain_left > 0) begin
         contain_left--;
-      end else if (knob_containment && pending.size() > 1 && $urandom_range(1999) == 0) begin
+      end else if (knob_containment && pending.size() > 1 &&
+                   ($urandom_range(1999) == 0 || force_contain)) begin
+        if (force_contain) contain_forced++;
         contain_left = $urandom_range(1, 30);
       end
       containment = (contain_left != 0);
