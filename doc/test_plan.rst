@@ -889,7 +889,10 @@ with processes forked in a loop (Verilator gives each process its own copy), a t
 two bits too narrow in the read path smoke test, and a read path model check that did not
 allow the withdrawal of an offered piece when Bus Master Enable clears. Two more were
 stimulus that reached a case its own check requires on some seeds only, and now forces it.
-The splitter test forces one completer reset when its draws give none, and from halfway, in
+The splitter test forces one completer reset when its draws give none, and one
+containment at three quarters of its reads when none has yet made a dead entry (seed 1 of
+``unit_splitter_dead`` under Verilator met none after the tag work changed its draws).
+From halfway, in
 a run with no Bus Master Enable drop on a single-DW rest yet, it lowers an MRRS of 4 KB,
 shapes each new read to end one DW past an MRRS boundary and drops Bus Master Enable as
 soon as such a rest is next. The translator test ends with two phases, one with the
