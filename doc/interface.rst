@@ -522,10 +522,11 @@ Ordering
 Each posted TLP that obtains a queue entry gets an arrival number. Each forwarded
 non-posted request and forwarded completion carries a stamp, the number of posted TLPs
 of the same ingress port that arrived before it, and leaves its egress port only after
-every one of them has left the posted queue. A BAR0 read takes its stamp when it
-executes, against the posted queue toward its own port. UR and CA completions carry no
-stamp, and neither does any local completion on the sender's port in one-way mode.
-Completions with Relaxed Ordering set ignore their stamp. Posted writes pass non-posted
+every one of them has left the posted queue. A BAR0 read of port X executes only once
+every scratchpad and MSI-X table write of X that arrived before it has taken effect, so it
+returns them, and it takes its stamp when it executes, against the posted queue toward X.
+UR and CA completions carry no stamp, and neither does any local completion on the
+sender's port in one-way mode. Completions with Relaxed Ordering set ignore their stamp. Posted writes pass non-posted
 requests and completions freely.
 
 The scoreboard must accept exactly these orders:
@@ -739,9 +740,19 @@ size 32 and PBA offset 0x3000. Reserved bits of vector control read as zero.
 
 A doorbell ring is a write that enables at least one byte of ``DB_RING``. It travels to
 the other side as a marker in the posted queue and sets the bits when it reaches the
-head, so the MSI-X write it causes never passes data written before the ring. Scratchpad and MSI-X table writes take effect in order with
-the writer's own posted stream. A port that is the sender of live one-way mode takes
-no ring.
+head, so the MSI-X write it causes never passes data written before the ring. A
+scratchpad or MSI-X table write travels the same way, as a record in the posted queue
+from its own port, and takes effect when it reaches the head, after every earlier posted
+TLP from that port has left. A reset of either port discards it together with the records
+queued ahead of it, and it counts nowhere. ``DB_STATUS`` and ``DB_MASK`` writes take
+effect when they are decided. A port that is the sender of live one-way mode takes no
+ring.
+
+In one-way mode the register writes of both ports take effect when they are decided: those
+decided under a live set with one-way mode on, and those decided while a commit entering
+the mode filters the receiver's requests (see `Entering and leaving`_). The sender must see
+the same results whatever the receiver does, and the receiver's writes toward the sender
+are all dropped, so neither has anything to wait behind.
 
 Doorbell bit n belongs to MSI-X vector n. The vector gets an event when a ring carries
 bit n as 1 while ``DB_MASK`` bit n is clear, also when ``DB_STATUS`` bit n is already
@@ -862,9 +873,11 @@ requests to windows wait. The drain then waits until both read paths are empty: 
 read has ended with its one outcome, every completion has been sent and every orphan has
 retired. Next, Y's posted requests are decided as those of the one-way receiver (rules 2
 and 7) although the mode is not yet live, so Y's writes toward X are dropped and logged
-and Y's BAR0 writes to its own registers still take effect. The flip waits until the
-posted queue toward X holds no write and no doorbell ring and the last beat of every
-write from Y has left X's TX stream. After the flip nothing that came from Y is queued
+and Y's BAR0 writes to its own registers still take effect. From then on the register
+writes of both ports take effect when they are decided. The flip waits until the posted
+queue toward X holds no write, no doorbell ring and no register write, the posted queue
+from X holds no register write, and the last beat of every write from Y has left X's TX
+stream. After the flip nothing that came from Y is queued
 toward X. A BAR0 read completion of X that was stamped before the flip no longer waits
 for its stamp after it.
 
@@ -1025,6 +1038,8 @@ low, ``m_*_tx_valid`` and ``m_*_err_valid`` are low, and releases are zero.
   the port end with CA toward their requesters. Reads the port itself issued stay in the
   tracker until their completions arrive or time out, and their data is discarded.
 * While a port is in reset, requests from the other port toward it are refused by rule 6.
+* Scratchpad and MSI-X table writes still queued in a discarded posted queue are
+  discarded with it and never take effect.
 * Scratchpads, the control registers and the audit log keep their state across a port
   reset.
 
@@ -1052,6 +1067,9 @@ an earlier one
 MSI-X Enable, Bus Master Enable or Function   Owed vectors stay in the PBA and each is sent
 Mask turned off with vectors owed             once, lowest first, when all conditions hold
                                               again
+Scratchpad write of port H queued behind      Discarded with the write. A BAR0 read of the
+H's data when H's or S's reset starts         scratchpad from either port returns the old
+                                              value
 MSI-X table write to the entry of a message   The message carries the entry as it was
 being handed to the egress in that cycle
 Port reset with doorbells set or MSI-X        Status, mask, table and PBA return to their
