@@ -522,8 +522,8 @@ Ordering
 Each posted TLP that obtains a queue entry gets an arrival number. Each forwarded
 non-posted request and forwarded completion carries a stamp, the number of posted TLPs
 of the same ingress port that arrived before it, and leaves its egress port only after
-every one of them has left the posted queue. A BAR0 read of port X executes only once
-every scratchpad and MSI-X table write of X that arrived before it has taken effect, so it
+every one of them has left the posted queue. A BAR0 read of port X executes only once every
+register write of X that arrived before it has taken effect or been discarded, so it
 returns them, and it takes its stamp when it executes, against the posted queue toward X.
 UR and CA completions carry no stamp, and neither does any local completion on the
 sender's port in one-way mode. Completions with Relaxed Ordering set ignore their stamp. Posted writes pass non-posted
@@ -539,7 +539,7 @@ The scoreboard must accept exactly these orders:
 * A BAR0 read completion on port Y leaves after every posted write toward Y whose start
   beat was received before the read's start beat. If the returned value was written by a
   posted TLP W from the other port, it also leaves after every posted write from that port
-  that arrived before W.
+  that arrived before W and was neither dropped nor discarded.
 * Local completions of one port leave in request arrival order.
 * Everything else may be reordered: posted writes may pass reads and completions, and
   TLPs of different sources are interleaved by round robin.
@@ -740,17 +740,21 @@ size 32 and PBA offset 0x3000. Reserved bits of vector control read as zero.
 
 A doorbell ring is a write that enables at least one byte of ``DB_RING``. It travels to
 the other side as a marker in the posted queue and sets the bits when it reaches the
-head, so the MSI-X write it causes never passes data written before the ring. A
-scratchpad or MSI-X table write travels the same way, as a record in the posted queue
-from its own port, and takes effect when it reaches the head, after every earlier posted
-TLP from that port has left. A reset of either port discards it together with the records
-queued ahead of it, and it counts nowhere. ``DB_STATUS`` and ``DB_MASK`` writes take
-effect when they are decided. A port that is the sender of live one-way mode takes no
-ring.
+head, so the MSI-X write it causes never passes data written before the ring. Every
+other register write (``DB_STATUS``, ``DB_MASK``, the scratchpads and the MSI-X table)
+travels the same way, as a record in the posted queue from its own port, and takes effect
+when it reaches the head, after every earlier posted TLP from that port has left. A port's
+register writes therefore take effect in the order they arrived. A reset of either port
+discards the records queued at its first cycle, and a record that reaches the head in that
+cycle is discarded too. A discarded register write other than a ring counts nowhere. A
+register write decided while its queue is flushed by the other port's reset has nothing
+ahead of it and takes effect when it is decided.
 
-In one-way mode the register writes of both ports take effect when they are decided: those
-decided under a live set with one-way mode on, and those decided while a commit entering
-the mode filters the receiver's requests (see `Entering and leaving`_). The sender must see
+In one-way mode the register writes of both ports take effect when they are decided, from
+the cycle in which a commit entering the mode starts to decide the receiver's requests as
+the receiver's (see `Entering and leaving`_) until the flip of a commit that leaves it. In
+the first phase, before the flip, a port's write takes effect when decided only once no
+register write of that port is queued, so its writes keep their order. The sender must see
 the same results whatever the receiver does, and the receiver's writes toward the sender
 are all dropped, so neither has anything to wait behind.
 
@@ -874,7 +878,7 @@ read has ended with its one outcome, every completion has been sent and every or
 retired. Next, Y's posted requests are decided as those of the one-way receiver (rules 2
 and 7) although the mode is not yet live, so Y's writes toward X are dropped and logged
 and Y's BAR0 writes to its own registers still take effect. From then on the register
-writes of both ports take effect when they are decided. The flip waits until the posted
+writes of both ports take effect when they are decided (see `BAR0 map`_). The flip waits until the posted
 queue toward X holds no write, no doorbell ring and no register write, the posted queue
 from X holds no register write, and the last beat of every write from Y has left X's TX
 stream. After the flip nothing that came from Y is queued
@@ -1038,8 +1042,8 @@ low, ``m_*_tx_valid`` and ``m_*_err_valid`` are low, and releases are zero.
   the port end with CA toward their requesters. Reads the port itself issued stay in the
   tracker until their completions arrive or time out, and their data is discarded.
 * While a port is in reset, requests from the other port toward it are refused by rule 6.
-* Scratchpad and MSI-X table writes still queued in a discarded posted queue are
-  discarded with it and never take effect.
+* Register writes still queued in a discarded posted queue are discarded with it and
+  never take effect (see `BAR0 map`_).
 * Scratchpads, the control registers and the audit log keep their state across a port
   reset.
 
