@@ -68,3 +68,31 @@ set_input_delay -clock port_clk -max $input_max $data_inputs
 set_input_delay -clock port_clk -min $input_min $data_inputs
 set_output_delay -clock port_clk -max $output_max [all_outputs]
 set_output_delay -clock port_clk -min $output_min [all_outputs]
+
+# Port loads
+# The 30% budget covers the partners' registers and the top-level wire between us, but not
+# the time that the wire and their pins add to our own drivers. We place every partner
+# register 50 um of M4/M5 away, with four flop inputs behind each of our outputs. Figures
+# are from the platform's layer RC and the RVT Liberty files (fF), taking the larger
+# corner's:
+#   wire     50 um x 0.19 fF/um (M4)                        9.5 fF
+#   pins     4 x 0.62 fF (DFFHQNx1 D at FF, 0.52 at SS)     2.5 fF
+#   output   wire + pins                                    12 fF
+# Inputs are driven over the same wire by a BUFx2, the smallest buffer the platform uses.
+# The cell is named without its library, so each corner times it with its own view. Its
+# delay into the wire, about 30 ps at WC, comes on top of the input budget.
+set port_wire_load 9.5
+set port_pin_load 2.5
+set port_driving_cell BUFx2_ASAP7_75t_R
+
+set_driving_cell -lib_cell $port_driving_cell -pin Y $data_inputs
+set_load $port_wire_load $data_inputs
+set_load [expr {$port_wire_load + $port_pin_load}] [all_outputs]
+
+# The clock arrives over the same wire from a BUFx4 at the end of the top-level tree. This
+# only shapes the edge into our root buffer, once the clock is propagated. The resets get
+# their driver with their delays once placement has buffered them, because a BUFx2 on a
+# whole reset net would give a transition far past the library's limit, and the timer
+# would carry it through every gate that the reset feeds.
+set_driving_cell -lib_cell BUFx4_ASAP7_75t_R -pin Y [get_ports $clock_port]
+set_load $port_wire_load [get_ports $clock_port]
