@@ -470,17 +470,17 @@ The bridge advertises 64 posted headers, 1024 posted data credits, 32 non-posted
 credits through ``*_rx_release_*`` and the controller adds them to its advertised limits.
 
 * A posted TLP with a queue entry releases 1 PH and ``ceil(Length/4)`` PD (Length 0 counts
-  1024 DWs) when its record leaves the posted queue: after its last piece has been sent,
-  when it is dropped or consumed by a register write, or when the queue is flushed by a
-  reset of the other port.
+  1024 DWs) when its record leaves the posted queue: after the egress has started its
+  last piece, which may still wait for TX ready, when it is dropped or consumed by a
+  register write, or when the queue is flushed by a reset of the other port.
 * A posted TLP dropped as a receiver overflow has no queue entry. This holds in two-way
   mode and on the receiving port of one-way mode, but not on the sender, whose credits
   follow the pacer. It releases 1 PH and ``ceil(Length/4)`` PD as if it had the record of a
   dropped TLP, so they leave after every earlier record of its direction.
 * A non-posted request releases 1 NPH, and ``ceil(Length/4)`` NPD for a request with
-  data, when its completion has been accepted by the TX stream (local completions) or its
-  last piece has been issued (forwarded reads). A malformed one releases them when its
-  drop leaves the local completer.
+  data, when the egress has taken its completion (local completions), which may be before
+  the TX stream accepts it, or when its last piece has been issued (forwarded reads). A
+  malformed one releases them when its drop leaves the local completer.
 * A non-posted receiver overflow releases its 1 NPH and ``ceil(Length/4)`` NPD on the
   outputs three cycles after the cycle in which its start beat is on the RX stream, beside
   any other non-posted release of that cycle.
@@ -493,7 +493,9 @@ credits through ``*_rx_release_*`` and the controller adds them to its advertise
 
 With payloads of at most 256 bytes a posted TLP takes at most four 64-byte rows of the
 16 KB posted buffer, so 64 headers and 1024 data credits always fit. Space is reserved at
-the start beat, and a TLP that finds none is a receiver overflow.
+the start beat, and a TLP that finds none is a receiver overflow. A record's rows are free
+again at most two cycles after it leaves the queue, which is no later than its credits are
+released outside one-way mode.
 
 Each port counts the non-posted credits it holds: 1 NPH and the NPD of every non-posted
 request whose start beat it has received, receiver overflows included, less every NPH and
