@@ -1011,8 +1011,11 @@ timeout).
 Resets
 ------
 
-No port accepts a transfer while the logic behind it is in reset: ``s_*_rx_ready`` is
-low, ``m_*_tx_valid`` and ``m_*_err_valid`` are low, and releases are zero.
+No port accepts a transfer while the logic behind it is in reset. ``s_*_rx_ready``,
+``m_*_err_valid`` and the AXI4-Lite ready signals are low in every cycle in which the reset
+input is low. ``m_*_tx_valid`` and the releases are low from the cycle after the first
+clock edge of the reset until it ends. For the signals of a port the reset is ``rst_n`` or
+that port's reset, and for the AXI4-Lite slave it is ``rst_n``.
 
 * ``rst_n`` clears everything, the lock included, and leaves every window closed.
 * A port reset clears the port's parser, credit state, egress, local completer, doorbell
@@ -1026,16 +1029,19 @@ low, ``m_*_tx_valid`` and ``m_*_err_valid`` are low, and releases are zero.
   forwarded writes and doorbell rings among them are counted in Y's ``RESET_DISCARD`` and
   logged. A TLP that was not yet decided is counted when its decision makes it one of
   them (see `AXI register map`_). A ring has left once it reaches the head of its queue
-  and sets its bits. When records from the other port are discarded because this port
-  reset, their credits are released to the other port. Credits of the port's own
-  discarded records are not released, because the port restarts from its initial credits.
+  and sets its bits. A ring from Y sets its bits if it reached the head before the first
+  cycle of the reset. One that reaches the head in that cycle is discarded and counted.
+  When records from the other port are discarded because this port reset, their credits
+  are released to the other port. Credits of the port's own discarded records are not
+  released, because the port restarts from its initial credits.
   A write from the port whose piece is being sent on the other port when the reset starts
   has that piece finished with ``m_*_tx_poison`` asserted on its remaining beats, and its
   later pieces are discarded. The piece being sent is the one the egress builder has
   started, which may still wait for ready, so at most one piece of such a write leaves
   after the reset began, as the first posted write on that TX stream, and it is poisoned.
-  Such a write counts in ``RESET_DISCARD`` when any of its pieces had not started. Error
-  requests still queued for the port are discarded. A TLP being sent on the port itself
+  A piece whose start beat is on offer when the reset starts counts as started and is
+  finished poisoned. Such a write counts in ``RESET_DISCARD`` when any of its pieces had
+  not started. Error requests still queued for the port are discarded. A TLP being sent on the port itself
   is abandoned, because the port's TX stream is in reset. Reads that the bridge issued on
   the port end with CA toward their requesters. Reads the port itself issued stay in the
   tracker until their completions arrive or time out, and their data is discarded.
