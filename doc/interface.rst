@@ -319,7 +319,9 @@ between have all bytes enabled. A piece of one DW has its Last DW BE zero. For e
 and 64 bytes to 0x1100.
 
 Before each piece the builder reads the egress port's Bus Master Enable again. If it is
-clear, the rest of the write is discarded, counted in ``BME_DISCARD`` and logged.
+clear, the rest of the write is discarded, counted in ``BME_DISCARD`` and logged. Once Bus
+Master Enable has been clear for 9 cycles in which ``m_*_tx_ready`` was high, no write
+piece, read piece or MSI-X write starts on the TX stream until it is set again.
 
 A write whose ingress port is reset while one of its pieces is being sent has that piece
 finished with ``m_*_tx_poison`` asserted, because its buffer space is released at once,
@@ -413,10 +415,13 @@ of that completion. A status passed on from the completer is neither counted nor
 again.
 
 Once a read has ended, no further piece of it is offered, and its pieces still waiting
-for data become orphans, including pieces issued before the one that failed. A piece that
-was already offered to Y's egress may still be issued once and is an orphan too. An
-orphan keeps its tag and granules until its own completions arrive or it times out, and
-its data is discarded without any record or error request, poisoned or not. A completion
+for data become orphans, including pieces issued before the one that failed. No piece of
+an ended read starts on Y's TX stream after 32 cycles in which ``m_*_tx_ready`` was high
+and Y's partner had a non-posted header credit, counted from the start beat of the
+completion, or the error request, that ended it. A piece that was already offered to Y's
+egress may still be issued once and is an orphan too. An orphan keeps its tag and
+granules until its own completions arrive or it times out, and its data is discarded
+without any record or error request, poisoned or not. A completion
 whose start beat arrives within 8 cycles after its read ended may still be taken for its
 piece, and then reported as usual if it is poisoned. A completion with UR or CA status
 ends its piece and frees its tag at once. A tag whose piece timed out or was ended by
@@ -438,11 +443,13 @@ are not released, because X restarts from its initial credits) and turns every i
 piece of X's reads into an orphan, so nothing from a read that arrived before the reset
 is returned to X. A piece that Y's egress had already taken may still leave Y up to 8
 cycles (with ``m_*_tx_ready`` high) after X's reset starts. When Y's Bus Master Enable
-clears, a piece already offered is withdrawn and its read ends with CA. A reset of Y, or
-containment, ends every queued read toward Y and every piece still waiting for data with
-CA from the bridge. Data that had arrived in order before is still returned, and the CA
-covers the rest of the read. Completions arriving in containment find no live piece and
-are unexpected.
+clears, a piece already offered is withdrawn and its read ends with CA (for the latency
+see `Posted writes`_). A reset of Y, or containment, ends every queued read toward Y and
+every piece still waiting for data with CA from the bridge. Data that had arrived in
+order before is still returned, and the CA covers the rest of the read. A piece issued
+while containment is in force ends in the cycle after its issue if containment still
+holds then, and its tag waits in the quarantine. Completions arriving in containment find
+no live piece and are unexpected.
 
 Local completions
 -----------------
