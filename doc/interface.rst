@@ -319,7 +319,9 @@ between have all bytes enabled. A piece of one DW has its Last DW BE zero. For e
 and 64 bytes to 0x1100.
 
 Before each piece the builder reads the egress port's Bus Master Enable again. If it is
-clear, the rest of the write is discarded, counted in ``BME_DISCARD`` and logged.
+clear, the rest of the write is discarded, counted in ``BME_DISCARD`` and logged. Once Bus
+Master Enable has been clear for 9 cycles in which ``m_*_tx_ready`` was high, no write
+piece, read piece or MSI-X write starts on the TX stream until it is set again.
 
 A write whose ingress port is reset while one of its pieces is being sent has that piece
 finished with ``m_*_tx_poison`` asserted, because its buffer space is released at once,
@@ -413,10 +415,13 @@ of that completion. A status passed on from the completer is neither counted nor
 again.
 
 Once a read has ended, no further piece of it is offered, and its pieces still waiting
-for data become orphans, including pieces issued before the one that failed. A piece that
-was already offered to Y's egress may still be issued once and is an orphan too. An
-orphan keeps its tag and granules until its own completions arrive or it times out, and
-its data is discarded without any record or error request, poisoned or not. A completion
+for data become orphans, including pieces issued before the one that failed. No piece of
+an ended read starts on Y's TX stream after 32 cycles in which ``m_*_tx_ready`` was high
+and Y's partner had a non-posted header credit, counted from the start beat of the
+completion, or the error request, that ended it. A piece that was already offered to Y's
+egress may still be issued once and is an orphan too. An orphan keeps its tag and
+granules until its own completions arrive or it times out, and its data is discarded
+without any record or error request, poisoned or not. A completion
 whose start beat arrives within 8 cycles after its read ended may still be taken for its
 piece, and then reported as usual if it is poisoned. A completion with UR or CA status
 ends its piece and frees its tag at once. A tag whose piece timed out or was ended by
@@ -438,11 +443,13 @@ are not released, because X restarts from its initial credits) and turns every i
 piece of X's reads into an orphan, so nothing from a read that arrived before the reset
 is returned to X. A piece that Y's egress had already taken may still leave Y up to 8
 cycles (with ``m_*_tx_ready`` high) after X's reset starts. When Y's Bus Master Enable
-clears, a piece already offered is withdrawn and its read ends with CA. A reset of Y, or
-containment, ends every queued read toward Y and every piece still waiting for data with
-CA from the bridge. Data that had arrived in order before is still returned, and the CA
-covers the rest of the read. Completions arriving in containment find no live piece and
-are unexpected.
+clears, a piece already offered is withdrawn and its read ends with CA (for the latency
+see `Posted writes`_). A reset of Y, or containment, ends every queued read toward Y and
+every piece still waiting for data with CA from the bridge. Data that had arrived in
+order before is still returned, and the CA covers the rest of the read. A piece issued
+while containment is in force ends in the cycle after its issue if containment still
+holds then, and its tag waits in the quarantine. Completions arriving in containment find
+no live piece and are unexpected.
 
 Local completions
 -----------------
@@ -470,17 +477,17 @@ The bridge advertises 64 posted headers, 1024 posted data credits, 32 non-posted
 credits through ``*_rx_release_*`` and the controller adds them to its advertised limits.
 
 * A posted TLP with a queue entry releases 1 PH and ``ceil(Length/4)`` PD (Length 0 counts
-  1024 DWs) when its record leaves the posted queue: after its last piece has been sent,
-  when it is dropped or consumed by a register write, or when the queue is flushed by a
-  reset of the other port.
+  1024 DWs) when its record leaves the posted queue: after the egress has started its
+  last piece, which may still wait for TX ready, when it is dropped or consumed by a
+  register write, or when the queue is flushed by a reset of the other port.
 * A posted TLP dropped as a receiver overflow has no queue entry. This holds in two-way
   mode and on the receiving port of one-way mode, but not on the sender, whose credits
   follow the pacer. It releases 1 PH and ``ceil(Length/4)`` PD as if it had the record of a
   dropped TLP, so they leave after every earlier record of its direction.
 * A non-posted request releases 1 NPH, and ``ceil(Length/4)`` NPD for a request with
-  data, when its completion has been accepted by the TX stream (local completions) or its
-  last piece has been issued (forwarded reads). A malformed one releases them when its
-  drop leaves the local completer.
+  data, when the egress has taken its completion (local completions), which may be before
+  the TX stream accepts it, or when its last piece has been issued (forwarded reads). A
+  malformed one releases them when its drop leaves the local completer.
 * A non-posted receiver overflow releases its 1 NPH and ``ceil(Length/4)`` NPD on the
   outputs three cycles after the cycle in which its start beat is on the RX stream, beside
   any other non-posted release of that cycle.
@@ -493,7 +500,9 @@ credits through ``*_rx_release_*`` and the controller adds them to its advertise
 
 With payloads of at most 256 bytes a posted TLP takes at most four 64-byte rows of the
 16 KB posted buffer, so 64 headers and 1024 data credits always fit. Space is reserved at
-the start beat, and a TLP that finds none is a receiver overflow.
+the start beat, and a TLP that finds none is a receiver overflow. A record's rows are free
+again at most two cycles after it leaves the queue, which is no later than its credits are
+released outside one-way mode.
 
 Each port counts the non-posted credits it holds: 1 NPH and the NPD of every non-posted
 request whose start beat it has received, receiver overflows included, less every NPH and
@@ -576,7 +585,8 @@ Offset    Name                  Access  Reset   Fields
 0x0004    ``BUILD``             RO      \-      bit 0 ``LUT_WINDOW_EN``, bit 1
                                                 ``DOORBELL_EN``, bit 2 ``READ_PATH_EN``,
                                                 bits 15:8 version (1)
-0x0010    ``COMMIT``            WO      \-      bit 0: write 1 to start a commit. SLVERR
+0x0010    ``COMMIT``            WO      \-      bit 0: write 1 to start a commit. A write
+                                                with bit 0 clear starts nothing. SLVERR
                                                 while a commit runs
 0x0014    ``COMMIT_STATUS``     RO      0       bit 0 busy, bit 1 last commit refused,
                                                 bit 2 live epoch, bits 31:16 commits that
@@ -598,15 +608,17 @@ Offset    Name                  Access  Reset   Fields
 0x0030    ``CONTAIN_STATUS``    RW1C    0       bit 0 containment (write 1 to leave), bits
                                                 12:8 error type that entered it (kept
                                                 after leaving until the next entry)
-0x0034    ``CONTAIN_MASK``      RW      \*      bit n enters containment on error type n.
-                                                Reset 0x0046_0000 (Receiver Overflow,
-                                                Malformed, Internal). Bit 17 always reads 1
+0x0034    ``CONTAIN_MASK``      RW      \*      bits 31:0, bit n enters containment on
+                                                error type n. Reset 0x0046_0000 (Receiver
+                                                Overflow, Malformed, Internal). Bit 17
+                                                always reads 1
 0x0040    ``IRQ_STATUS``        RW1C    0       bit 0 commit done, 1 commit refused, 2
                                                 containment entered, 3 audit log not
                                                 empty, 4 audit record dropped, 5 overflow
                                                 drop, 6 error request on port H, 7 error
                                                 request on port S
-0x0044    ``IRQ_ENABLE``        RW      0       ``irq`` is high while
+0x0044    ``IRQ_ENABLE``        RW      0       bits 7:0, one per ``IRQ_STATUS`` bit.
+                                                ``irq`` is high while
                                                 ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
 0x0050    ``LOG_STATUS``        RO      0       bits 8:0 records held (0 to 256), bits
                                                 31:16 records dropped because the log was
@@ -659,7 +671,9 @@ is decided while S is still in reset, adds 1 to H's ``DROP_POSTED`` and nothing 
 ======  ====================  ===============================================================
 Offset  Name                  Counts
 ======  ====================  ===============================================================
-0x00    ``RX_TLP``            TLPs received (every start beat decoded, overflow included)
+0x00    ``RX_TLP``            TLPs received (every start beat decoded, overflow included),
+                              counted for a request when it is decided and for a completion
+                              when it is checked
 0x04    ``FWD_POSTED``        posted writes forwarded (decided by rule 10)
 0x08    ``FWD_NP``            non-posted requests forwarded
 0x0C    ``DROP_POSTED``       posted requests dropped by rules 2 and 6 to 9
@@ -791,8 +805,8 @@ translation and is decided by that copy. Writing ``COMMIT`` starts a commit:
 1. Check. If the lock is set, the commit is refused when any enabled host-side window or
    valid segment of an enabled host-side lookup-table window that allows posted or
    non-posted traffic has a target range overlapping an enabled shadow secure range, or
-   when the shadow secure ranges differ from the live ones. A refused commit changes
-   nothing and sets ``COMMIT_STATUS`` bit 1.
+   when the shadow secure ranges differ from the live ones in any bit, disabled ranges
+   included. A refused commit changes nothing and sets ``COMMIT_STATUS`` bit 1.
 2. Hold and drain. New non-posted requests to the affected windows wait at the input of
    translation. The hold is in force at most 300 cycles after the ``COMMIT`` write is
    accepted, also while the management port reads registers meanwhile. A window is
@@ -985,7 +999,8 @@ A discard record stands for the writes and rings that one port's ``RESET_DISCARD
 adds to ``RESET_DISCARD``. The port of a containment entry is that of the first
 containing event of its cycle, taking port H's events before port S's and each port's in
 the request order above. A Completer Abort generated by the bridge writes no record,
-because the timeout, reset or containment that caused it has its own. An unexpected
+because the timeout, reset or containment that caused it has its own. A malformed
+request's record carries the epoch it sampled as it entered translation. An unexpected
 completion whose tag belongs to no live piece has no epoch of its own, and the epoch bit of
 its record is not defined.
 
@@ -1013,8 +1028,11 @@ timeout).
 Resets
 ------
 
-No port accepts a transfer while the logic behind it is in reset: ``s_*_rx_ready`` is
-low, ``m_*_tx_valid`` and ``m_*_err_valid`` are low, and releases are zero.
+No port accepts a transfer while the logic behind it is in reset. ``s_*_rx_ready``,
+``m_*_err_valid`` and the AXI4-Lite ready signals are low in every cycle in which the reset
+input is low. ``m_*_tx_valid`` and the releases are low from the cycle after the first
+clock edge of the reset until it ends. For the signals of a port the reset is ``rst_n`` or
+that port's reset, and for the AXI4-Lite slave it is ``rst_n``.
 
 * ``rst_n`` clears everything, the lock included, and leaves every window closed.
 * A port reset clears the port's parser, credit state, egress, local completer, doorbell
@@ -1028,16 +1046,19 @@ low, ``m_*_tx_valid`` and ``m_*_err_valid`` are low, and releases are zero.
   forwarded writes and doorbell rings among them are counted in Y's ``RESET_DISCARD`` and
   logged. A TLP that was not yet decided is counted when its decision makes it one of
   them (see `AXI register map`_). A ring has left once it reaches the head of its queue
-  and sets its bits. When records from the other port are discarded because this port
-  reset, their credits are released to the other port. Credits of the port's own
-  discarded records are not released, because the port restarts from its initial credits.
+  and sets its bits. A ring from Y sets its bits if it reached the head before the first
+  cycle of the reset. One that reaches the head in that cycle is discarded and counted.
+  When records from the other port are discarded because this port reset, their credits
+  are released to the other port. Credits of the port's own discarded records are not
+  released, because the port restarts from its initial credits.
   A write from the port whose piece is being sent on the other port when the reset starts
   has that piece finished with ``m_*_tx_poison`` asserted on its remaining beats, and its
   later pieces are discarded. The piece being sent is the one the egress builder has
   started, which may still wait for ready, so at most one piece of such a write leaves
   after the reset began, as the first posted write on that TX stream, and it is poisoned.
-  Such a write counts in ``RESET_DISCARD`` when any of its pieces had not started. Error
-  requests still queued for the port are discarded. A TLP being sent on the port itself
+  A piece whose start beat is on offer when the reset starts counts as started and is
+  finished poisoned. Such a write counts in ``RESET_DISCARD`` when any of its pieces had
+  not started. Error requests still queued for the port are discarded. A TLP being sent on the port itself
   is abandoned, because the port's TX stream is in reset. Reads that the bridge issued on
   the port end with CA toward their requesters. Reads the port itself issued stay in the
   tracker until their completions arrive or time out, and their data is discarded.
