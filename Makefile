@@ -184,6 +184,19 @@ mutants-eqy:
 clean:
 	rm -rf $(BUILD_DIR)
 
+# Drive and load of every port of the synthesized netlist, with the constraints that the
+# layout times the ports with from clock tree synthesis on
+.PHONY: port-check
+port-check:
+	@$(call need,sta)
+	@$(call need_files,$(SYNTH_DIR)/$(TOP).v $(SYNTH_SDC) pnr/port_check.tcl pnr/port_loads.tcl)
+	PORT_CHECK_LIBS='$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)' PORT_CHECK_NETLIST=$(SYNTH_DIR)/$(TOP).v \
+	  PORT_CHECK_TOP=$(TOP) PORT_CHECK_SDC=$(SYNTH_SDC) \
+	  sta -no_init -exit pnr/port_check.tcl 2>&1 | tee $(SYNTH_DIR)/port_check.log
+	@grep -qx "@@ undriven_inputs 0" $(SYNTH_DIR)/port_check.log && \
+	  grep -qx "@@ unloaded_outputs 0" $(SYNTH_DIR)/port_check.log || \
+	  { echo "error: ports without a driving cell or a load" >&2; exit 1; }
+
 # Performance targets of the requirements, outside CI
 .PHONY: perf-throughput perf-throughput-lut perf-latency perf-reconfig perf-read
 perf-throughput perf-throughput-lut perf-latency perf-reconfig perf-read: perf-%:

@@ -6,7 +6,7 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
-NUMBERS = ["cells", "physical_cells", "unrouted_nets"]
+NUMBERS = ["cells", "physical_cells", "unrouted_nets", "undriven_inputs", "unloaded_outputs"]
 for corner in CORNERS:
     NUMBERS += [f"setup_wns_{corner}", f"setup_tns_{corner}", f"hold_wns_{corner}",
                 f"hold_tns_{corner}", f"tree_early_{corner}", f"tree_late_{corner}",
@@ -85,6 +85,8 @@ def main():
             ("Design area", f"{figures['area']:,.0f} um^2"),
             ("Utilization", f"{figures['utilization']:.1f}%"),
             ("Unrouted nets", f"{figures['unrouted_nets']:.0f}"),
+            ("Inputs without a driving cell", f"{figures['undriven_inputs']:.0f}"),
+            ("Outputs without a load", f"{figures['unloaded_outputs']:.0f}"),
             ("Router DRC violations", f"{drc}"),
             ("Rule check of the final layout", f"{signoff_drc} violations")]
     for corner in CORNERS:
@@ -106,6 +108,8 @@ def main():
     failures = []
     if figures["unrouted_nets"] > 0:
         failures.append("unrouted nets")
+    if figures["undriven_inputs"] > 0 or figures["unloaded_outputs"] > 0:
+        failures.append("ports without a driving cell or a load")
     if drc > 0:
         failures.append("router DRC violations")
     if signoff_drc > 0:

@@ -23,6 +23,10 @@ foreach corner $::env(CORNERS) {
   puts "@@ hold_tns_$corner [total_negative_slack -corner $corner -min]"
 }
 
+# Drive and load of every port
+source [file join [file dirname [file normalize [info script]]] port_loads.tcl]
+report_port_loads
+
 # Clock arrival per corner
 # The port clock is generated at one register of the tree and its uncertainty stands
 # for the partners' registers anywhere else on it, so the earliest and the latest leaf
