@@ -146,6 +146,7 @@ module ipn_piece_table (
   reg [Pieces-1:0] orphan_reg;
   reg [Pieces-1:0] ended_reg;
   reg [Pieces-1:0] poison_reg;
+  reg [Pieces-1:0] late_reg;
   reg [Pieces-1:0] window_reg;
   reg [Pieces-1:0] epoch_reg;
 
@@ -205,6 +206,7 @@ module ipn_piece_table (
       ended_reg    <= {Pieces{1'b0}};
       poison_reg   <= {Pieces{1'b0}};
       flush_pending_reg <= {Pieces{1'b0}};
+      late_reg <= {Pieces{1'b0}};
     end else begin
       for (e = 0; e < Pieces; e = e + 1) begin
         if (flush_now[e]) waiting_reg[e] <= 1'b0;
@@ -216,6 +218,8 @@ module ipn_piece_table (
           ended_reg[e] <= 1'b1;
         end
       end
+      // Data committed once the request has ended, the mark's own cycle included, came
+      // after the failure and is kept out of the prefix that may still be returned
       for (e = 0; e < Pieces; e = e + 1) begin
         if (commit_hits[e]) begin
           if (commit_free) begin
@@ -224,6 +228,7 @@ module ipn_piece_table (
           end
           complete_reg[e] <= commit_end_data;
           if (commit_poison) poison_reg[e] <= 1'b1;
+          if (commit_data && ended_now[e]) late_reg[e] <= 1'b1;
         end
       end
       if (walk_release) begin
@@ -237,6 +242,7 @@ module ipn_piece_table (
         orphan_reg[alloc_index]   <= ~req_rst_n;
         ended_reg[alloc_index]    <= alloc_inherits;
         poison_reg[alloc_index]   <= 1'b0;
+        late_reg[alloc_index]     <= 1'b0;
       end
     end
   end
@@ -291,7 +297,7 @@ module ipn_piece_table (
   // Read ports
   assign commit_tag_held      = tag_held_reg[commit_piece];
   assign commit_tag           = tag_reg[commit_piece];
-  assign commit_orphan        = orphan_reg[commit_piece] | ended_reg[commit_piece];
+  assign commit_orphan        = orphan_reg[commit_piece] | ended_now[commit_piece];
   assign commit_ended         = ended_now[commit_piece];
   assign commit_epoch         = epoch_reg[commit_piece];
   assign commit_serial        = serials_reg[commit_piece*SerialW+:SerialW];
@@ -315,6 +321,9 @@ module ipn_piece_table (
   assign retire_next_mark     = close_mark_reg[retire_next_index];
 
   // Snapshot of the return engine's piece
+  // A piece with late data shows nothing arrived, so the engine sends the request's status
+  // from where it stands. Data that came before the end goes too, as one flag is kept
+  // rather than a second byte count.
   reg [`IPN_GRANULE_W-1:0] head_granule_reg;
   reg [`IPN_GRANULE_DW_W-1:0] head_addr_dw_reg;
   reg [1:0] head_first_byte_reg;
@@ -339,9 +348,9 @@ module ipn_piece_table (
     head_first_byte_reg     <= first_byte_reg[return_index];
     head_length_reg         <= length_reg[return_index];
     head_bytes_reg          <= bytes_reg[return_index];
-    head_received_reg       <= received_reg[return_index];
+    head_received_reg       <= late_reg[return_index] ? {BytesW{1'b0}} : received_reg[return_index];
     head_waiting_reg        <= waiting_reg[return_index];
-    head_complete_reg       <= complete_reg[return_index];
+    head_complete_reg       <= complete_reg[return_index] & ~late_reg[return_index];
     head_tag_held_reg       <= tag_held_reg[return_index];
     head_status_reg         <= status_reg[return_index];
     head_orphan_reg         <= orphan_reg[return_index];
