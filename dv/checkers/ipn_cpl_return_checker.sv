@@ -30,7 +30,9 @@ module ipn_cpl_return_checker (
     input wire [         `IPN_SEQ_W-1:0]   head_stamp,
     input wire [        `IPN_ATTR_W-1:0]   head_attr,
     input wire [         `IPN_SEQ_W-1:0]   ret_retire_count,
-    input wire [         `IPN_SEQ_W-1:0]   ret_arrival_count
+    input wire [         `IPN_SEQ_W-1:0]   ret_arrival_count,
+    input wire                             head_ended,
+    input wire [ `IPN_REQ_BYTES_W-3:0]     arrived_dw
 );
 
   localparam integer FieldsW = `IPN_CPL_STATUS_W + `IPN_BCNT_W + `IPN_LADDR_W + `IPN_RID_W +
@@ -114,6 +116,13 @@ module ipn_cpl_return_checker (
     end
   end
 
+  // Once the snapshot shows its piece ended, the data it shows never grows. Two cycles in
+  // sync show the same piece.
+  a_ended_no_new_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_sync && head_present && $past(head_sync && head_present && head_ended) |->
+      arrived_dw <= $past(arrived_dw));
+
   a_cpl_behind_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
       rcpl_valid && offer_stamped |-> offer_clear || writes_left(offer_stamp));
@@ -150,5 +159,7 @@ bind ipn_cpl_return ipn_cpl_return_checker u_checker (
     .head_stamp       (head_stamp),
     .head_attr        (head_attr),
     .ret_retire_count (ret_retire_count),
-    .ret_arrival_count(ret_arrival_count)
+    .ret_arrival_count(ret_arrival_count),
+    .head_ended       (head_ended),
+    .arrived_dw       (arrived_dw)
 );

@@ -60,7 +60,15 @@ module ipn_read_path_checker (
     input wire                             rcpl_poison,
     input wire [`IPN_RCPL_DATA_CRED_W-1:0] rcpl_data_credits,
     input wire [           `IPN_HDR_W-1:0] ev_abort_header,
-    input wire                             ev_abort_epoch
+    input wire                             ev_abort_epoch,
+
+    input wire [        `IPN_PIECE_W-1:0] tail_index,
+    input wire                            alloc_inherits,
+    input wire [         `IPN_PIECES-1:0] mark_hits,
+    input wire [    `IPN_REQ_BYTES_W-1:0] piece_received[`IPN_PIECES],
+    input wire [        `IPN_PIECE_W-1:0] return_index,
+    input wire                            offer_data,
+    input wire [    `IPN_REQ_BYTES_W-1:0] offer_end
 );
 
   // Piece handshake held until issued
@@ -144,6 +152,34 @@ module ipn_read_path_checker (
       quiet |=> !ev_cpl_valid || ((ev_cpl_err_type == `IPN_ERR_UNEXPECTED_CPL) &&
       (ev_cpl_reason == `IPN_REASON_UNEXPECTED_CPL) && !ev_cpl_epoch));
 
+  // A request that ended early returns no byte beyond what had arrived in order when it
+  // ended. Each piece keeps the bytes it had received at the end mark, and a piece issued
+  // after its request ended keeps none.
+  reg [`IPN_PIECES-1:0] end_seen_reg;
+  reg [`IPN_REQ_BYTES_W-1:0] end_received_reg[`IPN_PIECES];
+  integer p;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      end_seen_reg <= '0;
+    end else begin
+      for (p = 0; p < `IPN_PIECES; p = p + 1) begin
+        if (mark_hits[p] && !end_seen_reg[p]) begin
+          end_seen_reg[p]     <= 1'b1;
+          end_received_reg[p] <= piece_received[p];
+        end
+      end
+      if (alloc_valid) begin
+        end_seen_reg[tail_index]     <= alloc_inherits;
+        end_received_reg[tail_index] <= '0;
+      end
+    end
+  end
+
+  a_returned_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offer_data && end_seen_reg[return_index] |-> offer_end <= end_received_reg[return_index]);
+
   // Events are pulses of one cycle each at most per stream, so nothing is checked on them
   // beyond their reset value
   a_events_quiet_in_reset :
@@ -204,5 +240,12 @@ bind ipn_read_path ipn_read_path_checker u_checker (
     .rcpl_poison     (rcpl_poison),
     .rcpl_data_credits(rcpl_data_credits),
     .ev_abort_header (ev_abort_header),
-    .ev_abort_epoch  (ev_abort_epoch)
+    .ev_abort_epoch  (ev_abort_epoch),
+    .tail_index      (u_tracker.tail_index),
+    .alloc_inherits  (u_tracker.alloc_inherits),
+    .mark_hits       (u_tracker.u_table.mark_hits),
+    .piece_received  (u_tracker.u_table.received_reg),
+    .return_index    (u_tracker.return_index),
+    .offer_data      (u_return.offer_data),
+    .offer_end       (u_return.end_consumed)
 );

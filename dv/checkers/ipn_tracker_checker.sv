@@ -89,7 +89,21 @@ module ipn_tracker_checker (
     input wire [8*`IPN_TAG_W-1:0] ctx_tags,
     input wire [ `IPN_PIECES-1:0] completed,
     input wire [ `IPN_PIECES-1:0] timed_out,
-    input wire [ `IPN_PIECES-1:0] flushed
+    input wire [ `IPN_PIECES-1:0] flushed,
+
+    input wire                        alloc_inherits,
+    input wire [     `IPN_PIECES-1:0] mark_hits,
+    input wire [`IPN_REQ_BYTES_W-1:0] piece_received[`IPN_PIECES],
+    input wire [     `IPN_PIECES-1:0] piece_complete,
+    input wire [     `IPN_PIECES-1:0] piece_orphan,
+    input wire                        head_sync,
+    input wire                        head_present,
+    input wire [    `IPN_PIECE_W-1:0] head_index,
+    input wire [`IPN_REQ_BYTES_W-1:0] head_received,
+    input wire                        head_complete,
+    input wire                        commit_poisoned,
+    input wire                        ev_cpl_valid,
+    input wire [ `IPN_ERR_TYPE_W-1:0] ev_cpl_err_type
 );
 
   // Tags: a shadow of which tags a piece holds and which sit in quarantine
@@ -352,6 +366,51 @@ module ipn_tracker_checker (
     end
   end
 
+  // Prefix of each piece when its request ended: the bytes it had received then, not
+  // counting a commit in the cycle of the end mark, which came after the failure. A piece
+  // issued after its request ended has none.
+  reg [`IPN_PIECES-1:0] end_seen_reg;
+  reg [`IPN_PIECES-1:0] end_complete_reg;
+  reg [`IPN_REQ_BYTES_W-1:0] end_received_reg[`IPN_PIECES];
+  integer m;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      end_seen_reg <= {`IPN_PIECES{1'b0}};
+    end else begin
+      for (m = 0; m < `IPN_PIECES; m = m + 1) begin
+        if (mark_hits[m] && !end_seen_reg[m]) begin
+          end_seen_reg[m]     <= 1'b1;
+          end_received_reg[m] <= piece_received[m];
+          end_complete_reg[m] <= piece_complete[m];
+        end
+      end
+      if (alloc_valid) begin
+        end_seen_reg[tail_index]     <= alloc_inherits;
+        end_received_reg[tail_index] <= '0;
+        end_complete_reg[tail_index] <= 1'b0;
+      end
+    end
+  end
+
+  // The return engine's snapshot never shows more of an ended piece than that prefix
+  a_head_prefix_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_sync && head_present && end_seen_reg[head_index] |->
+      (head_received <= end_received_reg[head_index]) &&
+      (!head_complete || end_complete_reg[head_index]));
+
+  // Poisoned data taken for its piece is reported, and data that came after the end is not
+  wire commit_ended = end_seen_reg[commit_piece] || mark_hits[commit_piece];
+
+  a_late_poison_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_poisoned && (commit_ended || piece_orphan[commit_piece]) |=> !ev_cpl_valid);
+  a_taken_poison_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_poisoned && !commit_ended && !piece_orphan[commit_piece] |=>
+      ev_cpl_valid && (ev_cpl_err_type == `IPN_ERR_POISONED));
+
   a_live_is_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
       piece_live_reg == piece_waiting && (piece_waiting & ~piece_tag_held) == 0);
@@ -466,5 +525,18 @@ bind ipn_tracker ipn_tracker_checker u_checker (
         u_intake.ctx_tag_reg[1], u_intake.ctx_tag_reg[0]}),
     .completed             (commit_onehot & {`IPN_PIECES{commit_valid && commit_pass && commit_free}}),
     .timed_out             ({{(`IPN_PIECES - 1) {1'b0}}, walk_timeout} << walk_index),
-    .flushed               (u_table.flush_now)
+    .flushed               (u_table.flush_now),
+    .alloc_inherits        (alloc_inherits),
+    .mark_hits             (u_table.mark_hits),
+    .piece_received        (u_table.received_reg),
+    .piece_complete        (u_table.complete_reg),
+    .piece_orphan          (u_table.orphan_reg),
+    .head_sync             (head_sync),
+    .head_present          (head_present),
+    .head_index            (head_sample_reg[`IPN_PIECE_W-1:0]),
+    .head_received         (head_received),
+    .head_complete         (head_complete),
+    .commit_poisoned       (commit_valid && commit_pass && commit_data && commit_poison),
+    .ev_cpl_valid          (ev_cpl_valid),
+    .ev_cpl_err_type       (ev_cpl_err_type)
 );
