@@ -305,6 +305,22 @@ static long long first_definite(const read_t *r) {
   return first;
 }
 
+/* Last cycle in which data of the read may arrive and still be returned, or -1 while the
+   read has not certainly ended. A completer's status commits in record order, so data
+   recorded after it is never returned. Containment and a reset of Y still take the
+   completions already in intake. */
+static long long prefix_limit(const read_t *r) {
+  long long limit = -1;
+  for (int i = 0; i < r->nfailures; i++) {
+    const failure_t *f = &r->failures[i];
+    long long at = f->cycle;
+    if (f->kind == F_BME) continue;
+    if (f->kind == F_CONTAIN || f->kind == F_YRESET) at += RACE;
+    if (limit < 0 || at < limit) limit = at;
+  }
+  return limit;
+}
+
 static void add_failure(read_t *r, long long cycle, int status, int bridge, int kind) {
   if (!r || r->discarded || r->final_accepted) return;
   for (int i = 0; i < r->nfailures; i++)
@@ -951,6 +967,7 @@ static void check_rcpl(long long cycle, const int *out) {
       /* Data, poison and stamp of the DWs it carries */
       {
         int row_index = 0, lane = out[OUT_RCPL_DW] & 15;
+        long long limit = prefix_limit(r);
         rowcheck_t *rc = &rowq[first_row];
         for (uint64_t d = start_dw; d < end_dw; d++) {
           int index = (int)(d - r->addr / 4);
@@ -959,6 +976,9 @@ static void check_rcpl(long long cycle, const int *out) {
           if (index < 0 || index >= 1024 || r->got[index] < 0 || r->got[index] > offered) {
             model_fail(cycle, "read %lld completion offered at cycle %lld carries DW %d that has not arrived",
                        r->id, offered, index);
+          } else if (limit >= 0 && r->got[index] > limit) {
+            model_fail(cycle, "read %lld completion carries DW %d, which arrived at cycle %lld, after the read ended (cycle %lld)",
+                       r->id, index, r->got[index], limit);
           } else {
             rc->dw[lane] = r->data[index];
             rc->lanes |= 1u << lane;
@@ -1020,8 +1040,10 @@ static void check_rcpl(long long cycle, const int *out) {
           if (!p || p->state != P_COMPLETE || p->done_cycle > first - RACE) break;
           lower_bytes = (int)(p->end_byte - r->start);
         }
+        long long limit = prefix_limit(r);
         for (int index = (int)(r->start / 4 - r->addr / 4); index < 1024; index++) {
           if (r->got[index] < 0 || r->got[index] > offered) break;
+          if (limit >= 0 && r->got[index] > limit) break;
           upper_bytes = (int)((uint64_t)(index + 1) * 4 - (r->start - r->addr / 4 * 4));
         }
         if (upper_bytes > r->total) upper_bytes = r->total;

@@ -65,6 +65,7 @@ static const profile_t profiles[] = {
     {"stamps",      500, 20, 1, 30, 0, 0, 0, 20, 100, 0, 0, 0, 0, 0, 0, 0, 0, 90, 90, 200, 16, 0, 0, 0, 0, 0, 0, 0, 30, 20},
     {"stale",       300, 20, 0, 30, 2, 1, 0, 30, 200, 0, 0, 0, 0, 0, 0, 0, 0, 80, 60, 200, 16, 0, 0, 0, 0, 0, 0, 0, 20, 0, 0, 50},
     {"ext_tag",    1500, 30, 0, 30, -1, -1, 0, 40, 300, 2, 2, 2, 2, 2, 2, 0, 4, 30, 60, 60, 16, 1, 1, 0, 2, 2, 0, 0, 20, 4, 0, 0, 40, 1500},
+    {"prefix",       10, 0, 0, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 100, 100, 400, 16, 0, 0, 0, 0, 0, 0, 0, 0, 0},
 };
 
 typedef struct {
@@ -465,6 +466,212 @@ static void push_read(int *in) {
   reads_pushed++;
 }
 
+/* Directed rounds of the prefix test. Each round pushes a one-DW read A and then a read B,
+   and answers B's pieces so that B ends while A still waits for its data. Data of B that
+   arrives after B has ended must not be returned. Answers count from A's issue. */
+#define SCRIPT_ROUNDS 5
+#define SCRIPT_PIECES 5
+#define SCRIPT_NONE (-1)
+#define SCRIPT_BME_AT 8
+#define SCRIPT_BME_LOW 30
+
+typedef struct {
+  uint64_t b_addr;
+  int b_length;
+  int mrrs, mps;
+  int bme_low;
+  int hold_from, hold_to;  /* X's ready low in this window, after A's issue */
+  int answer[SCRIPT_PIECES];
+  int second[SCRIPT_PIECES]; /* the second half of a piece answered in two, or 0 */
+  int status[SCRIPT_PIECES];
+  int poisoned[SCRIPT_PIECES];
+  int expect_count;
+  int expect_status[2];
+  int expect_length[2];
+  int expect_byte_count[2];
+  int expect_lower[2];
+} script_round_t;
+
+static const script_round_t script_rounds[SCRIPT_ROUNDS] = {
+    /* B1's data comes 100 cycles after B2's UR */
+    {0x1000, 64, 0, 1, 0, 0, 0, {210, 110, 10}, {0}, {ST_SC, ST_SC, ST_UR}, {0}, 1,
+     {ST_UR}, {0}, {256}, {0}},
+    /* The same with B1's completion poisoned */
+    {0x1000, 64, 0, 1, 0, 0, 0, {210, 110, 10}, {0}, {ST_SC, ST_SC, ST_UR}, {0, 1, 0}, 1,
+     {ST_UR}, {0}, {256}, {0}},
+    /* Bus Master Enable is clear when B2 is due, so B ends with a dead entry */
+    {0x1000, 64, 0, 1, 1, 0, 0, {210, 110, SCRIPT_NONE}, {0}, {ST_SC, ST_SC, ST_SC}, {0}, 1,
+     {ST_CA}, {0}, {256}, {0}},
+    /* B1 arrives before B3's UR and is returned, B2 and B4 arrive after it */
+    {0x2000, 128, 0, 1, 0, 0, 0, {210, 5, 110, 10, 120}, {0},
+     {ST_SC, ST_SC, ST_SC, ST_UR, ST_SC}, {0}, 2, {ST_SC, ST_UR}, {32, 0}, {512, 384}, {0, 0}},
+    /* With 256-byte pieces and MPS 128, the first half of B1 is offered while X holds off,
+       B2's UR ends B, and the second half of B1 arrives while the engine still sits on B1 */
+    {0x3000, 128, 1, 0, 0, 15, 150, {5, 20, 40}, {0, 100}, {ST_SC, ST_SC, ST_UR}, {0}, 2,
+     {ST_SC, ST_UR}, {32, 0}, {512, 384}, {0, 0}},
+};
+
+static int script_started;
+static int script_push;
+static int script_issued;
+static long long script_base = -1;
+static long long script_next = 300;
+static long long script_push_at;
+static int script_returns;
+static int script_status[4], script_length[4], script_byte_count[4], script_lower[4];
+
+static int scripted(void) { return strcmp(prof->name, "prefix") == 0; }
+
+static int script_tag(int round, int read_b) {
+  return ((round & 3) << 8) | (read_b ? 0x0F : 0x0B);
+}
+
+/* X's ready is held low in the round's window */
+static int script_hold(long long cycle) {
+  const script_round_t *r;
+  if (!script_started || script_base < 0) return 0;
+  r = &script_rounds[script_started - 1];
+  return r->hold_to > 0 && cycle >= script_base + r->hold_from && cycle < script_base + r->hold_to;
+}
+
+/* B's completions of the round just finished against what the round expects */
+static void script_check(void) {
+  int round = script_started - 1;
+  const script_round_t *r = &script_rounds[round];
+  int ok = script_returns == r->expect_count;
+
+  for (int i = 0; ok && i < r->expect_count; i++)
+    ok = script_status[i] == r->expect_status[i] && script_length[i] == r->expect_length[i] &&
+         script_byte_count[i] == r->expect_byte_count[i] && script_lower[i] == r->expect_lower[i];
+  if (ok) {
+    printf("prefix round %d: read B returned as expected\n", round);
+    return;
+  }
+  printf("ERROR prefix round %d: read B returned %d completions, expected %d\n", round,
+         script_returns, r->expect_count);
+  for (int i = 0; i < script_returns && i < 4; i++)
+    printf("  seen status %d length %d byte count %d lower address %02x\n", script_status[i],
+           script_length[i], script_byte_count[i], script_lower[i]);
+  for (int i = 0; i < r->expect_count; i++)
+    printf("  expected status %d length %d byte count %d lower address %02x\n",
+           r->expect_status[i], r->expect_length[i], r->expect_byte_count[i], r->expect_lower[i]);
+  stim_errors++;
+}
+
+static void script_push_read(int *in, uint64_t addr, int length, int last_be, int tag) {
+  in[IN_NP_VALID] = 1;
+  in[IN_NP_ADDR_LO] = (int)(uint32_t)addr;
+  in[IN_NP_ADDR_HI] = 0;
+  in[IN_NP_LENGTH] = length & 0x3FF;
+  in[IN_NP_FIRST_BE] = 15;
+  in[IN_NP_LAST_BE] = last_be;
+  in[IN_NP_RID] = 0x0100;
+  in[IN_NP_TAG] = tag;
+  in[IN_NP_STAMP] = (int)(abs_fwd_arrival & 0xFF);
+  x_credits--;
+  reads_pushed++;
+}
+
+static void script_drive(long long cycle, int *in, int x_down) {
+  const script_round_t *r;
+
+  /* A round starts once the one before has drained */
+  if (!script_push && script_started < SCRIPT_ROUNDS && cycle >= script_next && link_count == 0 &&
+      !current_active && record_count == 0 && accepted_count == 0 && !sending && model_quiet()) {
+    if (script_started > 0) script_check();
+    script_started++;
+    script_push = 2;
+    script_issued = 0;
+    script_base = -1;
+    script_returns = 0;
+    script_next = cycle + 400;
+    script_push_at = cycle + 16;
+  }
+  if (!script_started) return;
+  r = &script_rounds[script_started - 1];
+  mrrs = r->mrrs;
+  mps = r->mps;
+  in[IN_MRRS] = mrrs;
+  in[IN_MPS] = mps;
+
+  /* The sizes settle before A is pushed */
+  if (script_push && cycle >= script_push_at && !x_down && x_credits > 0) {
+    if (script_push == 2)
+      script_push_read(in, 0x800, 1, 0, script_tag(script_started - 1, 0));
+    else
+      script_push_read(in, r->b_addr, r->b_length, 15, script_tag(script_started - 1, 1));
+    script_push--;
+  }
+
+  /* Y's egress stops after B1 until Bus Master Enable has been low */
+  in[IN_PIECE_READY] = 1;
+  if (r->bme_low && script_issued >= 2) {
+    long long low_at = script_base + SCRIPT_BME_AT;
+    if (cycle == low_at) bme_low_left = SCRIPT_BME_LOW;
+    if (cycle <= low_at + SCRIPT_BME_LOW + 8) in[IN_PIECE_READY] = 0;
+  }
+}
+
+/* Answers of the round's pieces, A first */
+static void script_plan(long long cycle, uint64_t addr, int dws, int first_be, int last_be,
+                        int tag, int tc, int attr) {
+  const script_round_t *r = &script_rounds[script_started - 1];
+  long long serial = piece_serial++;
+  int index = script_issued++;
+  int total = rp_byte_count(dws, first_be, last_be);
+  uint64_t first_byte = addr + ((dws == 1 && first_be == 0) ? 0 : rp_first_offset(first_be));
+  int requester = (bus << 8) | (device << 3);
+  tlp_t t;
+
+  if (index == 0) script_base = cycle;
+  if (index >= SCRIPT_PIECES || r->answer[index] == SCRIPT_NONE) return;
+  if (r->second[index] > 0) {
+    int half = dws / 2;
+    make_cpl(&t, ST_SC, total, (int)(first_byte & 0x7F), tag, tc, attr, half, addr / 4, serial,
+             requester);
+    t.due = script_base + r->answer[index];
+    queue_tlp(&t);
+    make_cpl(&t, ST_SC, total - 4 * half, (int)((first_byte + 4 * half) & 0x7F), tag, tc, attr,
+             dws - half, addr / 4 + half, serial, requester);
+    t.due = script_base + r->second[index];
+    queue_tlp(&t);
+    return;
+  }
+  if (r->status[index] == ST_SC)
+    make_cpl(&t, ST_SC, total, (int)(first_byte & 0x7F), tag, tc, attr, dws, addr / 4, serial,
+             requester);
+  else
+    make_cpl(&t, r->status[index], total, (int)(first_byte & 0x7F), tag, tc, attr, 0, 0, serial,
+             requester);
+  if (r->poisoned[index]) {
+    t.poisoned = 1;
+    t.dw[0] |= 1u << 14;
+  }
+  t.due = script_base + r->answer[index];
+  queue_tlp(&t);
+}
+
+/* What the round sees toward X and on the event outputs */
+static void script_observe(long long cycle, const int *in, const int *out) {
+  if (!script_started) return;
+  if (out[OUT_RCPL_VALID] && in[IN_RCPL_READY] && in[IN_REQ_RST_N] &&
+      (out[OUT_RCPL_TAG] & 0x3FF) == script_tag(script_started - 1, 1)) {
+    if (script_returns < 4) {
+      script_status[script_returns] = out[OUT_RCPL_STATUS] & 7;
+      script_length[script_returns] = out[OUT_RCPL_LENGTH] & 0x7F;
+      script_byte_count[script_returns] = out[OUT_RCPL_BYTE_COUNT] & 0xFFF;
+      script_lower[script_returns] = out[OUT_RCPL_LOWER_ADDR] & 0x7F;
+    }
+    script_returns++;
+  }
+  /* Data that arrives after its read has ended is dropped without any report */
+  if (out[OUT_EV_CPL_VALID]) {
+    printf("ERROR cycle %lld: completion event of type %d in prefix round %d\n", cycle,
+           out[OUT_EV_CPL_TYPE], script_started - 1);
+    stim_errors++;
+  }
+}
+
 /* Posted queue counts of both directions */
 static void drive_counts(int *in, int x_down, int y_down) {
   if (retire_stall > 0) retire_stall--;
@@ -601,7 +808,9 @@ int stim_drive(long long cycle, int *in, int *beat, int *header) {
   if (!y_down) drive_link(cycle, in, beat, header);
 
   /* Reads from X: one in the first cycle after a reset of either port */
-  if (!x_down && !containment && x_credits > 0 && reads_pushed < prof->reads &&
+  if (scripted()) {
+    if (!y_down) script_drive(cycle, in, x_down);
+  } else if (!x_down && !containment && x_credits > 0 && reads_pushed < prof->reads &&
       (after_x_reset || after_y_reset || chance(prof->push_rate)))
     push_read(in);
   else if (!x_down && containment && contain_age < 8 && x_credits > 0 &&
@@ -612,7 +821,7 @@ int stim_drive(long long cycle, int *in, int *beat, int *header) {
   after_y_reset = 0;
 
   /* X's arbiter and builder */
-  in[IN_RCPL_READY] = !x_down && chance(prof->rcpl_ready);
+  in[IN_RCPL_READY] = !x_down && chance(prof->rcpl_ready) && !(scripted() && script_hold(cycle));
   if (!x_down) {
     if (sending && rows_left > 0 && chance(70)) {
       in[IN_CBUF_RD_EN] = 1;
@@ -675,6 +884,9 @@ void stim_observe(long long cycle, const int *in, const int *out, const int *eve
     int dws = out[OUT_PIECE_LENGTH] & 0x3FF ? out[OUT_PIECE_LENGTH] & 0x3FF : 1024;
     if (in[IN_CONTAINMENT]) {
       piece_serial++;
+    } else if (scripted()) {
+      script_plan(cycle, addr, dws, out[OUT_PIECE_FIRST_BE] & 15, out[OUT_PIECE_LAST_BE] & 15,
+                  out[OUT_PIECE_TAG] & 0xFF, out[OUT_PIECE_TC] & 7, out[OUT_PIECE_ATTR] & 7);
     } else {
       plan_piece(cycle, addr, dws, out[OUT_PIECE_FIRST_BE] & 15, out[OUT_PIECE_LAST_BE] & 15,
                  out[OUT_PIECE_TAG] & 0xFF, out[OUT_PIECE_TC] & 7, out[OUT_PIECE_ATTR] & 7);
@@ -702,6 +914,8 @@ void stim_observe(long long cycle, const int *in, const int *out, const int *eve
       link_q[at] = t;
     }
   }
+
+  if (scripted()) script_observe(cycle, in, out);
 
   if (out[OUT_RCPL_VALID] && in[IN_RCPL_READY] && in[IN_REQ_RST_N] && accepted_count < 1024) {
     accepted_t *a = &accepted[(accepted_head + accepted_count++) % 1024];
@@ -784,6 +998,8 @@ static const need_t needs[] = {
     {"ext_tag", COUNT_EXT_WITHDRAW, "offers withdrawn by the Extended Tag Field Enable"},
     {"ext_tag", COUNT_CAP_HELD, "reads held by the short cap"},
     {"ext_tag", COUNT_TIMEOUTS, "timeouts"},
+    {"prefix", COUNT_STATUS_UR, "UR outcomes"},
+    {"prefix", COUNT_STATUS_CA, "CA outcomes"},
 };
 
 int stim_finish(void) {
@@ -815,6 +1031,14 @@ int stim_finish(void) {
     if (stale_leads == 0) {
       printf("ERROR no piece was led by a malformed completion\n");
       stim_errors++;
+    }
+  }
+  if (scripted()) {
+    if (script_started < SCRIPT_ROUNDS) {
+      printf("ERROR only %d of %d prefix rounds ran\n", script_started, SCRIPT_ROUNDS);
+      stim_errors++;
+    } else {
+      script_check();
     }
   }
   if (reads_pushed < prof->reads) {

@@ -361,6 +361,10 @@ module tb;
 
   answer_t answers[$];
 
+  // End of the data sent in order for the UR read before its UR went out, which is as far
+  // as its returned data may reach
+  longint prefix_limit = -1;
+
   task automatic answer_next(input int index);
     answer_t answer = answers[index];
     longint end_addr = answer.piece.addr + 4 * answer.piece.dws;
@@ -369,6 +373,14 @@ module tb;
     longint chunk_end = ((answer.dw_addr / step) + 1) * step;
     int dws;
     if (mode == 2 || (mode == 5 && answer.piece.addr[9])) begin
+      if (mode == 5) begin
+        prefix_limit = answer.piece.addr;
+        foreach (answers[i]) begin
+          if (mode_of(answers[i].piece.addr) == 5 && answers[i].piece.addr < answer.piece.addr &&
+              answers[i].dw_addr < prefix_limit)
+            prefix_limit = answers[i].dw_addr;
+        end
+      end
       answers.delete(index);
       send_cpl(`IPN_CPL_UR, answer.bytes, answer.start[6:0], answer.piece.tag, 0, 0, 1'b0);
       return;
@@ -439,6 +451,9 @@ module tb;
       expect_left = read_bytes(read.dws, read.first_be, read.last_be);
     end
     fail_at = (mode == 2 || mode == 3 || mode == 7) ? expect_addr : (mode == 5) ? (read.addr / 512 + 1) * 512 : -1;
+    // The UR comes early when data before it was still on its way as it went out
+    if (mode == 5 && rcpl_status == `IPN_CPL_UR && prefix_limit >= 0 && expect_addr <= prefix_limit)
+      fail_at = expect_addr;
     expect_equal("requester ID", rcpl_requester_id, read.requester);
     expect_equal("tag", rcpl_tag, read.tag);
     expect_equal("byte count", rcpl_byte_count, expect_left % 4096);
@@ -459,6 +474,8 @@ module tb;
       if (dws == 0 || dws > 64) fail($sformatf("length %0d", dws));
       if (end_addr != read_end && end_addr % 128 != 0) fail("completion ends off a 128-byte boundary");
       if (fail_at >= 0 && end_addr > fail_at) fail("data returned past the failed piece");
+      if (mode == 5 && prefix_limit >= 0 && end_addr > prefix_limit)
+        fail("data returned that arrived after its read had ended");
       expect_equal("data credits", rcpl_data_credits, (dws + 3) / 4);
     end
     row  = rcpl_row;
