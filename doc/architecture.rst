@@ -326,6 +326,25 @@ discarded quietly. Without this, a 16-piece read answered UR on its first piece 
 free 15 pieces whose URs then arrive as unexpected completions. A tag whose piece ended
 without all its data waits in a quarantine for one timeout period before reuse.
 
+What a read may still return is fixed when it ends. The return engine can reach the
+read's pieces long after that, for example when an earlier read ahead of it still waits
+for its data, so it cannot judge by what the buffer holds when it gets there. Each piece
+therefore has a late flag, set when a completion with data commits to it after its
+request was marked ended, the cycle of the mark included, because such a completion came
+after the failure. Intake still counts and writes that data, so the piece's later
+completions pass their checks, and it reports no poison for it. The snapshot of a late
+piece shows nothing arrived, and the engine sends the request's status from where it
+stands on that piece, with the byte count still to come and the lower address of the
+first byte not returned. We keep one flag rather than a second byte count, so when part
+of a piece had arrived before the end and the rest after it, the earlier part is not
+returned either. Containment and a reset of Y need no flag, because a flushed piece no
+longer waits and its later completions are unexpected.
+
+For example, take a 4-byte read A and then a 256-byte read B cut into B1 and B2 at an
+MRRS of 128. B2 is answered UR while A and B1 still wait, and B1's data arrives 100
+cycles later, before A's. The engine reaches B1 after A and finds it late, so the
+requester gets A's data and one UR for B with byte count 256 and lower address 0.
+
 The tag pool (``ipn_tag_pool``) splits the 256 tags into a short class, 0 to 31, and a
 long class, 32 to 255, because Y may use only the short tags while its Extended Tag Field
 Enable is clear. Each class hands out tags from a counter after reset and then from a
