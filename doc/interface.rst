@@ -423,7 +423,7 @@ egress may still be issued once and is an orphan too. An orphan keeps its tag an
 granules until its own completions arrive or it times out, and its data is discarded
 without any record or error request, poisoned or not. A completion
 whose start beat arrives within 8 cycles after its read ended may still be taken for its
-piece, and then reported as usual if it is poisoned. A completion with UR or CA status
+piece, and then reported as usual if it is poisoned, but its data is never returned. A completion with UR or CA status
 ends its piece and frees its tag at once. A tag whose piece timed out or was ended by
 containment or a reset waits in a quarantine for one timeout period before reuse, and a
 completion carrying it is unexpected.
@@ -445,8 +445,9 @@ is returned to X. A piece that Y's egress had already taken may still leave Y up
 cycles (with ``m_*_tx_ready`` high) after X's reset starts. When Y's Bus Master Enable
 clears, a piece already offered is withdrawn and its read ends with CA (for the latency
 see `Posted writes`_). A reset of Y, or containment, ends every queued read toward Y and
-every piece still waiting for data with CA from the bridge. Data that had arrived in
-order before is still returned, and the CA covers the rest of the read. A piece issued
+every piece still waiting for data with CA from the bridge. At most the data that had
+arrived in order before is returned, as for every early end, and the CA covers the rest
+of the read. A piece issued
 while containment is in force ends in the cycle after its issue if containment still
 holds then, and its tag waits in the quarantine. Completions arriving in containment find
 no live piece and are unexpected.
