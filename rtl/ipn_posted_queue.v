@@ -52,6 +52,7 @@ module ipn_posted_queue (
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                     head_discard,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                     head_started,
     output wire                     flush,
 
     input  wire                     pay_rd_en,
@@ -540,17 +541,19 @@ module ipn_posted_queue (
   assign send_empty = sendable_count_reg == {{EntryWidth{1'b0}}, sendable_retired_reg};
 
   // Discarded writes and rings
-  // Those already written are the sendable count. A record that arrives while the queue
-  // drops, or behind the retire pointer, belongs to an entry flushed before its decision and
-  // counts if it is a write or a ring, so skip records of dropped TLPs never count. A late
-  // record is charged to the last flush, because a port in reset writes no records.
+  // Those already written are the sendable count, less a head write that has started. A
+  // record that arrives while the queue drops, or behind the retire pointer, belongs to an
+  // entry flushed before its decision and counts if it is a write or a ring, so skip records
+  // of dropped TLPs never count. A late record is charged to the last flush, because a port
+  // in reset writes no records.
   reg                 flush_cause_egress_reg;
   wire                late_record;
   wire [EntryWidth:0] discarded_count;
 
   assign late_record = rec_wr_valid && (dropping || rec_offset[`IPN_SEQ_W-1]) &&
       (rec_wr_kind != `IPN_PREC_SKIP);
-  assign discarded_count = (dropping ? sendable_count : {(EntryWidth + 1) {1'b0}}) +
+  assign discarded_count = (dropping ?
+      sendable_count - {{EntryWidth{1'b0}}, head_started} : {(EntryWidth + 1) {1'b0}}) +
       {{EntryWidth{1'b0}}, late_record};
 
   always @(posedge clk) begin

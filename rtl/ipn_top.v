@@ -490,6 +490,7 @@ module ipn_top #(
   wire [                   `IPN_PQ_ROW_W-1:0] head_row             [0:Ports-1];
   wire                                        head_retire          [0:Ports-1];
   wire                                        head_discard         [0:Ports-1];
+  wire                                        head_started         [0:Ports-1];
   wire                                        flush                [0:Ports-1];
   wire                                        pay_rd_en            [0:Ports-1];
   wire [                   `IPN_PQ_ROW_W-1:0] pay_rd_row           [0:Ports-1];
@@ -706,6 +707,7 @@ module ipn_top #(
           .inbound_head_row             (head_row[Far]),
           .inbound_head_retire          (head_retire[Far]),
           .inbound_head_discard         (head_discard[Far]),
+          .inbound_head_started         (head_started[Far]),
           .inbound_posted_idle          (posted_idle[side]),
           .inbound_flush                (flush[Far]),
           .inbound_retire_count         (retire_count[Far]),
@@ -773,6 +775,7 @@ module ipn_top #(
           .egress_head_row             (head_row[side]),
           .egress_head_retire          (head_retire[side]),
           .egress_head_discard         (head_discard[side]),
+          .egress_head_started         (head_started[side]),
           .egress_posted_idle          (posted_idle[Far]),
           .egress_flush                (flush[side]),
           .egress_pay_rd_en            (pay_rd_en[side]),

@@ -41,6 +41,7 @@ module ipn_tx_builder (
     input  wire [  `IPN_DATA_W-1:0] pay_rd_data,
     output wire                     head_retire,
     output wire                     head_discard,
+    output wire                     head_started,
     output wire                     bme_discard,
 
     // Completion buffer of the returned completions
@@ -370,6 +371,30 @@ module ipn_tx_builder (
   assign head_retire = retire_piece || discard_req;
   assign head_discard = discard_req;
   assign bme_discard = discard_req;
+
+  // Started pieces of the head write
+  // A reset counts the head write as discarded until it has started, and a piece has started
+  // once its start beat is on offer. For an egress reset that is the first piece, for a flush
+  // the last one, because a flush finishes the piece being sent and drops the rest. The last
+  // piece may start before its rows are all read, so a write can be fully started and still
+  // queued.
+  reg  head_first_started_reg;
+  reg  head_last_started_reg;
+  wire posted_start;
+
+  assign posted_start = sop_step && s0_posted;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || head_retire) begin
+      head_first_started_reg <= 1'b0;
+      head_last_started_reg  <= 1'b0;
+    end else if (posted_start) begin
+      head_first_started_reg <= 1'b1;
+      head_last_started_reg  <= s0_last;
+    end
+  end
+
+  assign head_started = flush ? head_last_started_reg : head_first_started_reg;
 
   // A returned completion is reported once its last row read has come back, so the
   // read path may free the rows from the cycle of the pulse.

@@ -33,6 +33,7 @@ module ipn_posted_queue_checker (
     input wire                              retire_fire,
     input wire                              head_retire,
     input wire                              head_discard,
+    input wire                              head_started,
     input wire                              release_valid,
     input wire [        `IPN_REL_HDR_W-1:0] release_ph,
     input wire [       `IPN_REL_DATA_W-1:0] release_pd,
@@ -185,15 +186,21 @@ module ipn_posted_queue_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_wr_valid && !dropping |-> rec_fire != flushed_ref[rec_wr_seq]);
 
-  // Discards count the written writes and rings of a flush, and each write or ring whose
-  // record arrives for a flushed entry, never a skip record
+  // A write the egress has started is the written forward record at the head
+  a_started_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_started |-> head_valid && sendable_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]]);
+
+  // Discards count the written writes and rings of a flush, less a head write that has
+  // started, and each write or ring whose record arrives for a flushed entry, never a skip
+  // record
   reg [`IPN_PQ_ENTRY_W:0] discard_expected;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       discard_expected <= 0;
     end else begin
-      discard_expected <= (dropping ? $countones(sendable_ref) : 0) +
+      discard_expected <= (dropping ? $countones(sendable_ref) - head_started : 0) +
           (record_flushed && (rec_wr_kind != `IPN_PREC_SKIP));
     end
   end
@@ -411,6 +418,7 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
     .retire_fire          (retire_fire),
     .head_retire          (head_retire),
     .head_discard         (head_discard),
+    .head_started         (head_started),
     .release_valid        (release_valid),
     .release_ph           (release_retired ? retired_ph : quiet_ph),
     .release_pd           (release_retired ? retired_pd : quiet_pd),

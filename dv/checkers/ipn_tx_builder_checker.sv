@@ -28,6 +28,9 @@ module ipn_tx_builder_checker (
     input wire                   rcpl_sent,
     input wire                   head_retire,
     input wire                   discard_req,
+    input wire                   head_first_started,
+    input wire                   head_last_started,
+    input wire                   out_posted,
     input wire                   idle,
     input wire                   posted_idle,
     input wire                   refund_valid,
@@ -168,6 +171,24 @@ module ipn_tx_builder_checker (
   a_discard_idle :
   assert property (@(posedge clk) disable iff (!rst_n) discard_req |-> idle);
 
+  // Started writes. A write leaves the discard count of a reset when its first posted start
+  // beat goes on offer, by retiring or by being marked started, and stays out until it retires.
+  wire posted_offer = m_tx_valid && m_tx_sop && out_posted;
+
+  a_start_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      posted_offer && !$past(m_tx_valid && !m_tx_ready) |->
+      head_first_started || $past(head_retire));
+  a_first_mark_on_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(head_first_started) |-> posted_offer);
+  a_last_mark_on_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(head_last_started) |-> posted_offer);
+  a_last_mark_first :
+  assert property (@(posedge clk) disable iff (!rst_n) head_last_started |-> head_first_started);
+  a_mark_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_first_started && !head_retire && !flush |=> head_first_started);
+
   // Nothing of a write is left once the builder reports it idle, so a flush then has
   // nothing to refund or poison
   a_posted_idle_holds :
@@ -235,6 +256,9 @@ bind ipn_tx_builder ipn_tx_builder_checker u_checker (
     .rcpl_sent      (rcpl_sent),
     .head_retire    (head_retire),
     .discard_req    (discard_req),
+    .head_first_started(head_first_started_reg),
+    .head_last_started(head_last_started_reg),
+    .out_posted     (out_posted_reg),
     .idle           (idle),
     .posted_idle    (posted_idle),
     .refund_valid   (refund_valid),

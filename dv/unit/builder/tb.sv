@@ -148,6 +148,7 @@ module tb;
   wire  [       `IPN_PQ_ROW_W-1:0] head_row;
   wire                             head_retire;
   wire                             head_discard;
+  wire                             head_started;
   wire                             flush;
   wire                             pay_rd_en;
   wire  [       `IPN_PQ_ROW_W-1:0] pay_rd_row;
@@ -307,6 +308,7 @@ module tb;
       .head_row            (head_row),
       .head_retire         (head_retire),
       .head_discard        (head_discard),
+      .head_started        (head_started),
       .flush               (flush),
       .pay_rd_en           (pay_rd_en),
       .pay_rd_row          (pay_rd_row),
@@ -442,6 +444,7 @@ module tb;
       .pay_rd_data     (pay_rd_data),
       .head_retire     (head_retire),
       .head_discard    (head_discard),
+      .head_started    (head_started),
       .bme_discard     (bme_discard),
       .cbuf_rd_en      (cbuf_rd_en),
       .cbuf_rd_row     (cbuf_rd_row),
@@ -638,6 +641,14 @@ module tb;
   bit dropping_last = 1'b0;
   bit ingress_alive_last = 1'b1;
   int bme_low_left = 0;
+
+  // The write whose posted start beat was last on offer, and whether that was its last piece.
+  // A reset leaves it out of the discard count, an egress reset from its first piece on and a
+  // flush from its last one.
+  bit offered_valid = 1'b0;
+  bit offered_last = 1'b0;
+  int offered_seq = 0;
+  int started_discards = 0;
 
   // TLP being received
   int rx_dws[$];
@@ -1253,6 +1264,19 @@ module tb;
     end
   endtask
 
+  // A posted start beat on offer belongs to the oldest write not discarded
+  task automatic note_offer();
+    if (!(tx_valid && tx_sop) || tx_kind() != KindPosted) return;
+    foreach (expected_writes[index]) begin
+      if (expected_writes[index].discarded) continue;
+      offered_valid = 1'b1;
+      offered_seq = expected_writes[index].seq;
+      offered_last = expected_writes[index].offset + int'(tx_data[9:0]) ==
+          expected_writes[index].length;
+      break;
+    end
+  endtask
+
   // Kind of the TLP whose start beat is on the TX stream
   function automatic int tx_kind();
     if (tx_data[28:24] != `IPN_TYPE_MEM) return KindCpl;
@@ -1336,7 +1360,13 @@ module tb;
         count++;
         sendable += entry.sendable;
         credits += entry.credits;
+        if (entry.sendable && offered_valid && entry.seq == offered_seq &&
+            (ingress_alive_last || offered_last)) begin
+          sendable--;
+          started_discards++;
+        end
       end
+      offered_valid = 1'b0;
       if (count != 0) lumps++;
       dropped_records += count;
       if (ingress_alive_last && count != 0) begin
@@ -1379,6 +1409,7 @@ module tb;
           fail("credit release without a queued record");
         end else begin
           entry = outstanding.pop_front();
+          if (offered_valid && entry.seq == offered_seq) offered_valid = 1'b0;
           if (release_ph != 1 || release_pd != entry.credits) begin
             fail($sformatf("release %0d/%0d for seq %0d with %0d data credits", release_ph,
                            release_pd, entry.seq, entry.credits));
@@ -1714,6 +1745,7 @@ module tb;
       if (discard_valid) discard_total += discard_count;
       check_release();
 
+      note_offer();
       if (tx_valid && tx_ready) take_beat();
       if (tx_ready) ready_cycles++;
       if (burst_running && burst_phase <= 3 && (burst_seen > 0 || (tx_valid && tx_sop))) begin
@@ -1851,6 +1883,7 @@ module tb;
              egress_resets, egress_hits, egress_drop_allocs, lumps, dropped_records);
     $display("discards %0d, of which %0d came with a record after the flush", discard_total,
              late_records);
+    $display("started writes left out of a reset discard %0d", started_discards);
     $display("MRd %0d, returned %0d (poisoned %0d, reported sent %0d, rows read %0d), MSI-X %0d",
              read_tlps, return_tlps, poisoned_returns, returns_sent, cbuf_reads, msix_tlps);
     $display("local completions by T9 and T8: %0d, %0d, %0d, %0d; returned: %0d, %0d, %0d, %0d",
