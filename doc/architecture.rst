@@ -270,6 +270,12 @@ keeps the CPLH and CPLD consumed counters with their checks for every outcome of
 grant. ``ipn_tx_arbiter`` itself keeps the write being split, the posted, non-posted and
 MSI-X credits, the return queue and the grant.
 
+A write retires from the posted queue once its last piece has started and all its rows have
+been read, so a write in the builder's slots is still queued. The builder also tells the
+queue when a piece of the head write has started, which a reset needs for its discard count
+(see `Resets`_). A piece has started once its start beat is on offer, even while TX ready is
+low.
+
 A piece is taken in the cycle it is granted, because the tracker starts its timer at
 issue. Returned completions and MSI-X writes are accepted into small queues in front of
 the arbiter (three entries and one), so their ready never waits for the grant. An accepted
@@ -647,6 +653,15 @@ retirements a cycle late, from registers, and the lump adds the allocation of it
 cycle as a final select between two sums, so the late grants stay off the adders. A write
 that the egress builder is sending when its ingress port resets can no longer trust its
 payload rows, so it is finished with the poison sideband set.
+
+The discard count of a reset is the queue's count of written writes and rings, less the
+head write if it has started. A reset of the egress port takes the head write as started
+from its first piece on, because its first beat has left or is on offer. A flush takes it as
+started only once its last piece has started, because the flush finishes the piece being
+sent and drops the pieces after it, and such a write still counts. For example, a 256-byte
+write from H, cut in two at S's MPS of 128, whose first piece has gone is not counted when S
+resets, but is counted when H resets. The mark is a register of the builder, so TX ready reaches no counter
+through it.
 
 RAMs
 ----
