@@ -81,6 +81,10 @@ module ipn_egress_iso_harness #(
   always @* begin
     if (enter && !quiet_reg) begin
       assume (g_copy[0].posted_idle);
+      // The flip also waits for the queue toward X to be empty, and the builder marks only
+      // a queued head write as started
+      assume (!g_copy[0].u_builder.head_first_started_reg &&
+              !g_copy[0].u_builder.head_last_started_reg);
     end
     if (quiet) begin
       assume (!cmd_posted);
@@ -118,6 +122,7 @@ module ipn_egress_iso_harness #(
       wire [`IPN_RCPL_DATA_CRED_W:0] refund_pd;
       wire                           head_retire;
       wire                           head_discard;
+      wire                           head_started;
       wire                           bme_discard;
       wire                           cbuf_rd_en;
       wire [    `IPN_CBUF_ROW_W-1:0] cbuf_rd_row;
@@ -152,6 +157,7 @@ module ipn_egress_iso_harness #(
           .pay_rd_data     (pay_rd_data[copy]),
           .head_retire     (head_retire),
           .head_discard    (head_discard),
+          .head_started    (head_started),
           .bme_discard     (bme_discard),
           .cbuf_rd_en      (cbuf_rd_en),
           .cbuf_rd_row     (cbuf_rd_row),
@@ -202,8 +208,11 @@ module ipn_egress_iso_harness #(
   wire row_data_equal = `IPN_SAME(u_builder.row_fifo_reg[0]) &&
       `IPN_SAME(u_builder.row_fifo_reg[1]) && `IPN_SAME(u_builder.row_fifo_reg[2]) &&
       `IPN_SAME(u_builder.row_fifo_reg[3]);
+  wire marks_equal = `IPN_SAME(u_builder.head_first_started_reg) &&
+      `IPN_SAME(u_builder.head_last_started_reg);
+  wire no_marks = !`IPN_FIRST(head_first_started_reg) && !`IPN_FIRST(head_last_started_reg);
   wire all_equal = slots_valid_equal && slots_equal && whole_slots_equal && cbuf_equal &&
-      beat_equal && out_equal && rows_equal && row_data_equal;
+      beat_equal && out_equal && rows_equal && row_data_equal && marks_equal;
 
   // No posted piece is held or waits at the output, and no posted row is on its way, so
   // the posted row FIFO is never read into a beat
@@ -231,6 +240,8 @@ module ipn_egress_iso_harness #(
       assert (row_data_equal);
       assert (!live_reg || quiet_reg);
       assert (!quiet_reg || no_posted);
+      assert (!quiet_reg || no_marks);
+      assert (marks_equal);
       assert (buffer_slots_equal);
       assert (live_reg || (whole_slots_equal && rows_equal));
     end
@@ -245,7 +256,7 @@ module ipn_egress_iso_harness #(
                                    `IPN_SAME(posted_idle) && `IPN_SAME(refund_valid) &&
                                    `IPN_SAME(refund_ph) && `IPN_SAME(refund_pd) &&
                                    `IPN_SAME(head_retire) && `IPN_SAME(head_discard) &&
-                                   `IPN_SAME(bme_discard));
+                                   `IPN_SAME(head_started) && `IPN_SAME(bme_discard));
       a_buffer_isolated : assert (`IPN_SAME(cbuf_rd_en) && `IPN_SAME(cbuf_rd_row) &&
                                   `IPN_SAME(rcpl_sent));
     end

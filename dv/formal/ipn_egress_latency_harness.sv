@@ -84,6 +84,7 @@ module ipn_egress_latency_harness #(
   wire [      `IPN_PQ_ROW_W-1:0] pay_rd_row;
   wire                           head_retire;
   wire                           head_discard;
+  wire                           head_started;
   wire                           bme_discard;
   wire                           cbuf_rd_en;
   wire [    `IPN_CBUF_ROW_W-1:0] cbuf_rd_row;

@@ -32,6 +32,7 @@ module ipn_pq_harness #(
 
     input wire head_retire_in,
     input wire head_discard_in,
+    input wire head_started_in,
     input wire [`IPN_SEQ_W-1:0] watch_seq_in,
     input wire live_in
 );
@@ -119,6 +120,8 @@ module ipn_pq_harness #(
   wire head_valid;
   wire head_retire = (PROGRESS != 0) ? head_valid : head_retire_in & head_valid;
   wire head_discard = head_discard_in & head_retire;
+  // The egress may call the forwarded head started at any time until it retires
+  wire head_started = head_started_in & head_valid;
 
   // Ghost state
   reg  [SeqW-1:0] retire_expect_reg;
@@ -194,8 +197,8 @@ module ipn_pq_harness #(
     end
   end
 
-  // Discards expected one cycle later: the sendable records of a flush and every late
-  // write or ring
+  // Discards expected one cycle later: the sendable records of a flush less a started head,
+  // and every late write or ring
   integer bit_index;
   reg [EntryW:0] sendable_ones;
   always @* begin
@@ -210,7 +213,7 @@ module ipn_pq_harness #(
     if (!rst_n) begin
       discard_expect_reg <= 0;
     end else begin
-      discard_expect_reg <= (dropping ? sendable_ones : 0) +
+      discard_expect_reg <= (dropping ? sendable_ones - {{EntryW{1'b0}}, head_started} : 0) +
           {{EntryW{1'b0}}, rec_wr_valid && (record_late || dropping) &&
            (rec_wr_kind != `IPN_PREC_SKIP)};
     end
@@ -394,6 +397,7 @@ module ipn_pq_harness #(
       .head_row            (),
       .head_retire         (head_retire),
       .head_discard        (head_discard),
+      .head_started        (head_started),
       .flush               (),
       .pay_rd_en           (1'b0),
       .pay_rd_row          ({`IPN_PQ_ROW_W{1'b0}}),
