@@ -885,7 +885,20 @@ Test                     What it checks
                          flushed entry was written for eight cycles, which the posted
                          queue's checker (``a_record_placed``) caught in
                          ``builder_random_4`` under Verilator once the queue took
-                         retirements into its counts a cycle late
+                         retirements into its counts a cycle late. A reset's discard
+                         count leaves out the head write once a start beat of it was on offer
+                         (from its first piece for an egress reset, its last for a flush)
+``builder_discard``      Returned completions fill the TX stream while writes queue behind
+                         them, and an egress reset, a flush or a Bus Master Enable drop comes
+                         at every offset in turn. The discards reported must equal the writes
+                         whose start beat was not yet on offer (the last piece's for a
+                         flush), and under Bus Master Enable every write is sent whole or
+                         discarded once. ``_1`` and ``_3`` send 64-byte writes at MPS 256 with
+                         TX ready always high and at 40%, ``_2`` sends 256-byte writes cut in
+                         two at MPS 128, and the ``ingress`` and ``bme`` runs repeat them for
+                         a flush and a Bus Master Enable drop. ``builder_discard_egress_2``
+                         failed on the RTL before the start mark, which counted a write whose
+                         first piece had gone
 ``unit_xlate``           The decision table and the local completer against a model, with
                          random configuration and epoch flips. A model of the segment tables
                          of both epochs answers the translator's lookups one cycle later, as
