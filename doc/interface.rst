@@ -1059,8 +1059,10 @@ that port's reset, and for the AXI4-Lite slave it is ``rst_n``.
   after the reset began, as the first posted write on that TX stream, and it is poisoned.
   A piece whose start beat is on offer when the reset starts counts as started and is
   finished poisoned. Such a write counts in ``RESET_DISCARD`` when any of its pieces had
-  not started. Error requests still queued for the port are discarded. A TLP being sent on the port itself
-  is abandoned, because the port's TX stream is in reset. Reads that the bridge issued on
+  not started. Error requests still queued for the port are discarded. A TLP being sent on
+  the port itself is abandoned, because the port's TX stream is in reset, and a write
+  whose start beat was on offer there when the reset started counts as started, so it is
+  not counted in ``RESET_DISCARD``. Reads that the bridge issued on
   the port end with CA toward their requesters. Reads the port itself issued stay in the
   tracker until their completions arrive or time out, and their data is discarded.
 * While a port is in reset, requests from the other port toward it are refused by rule 6.
