@@ -628,8 +628,14 @@ static void read_cfg_change(int port, const port_cfg_t *before, const port_cfg_t
     read->mrrs_mask |= 1u << after->mrrs;
     if (before->bme && !after->bme && read->issued < read->len && !read->ended &&
         read->bme_fall == NEVER) {
+      int lo;
+      int hi;
+
+      /* The read ends when its next piece is due, and the data of earlier pieces that comes
+       * after that is not returned, so the CA may start at the first piece still waiting */
+      failing_point(read, &lo, &hi);
       read->bme_fall = cycle;
-      read->bme_lo = read->issued;
+      read->bme_lo = lo;
     }
   }
 }

@@ -183,6 +183,41 @@ static void test_read_orphan(void) {
   check(ipn_model_final_check(now) == before, "duplicate test ends clean");
 }
 
+static void test_read_bme_prefix(void) {
+  uint32_t in[8];
+  uint32_t out[80];
+  int n;
+  int before;
+
+  /* 256 bytes at MRRS 128: the first piece is out when S's Bus Master Enable falls with the
+   * second one due. Its data comes after the end, so the CA covers the whole read. */
+  start_reads(1, 0);
+  before = ipn_model_error_count();
+  n = build_mrd(in, HOST_BAR2 + 0x5000, 64, 0xF, 0xF, 0x0300, 0x0F);
+  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+  now += 20;
+  n = piece_mrd(out, 0x50005000ull, 32, 0xF, 0xF, 4);
+  check(ipn_model_tx_tlp(SECURE, now, now, out, n, 0) == IPN_MODEL_OK, "first piece issued");
+  now += 10;
+  ipn_model_set_cfg(SECURE, now, 0x02, 0x02, (long long)SECURE_BAR0, (long long)SECURE_BAR2, 0, 1,
+                    0, 0, 0, 0);
+  now += 20;
+  n = build_cpl(out, HOST_RID, 4, 256, 0x0300, 0x0F, 0, NULL, 0);
+  out[3] = 0;
+  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "CA for the whole read");
+  check(ipn_model_err_req(HOST, now, 15, out) == IPN_MODEL_OK, "CA reported on H");
+  ipn_model_rx_release(HOST, now, 0, 0, 1, 0);
+  now += 100;
+  n = memory_cpl(out, 0x50005000ull, 0, 32, 128, 0, 4);
+  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+  now += 60;
+  axi_read(0x0214, 1, &n);
+  check(n, "CA counted on H");
+  axi_read(0x0220 + 0x80, 0, &n);
+  check(n, "no unexpected completion on S");
+  check(ipn_model_final_check(now) == before, "Bus Master Enable prefix test ends clean");
+}
+
 static void test_read_timeout(void) {
   uint32_t in[8];
   uint32_t out[80];
