@@ -36,7 +36,11 @@ File                         Tests (``+test=`` names)
 ``ipn_tests_completion.sv``  ``read_completer``, ``read_timeout_tie``, ``read_tag_reuse``, ``dr8``,
                              ``dr11``, ``dr12``, ``model_orphan_retire``, ``model_rcb_64``,
                              ``model_tag_reuse_no_quarantine``, ``timeout_tie_last_cpl``,
-                             ``reuse_after_timeout``, ``rf19``
+                             ``reuse_after_timeout``, ``rf19``, ``read_prefix_ur``,
+                             ``read_prefix_poisoned``, ``read_prefix_ca``,
+                             ``read_prefix_partial``, ``read_prefix_bus_master``,
+                             ``read_prefix_timeout``, ``read_prefix_contain``,
+                             ``read_prefix_reset``
 ``ipn_tests_commit.sv``      ``commit_remap``, ``commit_read_remap``, ``commit_mps``,
                              ``commit_dr1``, ``commit_lock``, ``commit_containment``,
                              ``commit_shadow_race``, ``commit_back_to_back``, ``commit_random``,
@@ -60,7 +64,8 @@ File                         Tests (``+test=`` names)
                              ``commit_reset_global``, ``doorbell_reset_host``,
                              ``doorbell_reset_secure``, ``audit_reset_host``,
                              ``audit_reset_secure``, ``audit_reset_global``,
-                             ``oneway_reset_global``, ``oneway_reset_host``, ``oneway_reset_secure``
+                             ``oneway_reset_global``, ``oneway_reset_host``, ``oneway_reset_secure``,
+                             ``reset_discard_sweep``, ``reset_discard_pieces``
 ``ipn_tests_perf.sv``        ``perf_throughput``, ``perf_latency``, ``perf_throughput_lut``,
                              ``perf_read``
 ``ipn_tests_tags.sv``        ``tag_reads``, ``tag_local``, ``tag_read_status``, ``tag_alias``
@@ -114,6 +119,41 @@ Test                     What it drives
                          ports, every segment valid with a target below 4 GB
 ``perf_latency``         Single writes with the egress idle
 =======================  =================================================================
+
+Reset discards
+~~~~~~~~~~~~~~
+
+A reset of port Y discards every posted TLP through Y whose start beat has been received and
+whose first beat has not left the egress port, and Y's ``RESET_DISCARD`` counts the forwarded
+writes and rings among them. The model checks that counter only as a range near reset edges,
+so the ``reset_discard`` tests count the writes at S's TX themselves and check the exact
+figure. A write has started when its start beat was taken before the reset, or when it was on
+offer (valid high, ready low) in the last cycle before the reset. A start beat that first
+shows in the reset's first cycle, where the port checker still allows valid, has not left. A
+write that rule 6 drops because S was already in reset when it was decided counts in H's
+``DROP_POSTED`` instead.
+
+After each reset, S's ``RESET_DISCARD`` must have risen by the writes less those started and
+those dropped, H's ``FWD_POSTED`` and ``DROP_POSTED`` must add up to the writes, no write may
+start on S after the reset, and DW0 bits 7:0 of the discard records of port S (reason 15,
+posted) must add up to the rise. Each reset prints a ``DISCARD`` line with these figures.
+
+========================  ================================================================
+Test                      What it drives
+========================  ================================================================
+``reset_discard_sweep``   S reads 12 times 256 bytes from H, whose partner answers each
+                          piece in one completion 20 cycles after it, so S's TX carries
+                          completions back to back. When the first of them starts, H sends
+                          six 64-byte writes toward S, and S is reset for 2 cycles k cycles
+                          after the last write's end beat on H, for k from 0 to 23
+                          (``+k=N`` runs one value). S's MPS is 256 and its TX ready stays
+                          high
+``reset_discard_pieces``  Four 256-byte writes from H leave S in two pieces each (MPS 128).
+                          S's TX ready is held low until all four are decided and is then
+                          high in 40% of the cycles. S is reset in the cycle after the first
+                          piece of write j has left, for j from 0 to 3, so write j must not
+                          count and every write after it must
+========================  ================================================================
 
 Read path tests
 ---------------
@@ -239,6 +279,55 @@ options are parameters. Their tests use the file lists ``dv/tb/tb_no_read.f``,
 ``IPN_TB_LUT_WINDOW_EN`` or ``IPN_TB_DOORBELL_EN`` to 0 ahead of the usual list, and tell
 the model with ``+lut=0`` or ``+doorbell=0``. ``top_no_lut_*`` and ``top_no_doorbell_*``
 run the random mix and the BAR0 test on those builds.
+
+Ended reads
+~~~~~~~~~~~
+
+When a read ends early, the requester gets the data that had arrived in order when it ended,
+then one completion without data for the rest. Data that comes in after the end for a piece
+of the read belongs to an orphan and is dropped without a count, record or error request. The
+model also accepts an outcome that returns such data, so the ``read_prefix`` tests check the
+completions on port H themselves.
+
+Each test plays S's completer. H reads one DW (A, tag 00Bh) and, in the next cycle, B (tag
+00Fh), which S's MRRS of 128 bytes cuts into 128-byte pieces. H's MPS is 256. B then ends
+while a piece ahead of the end still waits for its data. That data comes 100 cycles later and
+A's 100 cycles after that, so B's outcome is held behind A until the late data is in. The
+test fails unless A's outcome comes first, B's data adds up to the bytes that had arrived in
+order at the end, and B gets exactly one completion without data, last, with the status of
+the end, the byte count still to come and the lower address of the first byte not returned.
+In the first five tests below the late data is an orphan's, so S must also show no
+unexpected completion, no error request and no audit record.
+
+==========================  =================================================  =================
+Test                        How B ends                                         B's outcome
+==========================  =================================================  =================
+``read_prefix_ur``          UR for the second piece at once, the first         UR, byte count
+                            piece's data 100 cycles later                      256
+``read_prefix_poisoned``    As ``read_prefix_ur`` with the late data           UR, byte count
+                            poisoned. S's ``POISONED`` must not change         256
+``read_prefix_ca``          As ``read_prefix_ur`` with CA                      CA, byte count
+                                                                               256
+``read_prefix_partial``     B of 384 bytes. The first piece is answered, the   128 bytes, then
+                            third gets UR, the second comes 100 cycles later   UR, byte count
+                                                                               256
+``read_prefix_bus_master``  S's partner gives two non-posted credits, so B's   CA, byte count
+                            second piece waits on offer when S's Bus Master    256
+                            Enable is cleared
+``read_prefix_timeout``     A and B's first piece are answered at once, the    128 bytes, then
+                            second piece times out (50 us at 2 cycles per      CA, byte count
+                            microsecond) and its completion comes 100 cycles   128
+                            later. H's TX is held not ready until then
+``read_prefix_contain``     Containment by a malformed write from H. A ends    CA, byte count
+                            with CA as well, and the late completions are      256
+                            unexpected
+``read_prefix_reset``       S is reset for 2 cycles, otherwise as              CA, byte count
+                            ``read_prefix_contain``                            256
+==========================  =================================================  =================
+
+A timeout is checked on the oldest piece that still waits for data, so a later piece cannot
+time out while an earlier one waits. ``read_prefix_timeout`` therefore sends its late data
+for the piece that timed out, and that completion is unexpected.
 
 Proxy tags
 ~~~~~~~~~~

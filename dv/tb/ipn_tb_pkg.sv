@@ -636,6 +636,7 @@ package ipn_tb_pkg;
     longint tx_tlps;
     longint tx_payload_bytes;
     longint err_reqs;
+    longint err_types[32];
     longint first_tx_start;
     longint last_tx_end;
     longint last_rx_start;
@@ -846,6 +847,7 @@ package ipn_tb_pkg;
       if (!vif.glob_rst_n || !vif.rst_n || !vif.err_valid || !vif.err_ready) return;
       for (int i = 0; i < 4; i++) header[i] = vif.err_header[32*i+:32];
       err_reqs++;
+      err_types[vif.err_type]++;
       if (log_tx) err_log.push_back(cycle);
       if (verbose)
         $display("%0d: %s error request type %0d header %08h %08h %08h %08h", cycle,

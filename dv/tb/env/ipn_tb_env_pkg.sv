@@ -54,10 +54,13 @@ package ipn_tb_env_pkg;
   // Counter indexes
   localparam int CNT_RX_TLP = 0;
   localparam int CNT_FWD_POSTED = 1;
+  localparam int CNT_DROP_POSTED = 3;
+  localparam int CNT_POISONED = 7;
   localparam int CNT_UNEXPECTED_CPL = 8;
   localparam int CNT_CPL_TIMEOUT = 9;
   localparam int CNT_OVERFLOW = 10;
   localparam int CNT_OVERFLOW_DROP = 11;
+  localparam int CNT_RESET_DISCARD = 12;
   localparam int CNT_ERR_SENT = 14;
 
   typedef struct {

@@ -1,11 +1,24 @@
 // Completions, their checks and timeouts
 class ipn_tests_completion extends ipn_env;
 
+  // What ends the read in the read_prefix tests
+  localparam int END_UR = 0;
+  localparam int END_POISONED = 1;
+  localparam int END_CA = 2;
+  localparam int END_TIMEOUT = 3;
+  localparam int END_CONTAIN = 4;
+  localparam int END_BUS_MASTER = 5;
+  localparam int END_RESET = 6;
+  localparam int END_PARTIAL = 7;
+
   static function bit owns(string name);
     return name inside {"read_completer", "read_timeout_tie", "read_tag_reuse", "dr8", "dr11",
                         "dr12", "model_orphan_retire", "model_rcb_64",
                         "model_tag_reuse_no_quarantine",
-                        "timeout_tie_last_cpl", "reuse_after_timeout", "rf19"};
+                        "timeout_tie_last_cpl", "reuse_after_timeout", "rf19",
+                        "read_prefix_ur", "read_prefix_poisoned", "read_prefix_ca",
+                        "read_prefix_timeout", "read_prefix_contain",
+                        "read_prefix_bus_master", "read_prefix_reset", "read_prefix_partial"};
   endfunction
 
   virtual task automatic run_test(string name);
@@ -22,6 +35,14 @@ class ipn_tests_completion extends ipn_env;
       "timeout_tie_last_cpl": test_timeout_tie_last_cpl();
       "reuse_after_timeout": test_reuse_after_timeout();
       "rf19": test_rf19();
+      "read_prefix_ur": test_read_prefix(END_UR);
+      "read_prefix_poisoned": test_read_prefix(END_POISONED);
+      "read_prefix_ca": test_read_prefix(END_CA);
+      "read_prefix_timeout": test_read_prefix(END_TIMEOUT);
+      "read_prefix_contain": test_read_prefix(END_CONTAIN);
+      "read_prefix_bus_master": test_read_prefix(END_BUS_MASTER);
+      "read_prefix_reset": test_read_prefix(END_RESET);
+      "read_prefix_partial": test_read_prefix(END_PARTIAL);
       default: super.run_test(name);
     endcase
   endtask
@@ -400,5 +421,209 @@ class ipn_tests_completion extends ipn_env;
                         trials));
     $display("COVER deferred_flush_expiry %0d", ipn_cov_pkg::deferred_flush_expiry);
     min_tx = trials;
+  endtask
+
+  // A completion without data for a whole piece, with the given status
+  function automatic ipn_tlp piece_status(int y, bit [127:0] header, int status);
+    bit [31:0] dw0 = header[31:0];
+    bit [31:0] dw1 = header[63:32];
+    bit [63:0] addr = dw0[29] ? {header[95:64], header[127:98], 2'b00} :
+                                {32'h0, header[95:66], 2'b00};
+    int length = dw0[9:0] == 0 ? 1024 : int'(dw0[9:0]);
+    return memory[y].completion(dw1[31:16], header_tag(dw0, dw1), status, 4 * length,
+                                int'(addr[6:0]), addr, 0, dw0[22:20], {dw0[18], dw0[13:12]});
+  endfunction
+
+  function automatic string cpl_text(bit [95:0] header);
+    bit [31:0] dw0 = header[31:0];
+    bit [31:0] dw1 = header[63:32];
+    bit [31:0] dw2 = header[95:64];
+    int bytes = dw0[30] ? 4 * (dw0[9:0] == 0 ? 1024 : int'(dw0[9:0])) : 0;
+    return $sformatf("[tag %03h status %0d, %0d bytes, byte count %0d, lower address %02h]",
+                     header_tag(dw0, dw2), dw1[15:13], bytes, dw1[11:0], dw2[6:0]);
+  endfunction
+
+  // H reads one DW (A, tag 00Bh) and then B (tag 00Fh), which S's MRRS of 128 bytes cuts in
+  // 128-byte pieces. B ends while data of a piece ahead of the end is still to come, and that
+  // data comes 100 cycles later, then A's 100 cycles after that. B's outcome waits behind A's,
+  // so the late data is in by the time B's outcome is built. H must see A's outcome, then the
+  // data of B that had arrived in order when B ended, then one completion without data.
+  task automatic test_read_prefix(int cause);
+    int x = PORT_HOST;
+    int y = PORT_SECURE;
+    int pieces = cause == END_PARTIAL ? 3 : 2;
+    int prefix = cause == END_PARTIAL || cause == END_TIMEOUT ? 128 : 0;
+    int status = cause == END_UR || cause == END_POISONED || cause == END_PARTIAL ? 1 : 4;
+    bit a_ends = cause == END_CONTAIN || cause == END_RESET;
+    bit quiet = !a_ends && cause != END_TIMEOUT;
+    bit [63:0] offset_a = 64'h4000;
+    bit [63:0] offset_b = 64'h5000;
+    bit [127:0] piece_a;
+    bit [127:0] piece_b[3];
+    bit [127:0] late;
+    longint issued;
+    int poisoned_before;
+    int poisoned_after;
+    int unexpected_before;
+    int unexpected_after;
+    longint errors_before;
+    int waited;
+    ipn_tlp tlp;
+    audit_record_t records[$];
+    string seen = "";
+    int a_index = -1;
+    int a_count = 0;
+    int b_first = -1;
+    int b_count = 0;
+    int b_data = 0;
+    bit [95:0] b_status;
+    int b_status_count = 0;
+    bit b_in_order = 1;
+
+    // Two non-posted credits at S, so that B's second piece waits on offer
+    if (cause == END_BUS_MASTER) begin
+      sink[y].advertised[CRED_NPH] = 2;
+      sink[y].withhold[CLASS_NP] = 1;
+    end
+    bring_up(layout);
+    if (cause == END_TIMEOUT) set_timeout(50, 2);
+    set_mrrs(y, 0);
+    cycles(20);
+    audit_flush();
+    read_counter(y, CNT_POISONED, poisoned_before);
+    read_counter(y, CNT_UNEXPECTED_CPL, unexpected_before);
+    errors_before = monitor.ports[y].err_reqs;
+    answer_pieces_self(1);
+    monitor.ports[x].log_tx = 1;
+    monitor.ports[x].tx_log_header.delete();
+
+    // A, then B in the next cycle
+    tlp = reader_read(x, offset_a, 1, 4'hF, 4'h0);
+    tlp.tag = 10'h00B;
+    send(x, tlp);
+    tlp = reader_read(x, offset_b, 32 * pieces, 4'hF, 4'hF);
+    tlp.tag = 10'h00F;
+    send(x, tlp);
+    reads_sent[x] += 2;
+
+    next_piece(y, piece_a, issued);
+    for (int i = 0; i < (cause == END_BUS_MASTER ? 1 : pieces); i++)
+      next_piece(y, piece_b[i], issued);
+    if (piece_a[9:0] != 1 || piece_b[0][9:0] != 32)
+      tb_fail($sformatf("pieces of %0d and %0d DWs, expected 1 and 32", piece_a[9:0],
+                        piece_b[0][9:0]));
+
+    // The end of B
+    case (cause)
+      END_TIMEOUT: begin
+        // H's TX is held so that B's outcome is still in the bridge when the late data comes
+        sink[x].ready_percent = 0;
+        send(y, piece_cpl(y, piece_a, 0, 1));
+        send(y, piece_cpl(y, piece_b[0], 0, 32));
+        waited = 0;
+        while (monitor.ports[y].err_types[14] == 0 && waited < 3000) begin
+          @(negedge mgmt.clk);
+          waited++;
+        end
+        if (monitor.ports[y].err_types[14] == 0) tb_fail("B's second piece never timed out");
+      end
+      END_CONTAIN: begin
+        tlp = mem_write(x, bar2_base[x] + 64'h100, 4, 4'hF, 4'hF);
+        tlp.extra_dws = 2;
+        send(x, tlp);
+      end
+      END_BUS_MASTER: begin
+        cfg_bme[y] = 0;
+        drive_cfg(y);
+      end
+      END_RESET: port_reset(y, 2);
+      default: begin
+        if (cause == END_PARTIAL) begin
+          send(y, piece_cpl(y, piece_b[0], 0, 32));
+          cycles(20);
+        end
+        send(y, piece_status(y, piece_b[pieces-1], status));
+      end
+    endcase
+
+    // Data for a piece ahead of the end, then A's
+    late = cause == END_PARTIAL || cause == END_TIMEOUT ? piece_b[1] : piece_b[0];
+    cycles(100);
+    tlp = piece_cpl(y, late, 0, 32);
+    if (cause == END_POISONED) tlp.ep = 1;
+    send(y, tlp);
+    if (cause == END_TIMEOUT) begin
+      cycles(20);
+      sink[x].ready_percent = 100;
+    end else begin
+      cycles(100);
+      send(y, piece_cpl(y, piece_a, 0, 1));
+    end
+    wait_read_done(x);
+    cycles(200);
+    if (cause == END_CONTAIN) leave_containment();
+    if (cause == END_BUS_MASTER) begin
+      cfg_bme[y] = 1;
+      drive_cfg(y);
+    end
+
+    // What H received
+    foreach (monitor.ports[x].tx_log_header[i]) begin
+      bit [95:0] header = monitor.ports[x].tx_log_header[i];
+      bit [9:0] tag = header_tag(header[31:0], header[95:64]);
+      if (header[28:24] != 5'b01010 || header[95:80] != 16'(reader_rid(x))) continue;
+      seen = {seen, " ", cpl_text(header)};
+      if (tag == 10'h00B) begin
+        a_count++;
+        if (a_index < 0) a_index = i;
+        if (a_ends ? header[30] || header[47:45] != 4 : !header[30] || header[47:45] != 0)
+          tb_fail($sformatf("A's outcome %s, expected %s", cpl_text(header),
+                            a_ends ? "CA without data" : "its one DW"));
+      end else if (tag == 10'h00F) begin
+        if (b_first < 0) b_first = i;
+        b_count++;
+        if (b_status_count != 0) b_in_order = 0;
+        if (header[30]) b_data += 4 * int'(header[9:0]);
+        else begin
+          b_status = header;
+          b_status_count++;
+        end
+      end
+    end
+    $display("PREFIX H received:%s", seen);
+    if (a_count != 1) tb_fail($sformatf("%0d completions for A, expected one", a_count));
+    if (b_first >= 0 && a_index > b_first) tb_fail("B's outcome left ahead of A's");
+    if (b_data != prefix)
+      tb_fail($sformatf("B returned %0d bytes of data, expected the %0d that had arrived in order when it ended",
+                        b_data, prefix));
+    if (b_status_count != 1 || !b_in_order)
+      tb_fail($sformatf("B got %0d completions without data%s, expected exactly one, last",
+                        b_status_count, b_in_order ? "" : " and data after one"));
+    else if (b_status[47:45] != 3'(status) || int'(b_status[43:32]) != 32 * 4 * pieces - prefix ||
+             b_status[70:64] != 7'(offset_b + 64'(prefix)))
+      tb_fail($sformatf("B's completion without data %s, expected status %0d, byte count %0d, lower address %02h",
+                        cpl_text(b_status), status, 32 * 4 * pieces - prefix,
+                        7'(offset_b + 64'(prefix))));
+
+    // The late data of an orphan leaves no trace
+    audit_collect(records, "read_prefix");
+    read_counter(y, CNT_POISONED, poisoned_after);
+    read_counter(y, CNT_UNEXPECTED_CPL, unexpected_after);
+    if (quiet) begin
+      if (poisoned_after != poisoned_before)
+        tb_fail($sformatf("S's POISONED went from %0d to %0d", poisoned_before, poisoned_after));
+      if (unexpected_after != unexpected_before)
+        tb_fail($sformatf("S's UNEXPECTED_CPL went from %0d to %0d", unexpected_before,
+                          unexpected_after));
+      if (monitor.ports[y].err_reqs != errors_before)
+        tb_fail($sformatf("%0d error requests on S, of which %0d Poisoned TLP, expected none",
+                          monitor.ports[y].err_reqs - errors_before,
+                          monitor.ports[y].err_types[12]));
+      foreach (records[i])
+        tb_fail($sformatf("audit record of reason %0d, error type %0d, expected none",
+                          records[i].word[4][3:0], records[i].word[4][8:4]));
+    end
+    answer_pieces_self(0);
+    min_tx = 2;
   endtask
 endclass

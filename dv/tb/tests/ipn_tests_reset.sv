@@ -6,7 +6,8 @@ class ipn_tests_reset extends ipn_env;
                         "read_reset_secure", "commit_reset_port", "commit_reset_global",
                         "doorbell_reset_host", "doorbell_reset_secure", "audit_reset_host",
                         "audit_reset_secure", "audit_reset_global", "oneway_reset_global",
-                        "oneway_reset_host", "oneway_reset_secure"};
+                        "oneway_reset_host", "oneway_reset_secure", "reset_discard_sweep",
+                        "reset_discard_pieces"};
   endfunction
 
   virtual task automatic run_test(string name);
@@ -27,6 +28,8 @@ class ipn_tests_reset extends ipn_env;
       "oneway_reset_global": test_oneway_reset(2);
       "oneway_reset_host": test_oneway_reset(PORT_HOST);
       "oneway_reset_secure": test_oneway_reset(PORT_SECURE);
+      "reset_discard_sweep": test_reset_discard_sweep();
+      "reset_discard_pieces": test_reset_discard_pieces();
       default: super.run_test(name);
     endcase
   endtask
@@ -412,5 +415,276 @@ class ipn_tests_reset extends ipn_env;
     end
     min_tx = 3 * 60;
     min_rx = 3 * 300;
+  endtask
+
+  // What the reset_discard tests see of H's RX, S's TX and S's reset. These are members,
+  // because a forked process would get its own copy of a task's variables.
+  bit [63:0] watch_base;
+  int watch_span;
+  int watch_count;
+  bit watch_armed;
+  longint watch_cycle;
+  int host_writes_in;
+  longint host_write_end;
+  int cpl_starts;
+  bit [15:0] started_before;
+  bit [15:0] started_after;
+  bit [15:0] first_piece_out;
+  int on_offer;
+  bit reset_seen;
+  longint reset_cycle;
+  string edge_text;
+  string last_text;
+
+  function automatic bit [63:0] translated(int port, bit [63:0] addr);
+    bit [63:0] mask = (64'd1 << win_exp[port]) - 1;
+    return (win_target[port] & ~mask) | (addr & mask);
+  endfunction
+
+  function automatic void watch_arm(bit [63:0] base, int span, int count);
+    watch_base = base;
+    watch_span = span;
+    watch_count = count;
+    host_writes_in = 0;
+    cpl_starts = 0;
+    started_before = '0;
+    started_after = '0;
+    first_piece_out = '0;
+    on_offer = -1;
+    reset_seen = 0;
+    watch_armed = 1;
+  endfunction
+
+  static function automatic bit is_write(bit [31:0] dw0);
+    return dw0[31:30] == 2'b01 && dw0[28:24] == 5'b00000;
+  endfunction
+
+  static function automatic bit [63:0] start_address(bit [511:0] data);
+    return data[29] ? {data[95:64], data[127:98], 2'b00} : {32'h0, data[95:66], 2'b00};
+  endfunction
+
+  // Index of the watched write that a start beat belongs to, or -1
+  function automatic int write_of(bit [511:0] data);
+    bit [63:0] addr = start_address(data);
+    if (!is_write(data[31:0]) || addr < watch_base ||
+        addr >= watch_base + 64'(watch_span * watch_count))
+      return -1;
+    return int'((addr - watch_base) / 64'(watch_span));
+  endfunction
+
+  // A write whose start beat is on offer (valid high, ready low) in the last cycle before the
+  // reset counts as started. A start beat shown only in the reset's first cycle, which the port
+  // checker allows, has neither left nor been on offer, so that write counts as discarded.
+  task automatic watch_ports();
+    bit host_write = 0;
+    int sending = -1;
+    bit sending_first = 0;
+    forever begin
+      @(posedge mgmt.clk);
+      watch_cycle++;
+      if (!watch_armed) continue;
+
+      if (vif[0].rx_valid && vif[0].rx_ready) begin
+        if (vif[0].rx_sop) host_write = is_write(vif[0].rx_data[31:0]);
+        if (vif[0].rx_eop && host_write) begin
+          host_writes_in++;
+          host_write_end = watch_cycle;
+        end
+      end
+
+      if (!vif[1].rst_n) begin
+        if (!reset_seen) begin
+          edge_text = $sformatf("in the cycle before the reset: %s, in its first cycle: valid %b sop %b ready %b write %0d",
+                                last_text, vif[1].tx_valid, vif[1].tx_sop, vif[1].tx_ready,
+                                write_of(vif[1].tx_data));
+          reset_seen = 1;
+          reset_cycle = watch_cycle;
+          if (on_offer >= 0) started_before[on_offer] = 1;
+        end
+        sending = -1;
+        continue;
+      end
+      on_offer = -1;
+      last_text = $sformatf("valid %b sop %b ready %b write %0d", vif[1].tx_valid, vif[1].tx_sop,
+                            vif[1].tx_ready, write_of(vif[1].tx_data));
+      if (vif[1].tx_valid && vif[1].tx_sop) begin
+        int write = write_of(vif[1].tx_data);
+        if (!vif[1].tx_ready) begin
+          on_offer = write;
+        end else begin
+          if (write >= 0 && reset_seen) started_after[write] = 1;
+          else if (write >= 0) started_before[write] = 1;
+          if (vif[1].tx_data[28:24] == 5'b01010) cpl_starts++;
+          sending = write;
+          sending_first = write >= 0 &&
+              start_address(vif[1].tx_data) == watch_base + 64'(watch_span * write);
+        end
+      end
+      if (vif[1].tx_valid && vif[1].tx_ready && vif[1].tx_eop) begin
+        if (sending >= 0 && sending_first) first_piece_out[sending] = 1;
+        sending = -1;
+      end
+    end
+  endtask
+
+  // Waits until the watch has seen goal completions started on S's TX (0) or writes received
+  // on H (1)
+  task automatic wait_watch(int which, int goal, string what);
+    int waited = 0;
+    while ((which == 0 ? cpl_starts : host_writes_in) < goal && waited < 5000) begin
+      @(negedge mgmt.clk);
+      waited++;
+    end
+    if (waited == 5000) tb_fail($sformatf("%s: fewer than %0d after 5000 cycles", what, goal));
+  endtask
+
+  function automatic string write_bits(bit [15:0] mask, int writes);
+    string text = "";
+    for (int i = writes - 1; i >= 0; i--) text = {text, mask[i] ? "1" : "0"};
+    return text;
+  endfunction
+
+  // RESET_DISCARD of S against what S's TX showed. A write that rule 6 dropped because S was
+  // already in reset when it was decided counts in H's DROP_POSTED instead.
+  task automatic discard_verdict(string what, int writes, int discard_before, int forwarded_before,
+                                 int dropped_before);
+    int discard_after;
+    int forwarded_after;
+    int dropped_after;
+    int counted;
+    int forwarded;
+    int dropped;
+    int started = $countones(started_before);
+    int recorded = 0;
+    audit_record_t records[$];
+    read_counter(PORT_SECURE, CNT_RESET_DISCARD, discard_after);
+    read_counter(PORT_HOST, CNT_FWD_POSTED, forwarded_after);
+    read_counter(PORT_HOST, CNT_DROP_POSTED, dropped_after);
+    audit_collect(records, what);
+    foreach (records[i]) begin
+      bit [31:0] fields = records[i].word[4];
+      if (fields[3:0] == 15 && fields[8:4] == 0 && fields[9] && fields[11])
+        recorded += int'(records[i].word[0][7:0]);
+    end
+    counted = discard_after - discard_before;
+    forwarded = forwarded_after - forwarded_before;
+    dropped = dropped_after - dropped_before;
+    $display("DISCARD %s: reset %0d cycles after the last write's end beat on H, writes started on S %s, dropped by rule 6 %0d, RESET_DISCARD +%0d, discard records %0d",
+             what, reset_cycle - host_write_end, write_bits(started_before, writes), dropped,
+             counted, recorded);
+    if (forwarded + dropped != writes)
+      tb_fail($sformatf("%s: H's FWD_POSTED +%0d and DROP_POSTED +%0d, expected %0d in all", what,
+                        forwarded, dropped, writes));
+    if (started_after != 0)
+      tb_fail($sformatf("%s: writes %s started on S's TX after the reset", what,
+                        write_bits(started_after, writes)));
+    if (counted != writes - started - dropped)
+      tb_fail($sformatf("%s: RESET_DISCARD of S rose by %0d, expected %0d (%0d writes, %0d started, %0d dropped). S's TX %s",
+                        what, counted, writes - started - dropped, writes, started, dropped,
+                        edge_text));
+    if (recorded != counted)
+      tb_fail($sformatf("%s: discard records add up to %0d, RESET_DISCARD rose by %0d", what,
+                        recorded, counted));
+  endtask
+
+  // S reads 12 times 256 bytes from H, whose partner answers each piece 20 cycles after it, so
+  // S's TX carries completions back to back. Six 64-byte writes from H then meet them there, and
+  // S resets for 2 cycles, k cycles after the last write's end beat. +k=N runs one value.
+  task automatic test_reset_discard_sweep();
+    int h = PORT_HOST;
+    int s = PORT_SECURE;
+    int first_k = 0;
+    int last_k = 23;
+    bit [63:0] offset = 64'h8000;
+    if ($value$plusargs("k=%d", first_k)) last_k = first_k;
+    bring_up(layout);
+    rx[h].paced = 0;
+    memory[h].split_mode = 3;
+    memory[h].fixed_delay = 20;
+    memory[h].gap_max = 0;
+    memory[h].interleave = 0;
+    set_mps(s, 1);
+    cycles(20);
+    audit_flush();
+    fork
+      watch_ports();
+    join_none
+    for (int k = first_k; k <= last_k; k++) begin
+      int discard_before;
+      int forwarded_before;
+      int dropped_before;
+      read_counter(s, CNT_RESET_DISCARD, discard_before);
+      read_counter(h, CNT_FWD_POSTED, forwarded_before);
+      read_counter(h, CNT_DROP_POSTED, dropped_before);
+      watch_arm(translated(h, bar2_base[h] + offset), 64, 6);
+      for (int i = 0; i < 12; i++) read(s, 64'h10000 + 64'(256 * i), 64, 4'hF, 4'hF);
+      wait_watch(0, 1, "completions on S's TX");
+      for (int i = 0; i < 6; i++)
+        send(h, mem_write(h, bar2_base[h] + offset + 64'(64 * i), 16, 4'hF, 4'hF));
+      wait_watch(1, 6, "writes received on H");
+      cycles(k);
+      vif[s].rst_n <= 1'b0;
+      cycles(2);
+      vif[s].rst_n <= 1'b1;
+      forget_reads(s);
+      wait_all_idle();
+      wait_reads(20000);
+      cycles(300);
+      discard_verdict($sformatf("k=%0d", k), 6, discard_before, forwarded_before, dropped_before);
+    end
+    min_tx = 12;
+  endtask
+
+  // Four 256-byte writes from H leave S in two pieces each (MPS 128) on a TX stream ready in
+  // 40% of the cycles. S resets in the cycle after the first piece of write j has left, so
+  // write j is partly sent and is not counted, and each write after it is.
+  task automatic test_reset_discard_pieces();
+    int h = PORT_HOST;
+    int s = PORT_SECURE;
+    bit [63:0] offset = 64'h20000;
+    bring_up(layout);
+    set_mps(s, 0);
+    cycles(20);
+    audit_flush();
+    fork
+      watch_ports();
+    join_none
+    for (int j = 0; j < 4; j++) begin
+      int discard_before;
+      int forwarded_before;
+      int dropped_before;
+      int waited;
+      read_counter(s, CNT_RESET_DISCARD, discard_before);
+      read_counter(h, CNT_FWD_POSTED, forwarded_before);
+      read_counter(h, CNT_DROP_POSTED, dropped_before);
+      watch_arm(translated(h, bar2_base[h] + offset), 256, 4);
+
+      // Every write is in and decided before S's TX takes anything
+      sink[s].ready_percent = 0;
+      for (int i = 0; i < 4; i++)
+        send(h, mem_write(h, bar2_base[h] + offset + 64'(256 * i), 64, 4'hF, 4'hF));
+      wait_watch(1, 4, "writes received on H");
+      cycles(16);
+      sink[s].ready_percent = 40;
+
+      waited = 0;
+      while (!first_piece_out[j] && waited < 5000) begin
+        @(negedge mgmt.clk);
+        waited++;
+      end
+      if (!first_piece_out[j]) tb_fail($sformatf("the first piece of write %0d never left S", j));
+      vif[s].rst_n <= 1'b0;
+      cycles(2);
+      vif[s].rst_n <= 1'b1;
+      wait_all_idle();
+      cycles(300);
+      if (started_before[3:0] != 4'((2 << j) - 1))
+        tb_fail($sformatf("write %0d: writes %s had started at the reset, expected the first %0d",
+                          j, write_bits(started_before, 4), j + 1));
+      discard_verdict($sformatf("write %0d", j), 4, discard_before, forwarded_before,
+                      dropped_before);
+    end
+    sink[s].ready_percent = 100;
+    min_tx = 8;
   endtask
 endclass
