@@ -78,7 +78,7 @@ module ipn_ctrl_read (
   assign host_counter_words = {{(16 - `IPN_CNT_COUNT) * `IPN_CNT_W{1'b0}}, host_counters};
   assign secure_counter_words = {{(16 - `IPN_CNT_COUNT) * `IPN_CNT_W{1'b0}}, secure_counters};
 
-  assign read_accept = s_axil_arvalid && !read_pending_reg;
+  assign read_accept = s_axil_arvalid && s_axil_arready;
   assign segment_read = read_accept && (read_region == RegionSegments);
   assign read_addr = {s_axil_araddr[15:2], 2'b00};
   assign read_global_index = read_addr[2+:GlobalIndexWidth];
@@ -164,7 +164,8 @@ module ipn_ctrl_read (
     endcase
   end
 
-  assign s_axil_arready = !read_pending_reg;
+  // Low in every reset cycle, the first one included, so no read is taken and lost
+  assign s_axil_arready = rst_n && !read_pending_reg;
   assign s_axil_rvalid  = rvalid_reg;
   assign s_axil_rdata   = segment_word_reg ? segment_read_data : rdata_reg;
   assign s_axil_rresp   = `IPN_AXI_RESP_OKAY;

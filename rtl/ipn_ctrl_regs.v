@@ -158,7 +158,9 @@ module ipn_ctrl_regs #(
   wire        commit_busy;
   wire        set_word_known;
 
-  assign write_accept = s_axil_awvalid && s_axil_wvalid && !bvalid_reg;
+  // The reset input gates the ready outputs itself, because the synchronous reset would let a
+  // write be taken in reset and never answered. Layout times this path from the reset port.
+  assign write_accept = rst_n && s_axil_awvalid && s_axil_wvalid && !bvalid_reg;
   assign strobe_ok = (s_axil_wstrb == 4'hF);
   assign write_enable = write_accept && strobe_ok;
   assign write_addr = {s_axil_awaddr[15:2], 2'b00};

@@ -1516,6 +1516,10 @@ module tb;
     rst_n = 0;
     wait_cycles(2);
     rst_n = 1;
+    reset_models();
+  endtask
+
+  task automatic reset_models();
     model_reset();
     for (int i = 0; i < `IPN_CNT_COUNT; i++) begin
       host_model_counters[i] = 0;
@@ -1526,6 +1530,68 @@ module tb;
     host_model_fill = 0;
     secure_model_fill = 0;
     segments_reset();
+  endtask
+
+  // A write and a read held up through a reset of one and of three cycles. Neither is taken
+  // while rst_n is low, both are taken in the first cycle after it, and both are answered.
+  task automatic test_transfers_in_reset();
+    logic [31:0] data;
+    int lengths[2] = '{1, 3};
+
+    foreach (lengths[i]) begin
+      data = 32'h0000_0A00 + lengths[i];
+      @(posedge clk);
+      #1;
+      rst_n = 0;
+      awaddr = `IPN_REG_PACER_INTERVAL;
+      wdata = data;
+      wstrb = 4'hF;
+      awvalid = 1;
+      wvalid = 1;
+      bready = 1;
+      araddr = `IPN_REG_PACER_INTERVAL;
+      arvalid = 1;
+      rready = 1;
+
+      // Nothing taken in reset
+      repeat (lengths[i]) begin
+        @(negedge clk);
+        expect_equal("awready in reset", awready, 0);
+        expect_equal("wready in reset", wready, 0);
+        expect_equal("arready in reset", arready, 0);
+        @(posedge clk);
+        #1;
+      end
+      rst_n = 1;
+      reset_models();
+
+      // Both taken in the first cycle after it
+      @(negedge clk);
+      expect_equal("awready after reset", awready, 1);
+      expect_equal("wready after reset", wready, 1);
+      expect_equal("arready after reset", arready, 1);
+      @(posedge clk);
+      #1;
+      awvalid = 0;
+      wvalid = 0;
+      arvalid = 0;
+      expect_equal("bvalid after the write taken at reset exit", bvalid, 1);
+      expect_equal("bresp after the write taken at reset exit", bresp, `IPN_AXI_RESP_OKAY);
+      expect_equal("rvalid one cycle after the read", rvalid, 0);
+      @(posedge clk);
+      #1;
+      expect_equal("bvalid after its handshake", bvalid, 0);
+      expect_equal("rvalid after the read taken at reset exit", rvalid, 1);
+      expect_equal("read taken with the write", rdata, model_global(`IPN_REG_PACER_INTERVAL));
+      @(posedge clk);
+      #1;
+      expect_equal("rvalid after its handshake", rvalid, 0);
+
+      // The write took effect
+      model_write(`IPN_REG_PACER_INTERVAL, data, 0);
+      read_expect(`IPN_REG_PACER_INTERVAL, data);
+      check_plain_registers();
+    end
   endtask
 
   task automatic expect_oneway_quiet(input string what);
@@ -2239,6 +2305,8 @@ module tb;
     test_reset_mid_commit();
     $display("-- segments_after_reset at cycle %0d", cycle);
     test_segments_after_reset();
+    $display("-- transfers_in_reset at cycle %0d", cycle);
+    test_transfers_in_reset();
 
     if (errors == 0 && checks > 1000) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED (%0d errors, %0d checks)", errors, checks);
