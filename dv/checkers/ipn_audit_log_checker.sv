@@ -111,7 +111,7 @@ module ipn_audit_log_checker (
   assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> log_count == mirror_count);
   a_pop_empty_no_op :
   assert property (@(posedge clk) disable iff (!rst_n)
-      log_pop && log_count == 0 |=> log_count == 9'($past(stored)));
+      past_valid && log_pop && log_count == 0 |=> log_count == 9'($past(stored)));
   a_dropped_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
       past_valid |-> log_dropped == mirror_dropped[15:0]);

@@ -36,6 +36,16 @@ module ipn_commit_seq_checker (
 
   int failures = 0;
 
+  // rst_n in the last cycle, and in the last two. A property that compares cycles starts
+  // only once they are high, because a reset of one cycle changes the state it looks back on.
+  logic past_valid;
+  logic past_valid2;
+
+  always_ff @(posedge clk) begin
+    past_valid  <= rst_n;
+    past_valid2 <= rst_n && past_valid;
+  end
+
   // Mode change of the running commit, from the MODE pair at its COMMIT write
   logic entering;
   logic leaving;
@@ -98,7 +108,7 @@ module ipn_commit_seq_checker (
   // Holds only inside a commit, or in the cycle after its flip
   a_hold_inside_commit:
   assert property (@(posedge clk) disable iff (!rst_n)
-      (host_hold != '0 || secure_hold != '0) |-> busy || $past(busy))
+      past_valid && (host_hold != '0 || secure_hold != '0) |-> busy || $past(busy))
   else begin
     failures++;
     $error("a_hold_inside_commit");
@@ -107,7 +117,7 @@ module ipn_commit_seq_checker (
   // The epoch changes only with a flip, one cycle after it
   a_epoch_only_at_flip:
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$stable(live_epoch) |-> $past(done_event))
+      past_valid && !$stable(live_epoch) |-> $past(done_event))
   else begin
     failures++;
     $error("a_epoch_only_at_flip");
@@ -115,7 +125,8 @@ module ipn_commit_seq_checker (
 
   // The copy comes before the flip and the flip before idle
   a_flip_after_copy:
-  assert property (@(posedge clk) disable iff (!rst_n) done_event |-> $past(copy_enable))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && done_event |-> $past(copy_enable))
   else begin
     failures++;
     $error("a_flip_after_copy");
@@ -156,7 +167,7 @@ module ipn_commit_seq_checker (
   // and the filter had been up for the guard when that was seen
   a_entry_flip_drained:
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_event && entering |->
+      past_valid2 && done_event && entering |->
       $past(reads_empty && new_sender_send_empty, 2) && $past(filter_age, 2) >= FilterGuard)
   else begin
     failures++;
@@ -187,7 +198,7 @@ module ipn_commit_seq_checker (
   // The live mode changes only after a flip, and a flip needs a COMMIT write of its own
   a_mode_steady:
   assert property (@(posedge clk) disable iff (!rst_n)
-      !$stable(live_mode) |-> $past(done_event))
+      past_valid && !$stable(live_mode) |-> $past(done_event))
   else begin
     failures++;
     $error("a_mode_steady");
@@ -203,7 +214,7 @@ module ipn_commit_seq_checker (
   // Entry: the filter rises only once both read paths have been seen empty
   a_filter_after_reads:
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(receiver_filter) |-> $past(reads_empty, 2))
+      past_valid2 && $rose(receiver_filter) |-> $past(reads_empty, 2))
   else begin
     failures++;
     $error("a_filter_after_reads");
@@ -212,7 +223,7 @@ module ipn_commit_seq_checker (
   // Exit: the old sender's credits allowed the flip
   a_exit_flip_ready:
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_event && leaving |-> $past(old_sender_exit_ready, 2))
+      past_valid2 && done_event && leaving |-> $past(old_sender_exit_ready, 2))
   else begin
     failures++;
     $error("a_exit_flip_ready");
@@ -222,7 +233,7 @@ module ipn_commit_seq_checker (
   // one cycle past the commit like the hold
   a_filter_in_entry:
   assert property (@(posedge clk) disable iff (!rst_n)
-      receiver_filter |-> entering && (busy || $past(busy)))
+      past_valid && receiver_filter |-> entering && (busy || $past(busy)))
   else begin
     failures++;
     $error("a_filter_in_entry");

@@ -33,6 +33,12 @@ module ipn_cpl_return_checker (
     input wire [         `IPN_SEQ_W-1:0]   ret_arrival_count
 );
 
+  // rst_n in the cycle before. A property that compares cycles starts only once it is high,
+  // because a reset of one cycle changes the state the property looks back on.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   localparam integer FieldsW = `IPN_CPL_STATUS_W + `IPN_BCNT_W + `IPN_LADDR_W + `IPN_RID_W +
       `IPN_REQ_TAG_W + `IPN_RCPL_LEN_W + `IPN_CBUF_ROW_W + `IPN_DW_LANE_W + 1 +
       `IPN_RCPL_DATA_CRED_W;
@@ -53,7 +59,7 @@ module ipn_cpl_return_checker (
   // Handshake held until taken, except across a reset of X
   a_rcpl_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcpl_valid && !rcpl_ready |=> !req_rst_n || (rcpl_valid && $stable(fields)));
+      past_valid && rcpl_valid && !rcpl_ready |=> !req_rst_n || (rcpl_valid && $stable(fields)));
   a_rcpl_quiet_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !req_rst_n |-> !rcpl_valid);
 

@@ -20,6 +20,12 @@ module ipn_cpl_timeout_checker (
     input wire                    walk_release
 );
 
+  // rst_n in the cycle before. A property that compares cycles starts only once it is high,
+  // because a reset of one cycle changes the state the property looks back on.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   // Cycles a piece may sit expired at the walker, free to time out, before it is reported.
   // The unit proof gives the same bound.
   localparam int ReportBound = 2;
@@ -42,7 +48,7 @@ module ipn_cpl_timeout_checker (
   // The walker stays on a piece that holds its tag until it gives the tag up
   a_no_skip:
   assert property (@(posedge clk) disable iff (!rst_n)
-      live && walk_tag_held && !walk_release && !(retire && (walk_ptr == retire_ptr))
+      past_valid && live && walk_tag_held && !walk_release && !(retire && (walk_ptr == retire_ptr))
       |=> walk_ptr == $past(walk_ptr))
   else begin
     failures++;

@@ -47,11 +47,19 @@ module ipn_ctrl_regs_checker #(
     input logic [              15:0] time_high_next
 );
 
+  // rst_n in the last cycle, and in the last two. A property that compares cycles starts only
+  // once they are high, because a reset of one cycle changes the state it looks back on.
   logic past_valid;
+  logic past_valid2;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) past_valid <= 1'b0;
-    else past_valid <= 1'b1;
+    if (!rst_n) begin
+      past_valid  <= 1'b0;
+      past_valid2 <= 1'b0;
+    end else begin
+      past_valid  <= 1'b1;
+      past_valid2 <= past_valid;
+    end
   end
 
   wire write_handshake = s_axil_awvalid && s_axil_awready;
@@ -68,14 +76,20 @@ module ipn_ctrl_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) write_handshake |=> s_axil_bvalid);
   a_bvalid_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+      past_valid && s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+
+  // Nothing is taken in reset, the first cycle included
+  a_ready_low_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 
   // No response without a write
   a_bvalid_after_reset :
   assert property (@(posedge clk) !rst_n |=> !s_axil_bvalid);
   a_bvalid_from_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !$past(s_axil_bvalid && !s_axil_bready) |-> $past(write_accept));
+      past_valid && s_axil_bvalid && !$past(s_axil_bvalid && !s_axil_bready) |->
+      $past(write_accept));
 
   // AXI read channel
   a_rvalid_two_cycles :
@@ -85,12 +99,13 @@ module ipn_ctrl_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready);
   a_rvalid_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata));
+      past_valid && s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata));
   a_rvalid_after_reset :
   assert property (@(posedge clk) !rst_n |=> !s_axil_rvalid);
   a_rvalid_from_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !$past(s_axil_rvalid && !s_axil_rready) |-> $past(read_handshake, 2));
+      past_valid2 && s_axil_rvalid && !$past(s_axil_rvalid && !s_axil_rready) |->
+      $past(read_handshake, 2));
   a_rresp_okay :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_rresp == `IPN_AXI_RESP_OKAY);
 
@@ -163,7 +178,8 @@ module ipn_ctrl_regs_checker #(
   a_copy_in_commit :
   assert property (@(posedge clk) disable iff (!rst_n) copy_enable |-> commit_busy);
   a_copy_before_flip :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_flip |-> $past(copy_enable));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && commit_flip |-> $past(copy_enable));
   a_epoch_by_flip :
   assert property (@(posedge clk) disable iff (!rst_n)
       past_valid && (live_epoch != $past(live_epoch)) |-> $past(commit_flip));
@@ -174,7 +190,8 @@ module ipn_ctrl_regs_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) pacer_stop |-> commit_busy);
   a_filter_in_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (host_posted_filter || secure_posted_filter) |-> commit_busy || $past(commit_busy));
+      past_valid && (host_posted_filter || secure_posted_filter) |->
+      commit_busy || $past(commit_busy));
   a_one_filter :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(host_posted_filter && secure_posted_filter));

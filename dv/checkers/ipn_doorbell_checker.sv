@@ -25,6 +25,12 @@ module ipn_doorbell_checker (
     input logic [`IPN_MSIX_VECTORS-1:0] pending
 );
 
+  // rst_n in the cycle before. A property that compares cycles starts only once it is high,
+  // because a reset of one cycle changes the state the property looks back on.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   localparam integer Vectors = `IPN_MSIX_VECTORS;
   localparam integer Doorbells = `IPN_DOORBELLS;
 
@@ -35,7 +41,7 @@ module ipn_doorbell_checker (
   // MSI-X handshake
   a_msix_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msix_valid && !msix_ready |=> msix_valid && $stable(
+      past_valid && msix_valid && !msix_ready |=> msix_valid && $stable(
       {msix_addr, msix_data}
   ));
 
@@ -44,7 +50,7 @@ module ipn_doorbell_checker (
 
   // An offer starts only from a vector that was unmasked while the port allowed it
   a_msix_offer_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $rose(
       msix_valid
   ) |-> $past(
       take && allowed && ((pick & vector_mask) == '0)
@@ -65,7 +71,8 @@ module ipn_doorbell_checker (
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !msix_valid);
 
   a_sent_once :
-  assert property (@(posedge clk) disable iff (!rst_n) take |=> (owed_reg & $past(pick)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && take |=> (owed_reg & $past(pick)) == '0);
 
   // The PBA shows only masked or blocked vectors
   a_pending_blocked :
@@ -78,14 +85,15 @@ module ipn_doorbell_checker (
   // Rings are never lost, and none is taken on a blocked side
   a_ring_sets_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ring_valid && !oneway_blocked |=> (status_reg & $past(
+      past_valid && ring_valid && !oneway_blocked |=> (status_reg & $past(
       ring_bits
   )) == $past(
       ring_bits
   ));
 
   a_blocked_ring_ignored :
-  assert property (@(posedge clk) disable iff (!rst_n) oneway_blocked |=> (status_reg & ~$past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && oneway_blocked |=> (status_reg & ~$past(
       status_reg
   )) == '0);
 

@@ -79,11 +79,11 @@ module ipn_err_contain_checker (
   assert property (@(posedge clk) !secure_rst_n |-> !m_secure_err_valid);
   a_host_hold :
   assert property (@(posedge clk) disable iff (!host_rst_n)
-      m_host_err_valid && !m_host_err_ready |=> !host_rst_n ||
+      $past(host_rst_n) && m_host_err_valid && !m_host_err_ready |=> !host_rst_n ||
       (m_host_err_valid && $stable(m_host_err_type) && $stable(m_host_err_header)));
   a_secure_hold :
   assert property (@(posedge clk) disable iff (!secure_rst_n)
-      m_secure_err_valid && !m_secure_err_ready |=> !secure_rst_n ||
+      $past(secure_rst_n) && m_secure_err_valid && !m_secure_err_ready |=> !secure_rst_n ||
       (m_secure_err_valid && $stable(m_secure_err_type) && $stable(m_secure_err_header)));
   a_host_type_known :
   assert property (@(posedge clk) disable iff (!host_rst_n)
@@ -157,7 +157,8 @@ module ipn_err_contain_checker (
   a_slow_fill : assert property (@(posedge clk) disable iff (!rst_n) slow_fill <= 4'd8);
   a_slow_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slow_rec_valid && !slow_rec_ready |=> slow_rec_valid && $stable(slow_rec_header) &&
+      past_valid && slow_rec_valid && !slow_rec_ready |=>
+      slow_rec_valid && $stable(slow_rec_header) &&
       $stable(slow_rec_reason) && $stable(slow_rec_port));
 
   // Containment

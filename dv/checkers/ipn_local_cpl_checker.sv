@@ -32,6 +32,12 @@ module ipn_local_cpl_checker (
     input logic                            out_valid_reg
 );
 
+  // rst_n in the cycle before. A property that compares cycles starts only once it is high,
+  // because a reset of one cycle changes the state the property looks back on.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   localparam integer Depth = `IPN_NP_QUEUE_DEPTH;
 
   // Decisions in flight, from the queue write to the credit release
@@ -71,7 +77,7 @@ module ipn_local_cpl_checker (
   // Completion handshake
   a_cpl_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      past_valid && cpl_valid && !cpl_ready |=> cpl_valid && $stable(
       {cpl_status, cpl_byte_count, cpl_lower_addr, cpl_requester_id, cpl_tag, cpl_tc, cpl_attr,
        cpl_length, cpl_data, cpl_locked, cpl_stamp_en, cpl_stamp}
   ));

@@ -75,7 +75,7 @@ module ipn_np_queue_checker #(
 
   a_head_held :
   assert property (@(posedge clk) disable iff (!req_rst_n)
-      head_valid && !head_pop |=> !req_rst_n || (head_valid && $stable(
+      $past(req_rst_n) && head_valid && !head_pop |=> !req_rst_n || (head_valid && $stable(
       read_word
   )));
 

@@ -56,6 +56,12 @@ module ipn_posted_queue_checker (
     input wire [`IPN_ADDR_W+`IPN_LEN_W+2*`IPN_BE_W+`IPN_TC_W+`IPN_ATTR_W-1:0] head_rec
 );
 
+  // rst_n in the cycle before. A property that compares cycles starts only once it is high,
+  // because a reset of one cycle changes the state the property looks back on.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   localparam int RecordW = `IPN_ADDR_W + `IPN_LEN_W + 2 * `IPN_BE_W + `IPN_TC_W + `IPN_ATTR_W;
   // Cycles the oldest written record may wait at an egress that is always ready. The unit
   // proof gives the same bound.
@@ -77,7 +83,7 @@ module ipn_posted_queue_checker (
       release_valid |-> (release_ph != 0) || (release_pd != 0));
   a_lump_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(dropping) |-> release_ph <= `IPN_PQ_ENTRIES + 1);
+      past_valid && $past(dropping) |-> release_ph <= `IPN_PQ_ENTRIES + 1);
 
   // Every record is written once into a live, unwritten entry
   a_record_written_once :

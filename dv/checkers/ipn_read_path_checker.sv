@@ -63,6 +63,12 @@ module ipn_read_path_checker (
     input wire                             ev_abort_epoch
 );
 
+  // rst_n in the cycle before. A property that compares cycles starts only once it is high,
+  // because a reset of one cycle changes the state the property looks back on.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   // Piece handshake held until issued
   localparam integer PieceW = `IPN_ADDR_W + `IPN_LEN_W + 2 * `IPN_BE_W + `IPN_TAG_W;
 
@@ -74,7 +80,8 @@ module ipn_read_path_checker (
   // clears
   a_piece_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      piece_valid && !piece_ready |=> !req_rst_n || !cpl_rst_n || !cpl_cfg_bus_master_en ||
+      past_valid && piece_valid && !piece_ready |=>
+      !req_rst_n || !cpl_rst_n || !cpl_cfg_bus_master_en ||
       !$past(cpl_cfg_bus_master_en) || !$past(cpl_cfg_ext_tag_en) ||
       (piece_valid && $stable(piece_fields)));
 
@@ -85,7 +92,7 @@ module ipn_read_path_checker (
 
   a_issue_class :
   assert property (@(posedge clk) disable iff (!rst_n)
-      piece_valid && piece_ready && !$past(cpl_cfg_ext_tag_en) |->
+      past_valid && piece_valid && piece_ready && !$past(cpl_cfg_ext_tag_en) |->
       !ext_tag && (int'(piece_tag) < `IPN_TAGS_SHORT));
   a_issue_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,7 +143,8 @@ module ipn_read_path_checker (
   assert property (@(posedge clk) disable iff (!rst_n) quiet |=> empty);
   a_empty_fields_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      quiet |=> $stable({rcpl_status, rcpl_byte_count, rcpl_lower_addr, rcpl_requester_id,
+      past_valid && quiet |=>
+      $stable({rcpl_status, rcpl_byte_count, rcpl_lower_addr, rcpl_requester_id,
                          rcpl_tag, rcpl_tc, rcpl_attr, rcpl_length, rcpl_row, rcpl_dw,
                          rcpl_poison, rcpl_data_credits, ev_abort_header, ev_abort_epoch}));
   a_empty_cpl_unexpected :

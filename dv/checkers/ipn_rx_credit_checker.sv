@@ -40,6 +40,12 @@ module ipn_rx_credit_checker (
     input wire [     `IPN_DATA_CRED_W-1:0] rx_init_cpld
 );
 
+  // rst_n in the cycle before. A property that compares cycles starts only once it is high,
+  // because a reset of one cycle changes the state the property looks back on.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   localparam longint RelHdrMax = (longint'(1) << `IPN_REL_HDR_W) - 1;
   localparam longint RelDataMax = (longint'(1) << `IPN_REL_DATA_W) - 1;
 
@@ -339,7 +345,7 @@ module ipn_rx_credit_checker (
   // An overflow's credits go back in the cycle after the next, beside the other releases
   a_np_follows:
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n |=> rx_release_nph == ($past(np_release_valid) ? 1 : 0) +
+      past_valid && rst_n |=> rx_release_nph == ($past(np_release_valid) ? 1 : 0) +
       ($past(read_release_valid) ? 1 : 0) + ($past(np_overflow, 2) ? 1 : 0) &&
       rx_release_npd == ($past(np_release_valid) ? $past(np_release_data_credits) : 0) +
       ($past(np_overflow, 2) ? $past(rx_np_data_credits, 2) : 0))

@@ -16,6 +16,12 @@ module ipn_scratchpad_checker (
     input logic [     `IPN_SCRATCHPADS*32-1:0] scratch_rd_data
 );
 
+  // rst_n in the cycle before. A property that compares cycles starts only once it is high,
+  // because a reset of one cycle changes the state the property looks back on.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   localparam integer Scratchpads = `IPN_SCRATCHPADS;
 
   // The value every byte must hold after this cycle's writes
@@ -49,7 +55,8 @@ module ipn_scratchpad_checker (
 
   // Written bytes take the writer's value, the secure side's when both write
   a_write_result :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> scratch_rd_data == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid |=> scratch_rd_data == $past(
       after_writes(
           scratch_rd_data,
           host_scratch_wr_valid,

@@ -33,7 +33,8 @@ module ipn_shadow_set_checker #(
   wire [SET_WIDTH-1:0] bank1 = live_set[SET_WIDTH+:SET_WIDTH];
 
   a_shadow_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !write_enable |=> $stable(shadow_set));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && !write_enable |=> $stable(shadow_set));
 
   a_bank0_inactive :
   assert property (@(posedge clk) disable iff (!rst_n)

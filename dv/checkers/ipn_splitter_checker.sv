@@ -49,6 +49,12 @@ module ipn_splitter_checker (
     input logic                                 queue_empty
 );
 
+  // rst_n in the cycle before. A property that compares cycles starts only once it is high,
+  // because a reset of one cycle changes the state the property looks back on.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   localparam integer Depth = `IPN_NP_QUEUE_DEPTH;
 
   wire issue = piece_valid && piece_ready;
@@ -79,13 +85,14 @@ module ipn_splitter_checker (
   // Enable clearing withdraws a piece with a long tag, or one over the short class's cap.
   a_piece_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      piece_valid && !piece_ready ##1 piece_valid |-> $stable(
+      past_valid && piece_valid && !piece_ready ##1 piece_valid |-> $stable(
       {piece_addr, piece_length, piece_first_be, piece_last_be, piece_tag, piece_tc, piece_attr}
   ));
 
   a_withdraw_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
-      piece_valid && !piece_ready |=> piece_valid || !req_rst_n || !cpl_rst_n || !bus_master ||
+      past_valid && piece_valid && !piece_ready |=>
+      piece_valid || !req_rst_n || !cpl_rst_n || !bus_master ||
       (!ext_tag && (!short_tag($past(piece_tag)) || !short_room)));
 
   // The tag class and the cap on live pieces of the enable in force
@@ -108,7 +115,7 @@ module ipn_splitter_checker (
 
   a_withdraw_offer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      piece_valid && !$past(cpl_cfg_ext_tag_en) |-> short_tag(piece_tag));
+      past_valid && piece_valid && !$past(cpl_cfg_ext_tag_en) |-> short_tag(piece_tag));
 
   a_offer_has_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,7 +175,8 @@ module ipn_splitter_checker (
   endfunction
 
   a_stamp_clear_on_entry :
-  assert property (@(posedge clk) disable iff (!req_rst_n) $past(
+  assert property (@(posedge clk) disable iff (!req_rst_n)
+      $past(req_rst_n) && $past(req_rst_n, 2) && $past(
       advance && from_head && head_valid
   ) && stamp_ok |-> stamp_clear(
       stamp, $past(fwd_retire_count, 2), $past(fwd_arrival_count, 2)
@@ -176,7 +184,7 @@ module ipn_splitter_checker (
 
   a_stamp_clear_on_wait :
   assert property (@(posedge clk) disable iff (!req_rst_n)
-      offer_valid && first && stamp_ok && !$past(
+      $past(req_rst_n) && $past(req_rst_n, 2) && offer_valid && first && stamp_ok && !$past(
       stamp_ok
   ) |-> stamp_clear(
       stamp, $past(fwd_retire_count, 2), $past(fwd_arrival_count, 2)

@@ -92,6 +92,12 @@ module ipn_tracker_checker (
     input wire [ `IPN_PIECES-1:0] flushed
 );
 
+  // rst_n in the cycle before. A property that compares cycles starts only once it is high,
+  // because a reset of one cycle changes the state the property looks back on.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   // Tags: a shadow of which tags a piece holds and which sit in quarantine
   reg [`IPN_TAGS-1:0] tag_live_reg;
   reg [`IPN_TAGS-1:0] tag_quarantined_reg;
@@ -132,11 +138,12 @@ module ipn_tracker_checker (
   // Enable, after which the pool shows a tag of the short class.
   a_tag_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_tag_valid && !alloc_piece ##1 (alloc_ext_tag || !$past(alloc_ext_tag)) |->
+      past_valid && alloc_tag_valid && !alloc_piece ##1
+      (alloc_ext_tag || !$past(alloc_ext_tag)) |->
       alloc_tag_valid && $stable(alloc_tag));
   a_room_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !alloc_valid |=> (free_pieces >= $past(free_pieces)) &&
+      past_valid && !alloc_valid |=> (free_pieces >= $past(free_pieces)) &&
       (free_granules >= $past(free_granules)) && (short_room || !$past(short_room)));
 
   // Granules: each is reserved by one piece at a time

@@ -70,6 +70,12 @@ module ipn_tx_arbiter_checker (
     input wire [                      4:0] cmd_data_credits
 );
 
+  // rst_n in the cycle before. A property that compares cycles starts only once it is high,
+  // because a reset of one cycle changes the state the property looks back on.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   // Credits taken, counted here from the issues alone
   reg [ `IPN_HDR_CRED_W-1:0] ph_taken_reg;
   reg [`IPN_DATA_CRED_W-1:0] pd_taken_reg;
@@ -180,7 +186,7 @@ module ipn_tx_arbiter_checker (
   assert property (@(posedge clk) disable iff (!rst_n) cpl_ready |-> cpl_valid);
   a_cpl_stamp_passed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_issue && cpl_stamp_en && !$past(oneway_sender) |->
+      past_valid && cpl_issue && cpl_stamp_en && !$past(oneway_sender) |->
       (stamp_distance == 0) || (stamp_distance > queued_distance));
 
   // The one-way sender's local completions never wait for the queue toward it
@@ -195,19 +201,20 @@ module ipn_tx_arbiter_checker (
   assert property (@(posedge clk) disable iff (!rst_n) piece_ready |-> piece_valid);
   a_piece_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      piece_valid && !piece_ready ##1 piece_valid |-> $stable(piece_addr) &&
+      past_valid && piece_valid && !piece_ready ##1 piece_valid |-> $stable(piece_addr) &&
       $stable(piece_length) && $stable(piece_first_be) && $stable(piece_last_be) &&
       $stable(piece_tag) && $stable(piece_tc) && $stable(piece_attr));
   a_return_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcpl_valid && !rcpl_ready |=> rcpl_valid && $stable(rcpl_status) &&
+      past_valid && rcpl_valid && !rcpl_ready |=> rcpl_valid && $stable(rcpl_status) &&
       $stable(rcpl_byte_count) && $stable(rcpl_lower_addr) && $stable(rcpl_requester_id) &&
       $stable(rcpl_tag) && $stable(rcpl_tc) && $stable(rcpl_attr) && $stable(rcpl_length) &&
       $stable(rcpl_row) && $stable(rcpl_dw) && $stable(rcpl_poison) &&
       $stable(rcpl_data_credits));
   a_msix_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msix_valid && !msix_ready |=> msix_valid && $stable(msix_addr) && $stable(msix_data));
+      past_valid && msix_valid && !msix_ready |=>
+      msix_valid && $stable(msix_addr) && $stable(msix_data));
   // No request leaves while Bus Master Enable is clear (it is sampled a cycle ahead)
   a_piece_bus_master :
   assert property (@(posedge clk) disable iff (!rst_n)

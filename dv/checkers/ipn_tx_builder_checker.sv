@@ -40,6 +40,12 @@ module ipn_tx_builder_checker (
     input wire                   m_tx_poison
 );
 
+  // rst_n in the cycle before. A property that compares cycles starts only once it is high,
+  // because a reset of one cycle changes the state the property looks back on.
+  logic past_valid;
+
+  always_ff @(posedge clk) past_valid <= rst_n;
+
   // Cycles with TX ready high from the take of a read piece to its start beat
   localparam integer ReadStartBound = 8;
 
@@ -182,11 +188,12 @@ module ipn_tx_builder_checker (
   a_tx_idle_in_reset : assert property (@(posedge clk) !rst_n |=> !m_tx_valid);
   a_tx_idle_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !m_tx_valid |=> m_tx_valid || ($stable(m_tx_data) && $stable(m_tx_sop) &&
+      past_valid && !m_tx_valid |=> m_tx_valid || ($stable(m_tx_data) && $stable(m_tx_sop) &&
       $stable(m_tx_eop) && $stable(m_tx_byte_valid) && $stable(m_tx_poison)));
   a_tx_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_tx_valid && !m_tx_ready |=> m_tx_valid && $stable(m_tx_data) && $stable(m_tx_sop) &&
+      past_valid && m_tx_valid && !m_tx_ready |=>
+      m_tx_valid && $stable(m_tx_data) && $stable(m_tx_sop) &&
       $stable(m_tx_eop) && $stable(m_tx_byte_valid));
   a_poison_only_rises :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -46,6 +46,13 @@ module ipn_xlate_checker #(
   localparam integer SideBit = SIDE % 2;
   localparam integer ScratchDw = {18'd0, `IPN_BAR0_SCRATCH} >> 2;
 
+  // rst_n in the last Latency cycles. A property that looks back that far starts only once
+  // all of them are high, because a reset of one cycle changes the state it looks back on.
+  logic [Latency-1:0] past_rst_n;
+  wire                latency_valid = &past_rst_n;
+
+  always_ff @(posedge clk) past_rst_n <= {past_rst_n[Latency-2:0], rst_n};
+
   // One-way role as a record samples it on entry
   logic entry_receiver_live;
   logic entry_sender_live;
@@ -83,10 +90,12 @@ module ipn_xlate_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> ##Latency ev_valid);
 
   a_event_has_record :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> $past(req_valid, Latency));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      latency_valid && ev_valid |-> $past(req_valid, Latency));
 
   a_event_header :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> ev_header == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      latency_valid && ev_valid |-> ev_header == $past(
       req_header, Latency
   ));
 
@@ -96,40 +105,45 @@ module ipn_xlate_checker #(
 
   a_record_for_every_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_valid && ev_posted |-> rec_wr_valid == $past(req_has_entry, Latency));
+      latency_valid && ev_valid && ev_posted |-> rec_wr_valid == $past(req_has_entry, Latency));
 
   a_no_record_without_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_wr_valid |-> $past(req_valid && req_posted && req_has_entry, Latency));
+      latency_valid && rec_wr_valid |-> $past(req_valid && req_posted && req_has_entry, Latency));
 
   // The receiver, live or filtered during entry, queues nothing toward the sender
   a_receiver_queues_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_wr_valid && $past(entry_receiver_live || posted_filter, Latency) |->
+      latency_valid && rec_wr_valid && $past(entry_receiver_live || posted_filter, Latency) |->
       rec_wr_kind == `IPN_PREC_SKIP);
 
   // The receiver reads nothing through the bridge, counts no overflow drop on the sender and
   // writes no scratchpad, and the sender forwards no read (proofs roles_host and roles_secure)
   a_receiver_no_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      np_valid && $past(entry_receiver_live, Latency) |-> np_action != `IPN_NP_FORWARD);
+      latency_valid && np_valid && $past(entry_receiver_live, Latency) |->
+      np_action != `IPN_NP_FORWARD);
 
   a_receiver_no_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_valid && $past(entry_receiver_live || (posted_filter && req_posted), Latency) |->
+      latency_valid && ev_valid &&
+      $past(entry_receiver_live || (posted_filter && req_posted), Latency) |->
       !((ev_reason == `IPN_REASON_OVERFLOW) && (ev_err_type == `IPN_ERR_NONE)));
 
   a_receiver_no_scratchpad :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_wr_valid && $past(entry_receiver_live || (posted_filter && req_posted), Latency) |->
+      latency_valid && reg_wr_valid &&
+      $past(entry_receiver_live || (posted_filter && req_posted), Latency) |->
       scratch_rel >= `IPN_SCRATCHPADS);
 
   a_sender_no_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      np_valid && $past(entry_sender_live, Latency) |-> np_action != `IPN_NP_FORWARD);
+      latency_valid && np_valid && $past(entry_sender_live, Latency) |->
+      np_action != `IPN_NP_FORWARD);
 
   a_record_seq :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid |-> rec_wr_seq == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      latency_valid && rec_wr_valid |-> rec_wr_seq == $past(
       req_seq, Latency
   ));
 
@@ -137,14 +151,16 @@ module ipn_xlate_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) np_valid |-> ev_valid && !ev_posted);
 
   a_np_identity :
-  assert property (@(posedge clk) disable iff (!rst_n) np_valid |-> np_requester_id == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      latency_valid && np_valid |-> np_requester_id == $past(
       req_requester_id, Latency
   ) && np_tag == $past(
       req_tag, Latency
   ));
 
   a_np_for_every_request :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_valid && !ev_posted && ($past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      latency_valid && ev_valid && !ev_posted && ($past(
       req_kind, Latency
   ) != `IPN_KIND_RESERVED) && !$past(
       req_np_overflow, Latency
@@ -152,14 +168,14 @@ module ipn_xlate_checker #(
 
   // A non-posted request beyond the credits is reported, never answered or forwarded
   a_np_overflow_silent :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) latency_valid && ev_valid && $past(
       req_np_overflow, Latency
   ) |-> !np_valid && !ev_forwarded && (ev_err_type == `IPN_ERR_RECEIVER_OVERFLOW));
 
   // A sender's register write without an entry still executes, a ring of it as an overflow drop
   a_register_write_is_posted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reg_wr_valid |-> ev_valid && ev_posted && (ev_err_type == `IPN_ERR_NONE) &&
+      latency_valid && reg_wr_valid |-> ev_valid && ev_posted && (ev_err_type == `IPN_ERR_NONE) &&
       (rec_wr_valid ? (rec_wr_kind != `IPN_PREC_FORWARD) && (ev_reason == `IPN_REASON_NONE) :
        $past(req_sender_full, Latency) &&
        (ev_reason inside {`IPN_REASON_NONE, `IPN_REASON_OVERFLOW})));
@@ -216,7 +232,7 @@ module ipn_xlate_checker #(
   // was the one-way sender, which is a silent drop whatever the mode at its decision
   a_overflow_without_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_valid && (ev_reason == `IPN_REASON_OVERFLOW) |->
+      latency_valid && ev_valid && (ev_reason == `IPN_REASON_OVERFLOW) |->
       !rec_wr_valid && !np_valid && !ev_forwarded &&
       (ev_posted ? !$past(req_has_entry, Latency) : $past(req_np_overflow, Latency)) &&
       (ev_err_type == ($past(req_sender_full, Latency) ? `IPN_ERR_NONE :
@@ -224,7 +240,8 @@ module ipn_xlate_checker #(
 
   a_sender_never_overflows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_valid && $past(req_sender_full, Latency) |-> ev_err_type != `IPN_ERR_RECEIVER_OVERFLOW);
+      latency_valid && ev_valid && $past(req_sender_full, Latency) |->
+      ev_err_type != `IPN_ERR_RECEIVER_OVERFLOW);
 
   // Secure ranges guard host-to-secure traffic only
   if (SIDE != 0) begin : g_secure_side

@@ -6,13 +6,18 @@ module ipn_tb_mgmt_checker (
   logic write_accept;
   logic read_accept;
   logic read_pending = 1'b0;
+  // Reset in the last cycle, and in either of the last two. Properties that compare cycles
+  // start only once these are low, because a reset of one cycle changes the state they look
+  // back on.
   logic reset_past = 1'b0;
+  logic reset_past2 = 1'b0;
 
   assign write_accept = mgmt.awvalid && mgmt.awready && mgmt.wvalid && mgmt.wready;
   assign read_accept  = mgmt.arvalid && mgmt.arready;
 
   always @(posedge clk) begin
-    reset_past <= !mgmt.rst_n;
+    reset_past  <= !mgmt.rst_n;
+    reset_past2 <= !mgmt.rst_n || reset_past;
     if (!mgmt.rst_n) read_pending <= 1'b0;
     else if (read_accept) read_pending <= 1'b1;
     else if (mgmt.rvalid && mgmt.rready) read_pending <= 1'b0;
@@ -35,10 +40,10 @@ module ipn_tb_mgmt_checker (
   assert property (@(posedge clk) disable iff (!mgmt.rst_n) write_accept |=> mgmt.bvalid);
   bvalid_only_after_write :
   assert property (@(posedge clk) disable iff (!mgmt.rst_n)
-      $rose(mgmt.bvalid) |-> $past(write_accept));
+      !reset_past && $rose(mgmt.bvalid) |-> $past(write_accept));
   b_stable :
   assert property (@(posedge clk) disable iff (!mgmt.rst_n)
-      mgmt.bvalid && !mgmt.bready |=> mgmt.bvalid && $stable(mgmt.bresp));
+      !reset_past && mgmt.bvalid && !mgmt.bready |=> mgmt.bvalid && $stable(mgmt.bresp));
 
   // Reads
   read_taken_when_free :
@@ -52,13 +57,15 @@ module ipn_tb_mgmt_checker (
       read_accept |=> !mgmt.rvalid ##1 mgmt.rvalid);
   rvalid_only_after_read :
   assert property (@(posedge clk) disable iff (!mgmt.rst_n)
-      $rose(mgmt.rvalid) |-> $past(read_accept, 2));
+      !reset_past2 && $rose(mgmt.rvalid) |-> $past(read_accept, 2));
   r_stable :
   assert property (@(posedge clk) disable iff (!mgmt.rst_n)
-      mgmt.rvalid && !mgmt.rready |=> mgmt.rvalid && $stable(mgmt.rdata) &&
+      !reset_past && mgmt.rvalid && !mgmt.rready |=> mgmt.rvalid && $stable(mgmt.rdata) &&
       $stable(mgmt.rresp));
 
-  // Nothing is answered in reset
+  // Nothing is taken or answered in reset
+  ready_low_in_reset :
+  assert property (@(posedge clk) !mgmt.rst_n |-> !mgmt.awready && !mgmt.wready && !mgmt.arready);
   quiet_in_reset :
   assert property (@(posedge clk) !mgmt.rst_n && reset_past |->
       !mgmt.bvalid && !mgmt.rvalid);

@@ -4,6 +4,8 @@ module ipn_tb_port_checker (
     ipn_port_if port
 );
   logic in_reset;
+  // Reset in the last cycle. Properties that compare cycles start only once it is low,
+  // because a reset of one cycle changes the state they look back on.
   logic in_reset_past = 1'b0;
   logic tx_open = 1'b0;
   logic tx_poison_seen = 1'b0;
@@ -27,13 +29,12 @@ module ipn_tb_port_checker (
     end
   end
 
-  // Ready and quiet outputs around resets. A one-cycle grace is allowed at each edge of a
-  // reset, since the specification does not say whether ready follows the reset input or
-  // the reset state.
+  // Ready follows the reset inputs in the same cycle. The other outputs are quiet from the
+  // cycle after the first edge of a reset, when the reset state shows.
   rx_ready_out_of_reset :
-  assert property (@(posedge clk) !in_reset && !in_reset_past |-> port.rx_ready);
+  assert property (@(posedge clk) !in_reset |-> port.rx_ready);
   rx_ready_in_reset :
-  assert property (@(posedge clk) in_reset && in_reset_past |-> !port.rx_ready);
+  assert property (@(posedge clk) in_reset |-> !port.rx_ready);
   tx_quiet_in_reset :
   assert property (@(posedge clk) in_reset && in_reset_past |-> !port.tx_valid && !port.err_valid);
   release_quiet_in_reset :
@@ -50,7 +51,8 @@ module ipn_tb_port_checker (
   // TX stream
   tx_stable_while_stalled :
   assert property (@(posedge clk) disable iff (in_reset)
-      port.tx_valid && !port.tx_ready |=> port.tx_valid && $stable(port.tx_data) &&
+      !in_reset_past && port.tx_valid && !port.tx_ready |=>
+      port.tx_valid && $stable(port.tx_data) &&
       $stable(port.tx_sop) && $stable(port.tx_eop) && $stable(port.tx_byte_valid));
   tx_poison_never_falls_while_stalled :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -77,7 +79,8 @@ module ipn_tb_port_checker (
   // Error requests
   err_stable_while_stalled :
   assert property (@(posedge clk) disable iff (in_reset)
-      port.err_valid && !port.err_ready |=> port.err_valid && $stable(port.err_type) &&
+      !in_reset_past && port.err_valid && !port.err_ready |=>
+      port.err_valid && $stable(port.err_type) &&
       $stable(port.err_header));
   err_type_known :
   assert property (@(posedge clk) disable iff (in_reset)
