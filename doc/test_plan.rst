@@ -903,7 +903,9 @@ Test                     What it checks
                          were written since the last live commit, busy reads of affected
                          windows keep the commit from going live, and busy reads of other
                          windows do not. ``TIME_US`` is read on both sides of a wrap of its
-                         lower 16 bits
+                         lower 16 bits. A write and a read offered through a reset of one and
+                         of three cycles are not taken while ``rst_n`` is low, are taken in
+                         the first cycle after it and are answered
 ``unit_cbuf``            Random row writes to both banks of the completion buffer and
                          random reads, against an array of rows. The read data must show the
                          row of the last read in every cycle until the next read, also while
