@@ -472,9 +472,8 @@ class ipn_tests_reset extends ipn_env;
     return int'((addr - watch_base) / 64'(watch_span));
   endfunction
 
-  // A write whose start beat is on offer (valid high, ready low) in the last cycle before the
-  // reset counts as started. A start beat shown only in the reset's first cycle, which the port
-  // checker allows, has neither left nor been on offer, so that write counts as discarded.
+  // A write whose start beat is on offer in the reset's first cycle counts as started, whatever
+  // ready does then, and so does one on offer (valid high, ready low) in the cycle before.
   task automatic watch_ports();
     bit host_write = 0;
     int sending = -1;
@@ -500,6 +499,8 @@ class ipn_tests_reset extends ipn_env;
           reset_seen = 1;
           reset_cycle = watch_cycle;
           if (on_offer >= 0) started_before[on_offer] = 1;
+          if (vif[1].tx_valid && vif[1].tx_sop && write_of(vif[1].tx_data) >= 0)
+            started_before[write_of(vif[1].tx_data)] = 1;
         end
         sending = -1;
         continue;
