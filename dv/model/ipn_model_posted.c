@@ -142,6 +142,7 @@ static int tx_posted(int port, long long start, long long end, const uint32_t *d
         if (record->fate >= 0) choice_keep(record->fate, FATE_SENT);
         record->left_at = end;
         finish_posted(record);
+        regs_write_left(record->ingress, record->start, end);
       }
       queue_trim(queue);
       return IPN_MODEL_OK;

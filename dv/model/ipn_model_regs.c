@@ -2,6 +2,7 @@
 
 #define REGS_EVENTS 32
 #define REGS_SLACK 8
+#define REGS_HEAD_SLACK 32
 #define REGS_MARKERS 1024
 #define REGS_SETTLE 64
 #define MSIX_VECTORS 32
@@ -32,17 +33,31 @@ typedef struct {
   int count;
 } cell_t;
 
-/* A BAR0 write of a port may wait behind the posted writes of that port that arrived first */
+/* A BAR0 write of a port may wait behind the posted writes of that port that arrived first. A
+ * marker is placed (hi known) once none of them is left. */
 typedef struct {
   int used;
   int ingress;
   long long start;
   long long end;
+  long long lo;
   long long hi;
   uint32_t ring;
   int is_ring;
+  int queued;
   int maybe;
+  int waited;
+  long long ahead_left;
 } marker_t;
+
+/* A BAR0 read takes its value in one cycle of [lo, hi], and only once every register write of its
+ * own port that arrived before it (start) has landed. A port of -1 is a plain window. */
+typedef struct {
+  int port;
+  long long start;
+  long long lo;
+  long long hi;
+} sample_t;
 
 /* Messages of one vector still allowed (owed_hi) and certainly due (owed_lo) */
 typedef struct {
@@ -111,27 +126,72 @@ static void cell_write(cell_t *cell, long long lo, long long hi, uint32_t value,
   write->alt = 0;
 }
 
-/* Bits that may read as 1 (can1) and as 0 (can0) when sampled in [lo, hi] */
-static void cell_possible(const cell_t *cell, long long lo, long long hi, uint32_t *can0,
-                          uint32_t *can1) {
+static sample_t window_of(long long lo, long long hi) {
+  sample_t sample;
+
+  sample.port = -1;
+  sample.start = -NEVER;
+  sample.lo = lo;
+  sample.hi = hi;
+  return sample;
+}
+
+static int own_earlier(const cell_write_t *write, const sample_t *sample) {
+  return !write->maybe && write->writer == sample->port && write->start < sample->start;
+}
+
+/* Two writes of one port land in their order when both wait in its posted queue, or when the
+ * first took effect at its decision */
+static int lands_after(const cell_write_t *later, const cell_write_t *write) {
+  if (later->lo > write_hi(write)) return 1;
+  if (later->writer != write->writer || later->start <= write->start) return 0;
+  return write->marker < 0 || later->marker >= 0;
+}
+
+/* The sample cannot come before an own earlier write could land */
+static long long sample_floor(const cell_t *cell, const sample_t *sample) {
+  long long lo = sample->lo;
   int i;
+
+  for (i = 0; i < cell->count; i++)
+    if (own_earlier(&cell->write[i], sample) && cell->write[i].lo > lo) lo = cell->write[i].lo;
+  return lo < sample->hi ? lo : sample->hi;
+}
+
+static int landed_before(const cell_write_t *write, const sample_t *sample, long long lo) {
+  return !write->maybe && (own_earlier(write, sample) || write_hi(write) < lo);
+}
+
+/* Bits of one write that the sample may still see */
+static uint32_t write_live(const cell_t *cell, int i, const sample_t *sample, long long lo) {
+  const cell_write_t *write = &cell->write[i];
+  uint32_t live = write->bits;
   int j;
+
+  if (write->lo > sample->hi && !own_earlier(write, sample)) return 0;
+  for (j = 0; j < cell->count; j++) {
+    const cell_write_t *later = &cell->write[j];
+
+    if (j == i || later->maybe) continue;
+    if (lands_after(later, write) && landed_before(later, sample, lo)) live &= ~later->bits;
+  }
+  return live;
+}
+
+/* Bits that may read as 1 (can1) and as 0 (can0) in the sample */
+static void cell_possible(const cell_t *cell, const sample_t *sample, uint32_t *can0,
+                          uint32_t *can1) {
+  long long lo = sample_floor(cell, sample);
   uint32_t base_hidden = 0;
+  int i;
 
   *can0 = 0;
   *can1 = 0;
   for (i = 0; i < cell->count; i++) {
     const cell_write_t *write = &cell->write[i];
-    uint32_t live = write->bits;
+    uint32_t live = write_live(cell, i, sample, lo);
 
-    if (!write->maybe && write_hi(write) < lo) base_hidden |= write->bits;
-    if (write->lo > hi) continue;
-    for (j = 0; j < cell->count; j++) {
-      const cell_write_t *later = &cell->write[j];
-
-      if (j == i || later->maybe) continue;
-      if (later->lo > write_hi(write) && write_hi(later) < lo) live &= ~later->bits;
-    }
+    if (landed_before(write, sample, lo)) base_hidden |= write->bits;
     *can1 |= live & write->value;
     *can0 |= live & ~write->value;
   }
@@ -140,21 +200,21 @@ static void cell_possible(const cell_t *cell, long long lo, long long hi, uint32
 }
 
 /* Every bit read as seen could have been there */
-static int cell_allows(const cell_t *cell, long long lo, long long hi, uint32_t seen,
-                       uint32_t *bad) {
+static int cell_allows(const cell_t *cell, const sample_t *sample, uint32_t seen, uint32_t *bad) {
   uint32_t can0;
   uint32_t can1;
 
-  cell_possible(cell, lo, hi, &can0, &can1);
+  cell_possible(cell, sample, &can0, &can1);
   *bad = (seen & ~can1) | (~seen & ~can0);
   return *bad == 0;
 }
 
 static int cell_certain(const cell_t *cell, long long lo, long long hi, uint32_t bit, int *value) {
+  sample_t sample = window_of(lo, hi);
   uint32_t can0;
   uint32_t can1;
 
-  cell_possible(cell, lo, hi, &can0, &can1);
+  cell_possible(cell, &sample, &can0, &can1);
   if ((can0 & bit) && (can1 & bit)) return 0;
   *value = (can1 & bit) ? 1 : 0;
   return 1;
@@ -162,33 +222,24 @@ static int cell_certain(const cell_t *cell, long long lo, long long hi, uint32_t
 
 /* The earliest start of a write from the other port that explains a seen bit no other write
  * explains. Reads that return such a value must also follow the writes before it. */
-static long long cell_source(const cell_t *cell, long long lo, long long hi, uint32_t seen,
-                             int other) {
+static long long cell_source(const cell_t *cell, const sample_t *sample, uint32_t seen, int other) {
+  long long lo = sample_floor(cell, sample);
   long long needed = -NEVER;
+  uint32_t hidden = 0;
   int b;
+  int i;
 
+  for (i = 0; i < cell->count; i++)
+    if (landed_before(&cell->write[i], sample, lo)) hidden |= cell->write[i].bits;
   for (b = 0; b < 32; b++) {
     uint32_t bit = 1u << b;
     long long earliest = NEVER;
-    int i;
-    int j;
     int own = 0;
-    uint32_t hidden = 0;
 
     for (i = 0; i < cell->count; i++) {
       const cell_write_t *write = &cell->write[i];
-      int live = (write->bits & bit) != 0;
 
-      if (!write->maybe && write_hi(write) < lo) hidden |= write->bits;
-      if (!live || write->lo > hi || ((write->value ^ seen) & bit)) continue;
-      for (j = 0; j < cell->count; j++) {
-        const cell_write_t *later = &cell->write[j];
-
-        if (j != i && !later->maybe && (later->bits & bit) && later->lo > write_hi(write) &&
-            write_hi(later) < lo)
-          live = 0;
-      }
-      if (!live) continue;
+      if (((write->value ^ seen) & bit) || !(write_live(cell, i, sample, lo) & bit)) continue;
       if (write->writer != other) own = 1;
       else if (write->start < earliest) earliest = write->start;
     }
@@ -201,6 +252,7 @@ static long long cell_source(const cell_t *cell, long long lo, long long hi, uin
 /* ------------------------------------------------------------------------------------ */
 /* Posted order behind a marker */
 
+/* A write that a reset took away has left the queue, whatever became of its last piece */
 static int earlier_posted_open(int ingress, int egress, long long before) {
   queue_t *queue = &m.posted[egress];
   int i;
@@ -209,7 +261,25 @@ static int earlier_posted_open(int ingress, int egress, long long before) {
     posted_t *record = (posted_t *)queue->slot[i];
 
     if (record->item.done || record->ingress != ingress || record->start >= before) continue;
+    if (record->reset_hit) continue;
     if (alt_state(record->item.choice, record->item.alt) == STATE_DEAD) continue;
+    return 1;
+  }
+  return 0;
+}
+
+/* A forwarded write of the port, ahead of before, that has surely not left yet */
+static int posted_surely_ahead(int ingress, long long before, long long *start) {
+  queue_t *queue = &m.posted[1 - ingress];
+  int i;
+
+  for (i = queue->head; i < queue->count; i++) {
+    posted_t *record = (posted_t *)queue->slot[i];
+
+    if (record->item.done || record->ingress != ingress || record->start >= before) continue;
+    if (record->reset_hit || record->bme_hit || record->fate >= 0) continue;
+    if (alt_state(record->item.choice, record->item.alt) != STATE_CERTAIN) continue;
+    if (start) *start = record->start;
     return 1;
   }
   return 0;
@@ -229,28 +299,70 @@ static int new_marker(int ingress, long long start, long long end, uint32_t ring
   r.marker[i].ingress = ingress;
   r.marker[i].start = start;
   r.marker[i].end = end;
+  r.marker[i].lo = end;
   r.marker[i].hi = NEVER;
   r.marker[i].ring = ring;
   r.marker[i].maybe = maybe;
+  r.marker[i].ahead_left = -NEVER;
   return i;
 }
 
-static int marker_referenced(int index) {
+/* Every cell that a marker may write: the scratchpads, both doorbell status words and both
+ * MSI-X tables */
+static int marker_cells(cell_t **cells) {
+  int count = 0;
   int p;
   int i;
+
+  for (i = 0; i < 16; i++) cells[count++] = &r.scratch[i];
+  for (p = 0; p < 2; p++) {
+    cells[count++] = &r.status[p];
+    for (i = 0; i < MSIX_VECTORS * 4; i++) cells[count++] = &r.table[p][i / 4][i % 4];
+  }
+  return count;
+}
+
+static int marker_referenced(int index) {
+  cell_t *cells[16 + 2 + 2 * MSIX_VECTORS * 4];
+  int count = marker_cells(cells);
+  int c;
   int k;
 
-  for (i = 0; i < 16; i++)
-    for (k = 0; k < r.scratch[i].count; k++)
-      if (r.scratch[i].write[k].marker == index) return 1;
-  for (p = 0; p < 2; p++) {
-    for (k = 0; k < r.status[p].count; k++)
-      if (r.status[p].write[k].marker == index) return 1;
-    for (i = 0; i < MSIX_VECTORS * 4; i++)
-      for (k = 0; k < r.table[p][i / 4][i % 4].count; k++)
-        if (r.table[p][i / 4][i % 4].write[k].marker == index) return 1;
-  }
+  for (c = 0; c < count; c++)
+    for (k = 0; k < cells[c]->count; k++)
+      if (cells[c]->write[k].marker == index) return 1;
   return 0;
+}
+
+/* A queued register write that surely never landed is taken out of its cells */
+static void marker_drop(int index) {
+  cell_t *cells[16 + 2 + 2 * MSIX_VECTORS * 4];
+  int count = marker_cells(cells);
+  int c;
+  int k;
+
+  for (c = 0; c < count; c++) {
+    cell_t *cell = cells[c];
+    int kept = 0;
+
+    for (k = 0; k < cell->count; k++)
+      if (cell->write[k].marker != index) cell->write[kept++] = cell->write[k];
+    cell->count = kept;
+  }
+}
+
+/* The write can only land after the last beat of every write ahead of it */
+static void marker_raise(int index, long long lo) {
+  cell_t *cells[16 + 2 + 2 * MSIX_VECTORS * 4];
+  int count = marker_cells(cells);
+  int c;
+  int k;
+
+  r.marker[index].lo = lo;
+  for (c = 0; c < count; c++)
+    for (k = 0; k < cells[c]->count; k++)
+      if (cells[c]->write[k].marker == index && cells[c]->write[k].lo < lo)
+        cells[c]->write[k].lo = lo;
 }
 
 /* ------------------------------------------------------------------------------------ */
@@ -315,6 +427,9 @@ static void ring_land(int port, const marker_t *marker) {
   }
 }
 
+/* A marker that waited is placed when the last write ahead of it has left, so it lands at the
+ * head of the queue a little later. The write's record still has to leave the queue, which may take
+ * REGS_HEAD_SLACK cycles after its last beat. */
 static void regs_update(void) {
   int i;
 
@@ -324,13 +439,38 @@ static void regs_update(void) {
 
     if (!marker->used) continue;
     if (marker->hi == NEVER) {
-      if (earlier_posted_open(marker->ingress, 1 - marker->ingress, marker->start)) continue;
-      marker->hi = (m.now > marker->end + DECIDE_SLACK ? m.now : marker->end + DECIDE_SLACK) +
-                   REGS_SLACK;
+      long long decided = marker->end + DECIDE_SLACK;
+
+      if (earlier_posted_open(marker->ingress, 1 - marker->ingress, marker->start)) {
+        marker->waited = 1;
+        continue;
+      }
+      if (marker->waited) {
+        long long head = m.now + REGS_HEAD_SLACK;
+
+        marker->hi = (head > decided ? head : decided) + REGS_SLACK;
+        if (marker->ahead_left + 1 > marker->lo) marker_raise(i, marker->ahead_left + 1);
+      } else {
+        marker->hi = (m.now > decided ? m.now : decided) + REGS_SLACK;
+      }
       if (marker->ring) ring_land(1 - marker->ingress, marker);
     }
     if (marker->hi < m.now - 2048 && !marker_referenced(i)) marker->used = 0;
   }
+}
+
+/* The last beat of a forwarded write left the other port */
+static void regs_write_left(int ingress, long long start, long long end) {
+  int i;
+
+  if (!r.on) return;
+  for (i = 0; i < REGS_MARKERS; i++) {
+    marker_t *marker = &r.marker[i];
+
+    if (!marker->used || marker->hi != NEVER || marker->ingress != ingress) continue;
+    if (marker->start > start && end > marker->ahead_left) marker->ahead_left = end;
+  }
+  regs_update();
 }
 
 static int msix_header_ok(int port, const uint32_t *dws, int ndw, int poison, uint64_t *addr,
@@ -354,11 +494,12 @@ static int msix_header_ok(int port, const uint32_t *dws, int ndw, int poison, ui
 }
 
 static int table_allows(int port, int n, long long lo, long long hi, uint64_t addr, uint32_t data) {
+  sample_t sample = window_of(lo, hi);
   uint32_t bad;
 
-  return cell_allows(&r.table[port][n][0], lo, hi, (uint32_t)addr, &bad) &&
-         cell_allows(&r.table[port][n][1], lo, hi, (uint32_t)(addr >> 32), &bad) &&
-         cell_allows(&r.table[port][n][2], lo, hi, data, &bad);
+  return cell_allows(&r.table[port][n][0], &sample, (uint32_t)addr, &bad) &&
+         cell_allows(&r.table[port][n][1], &sample, (uint32_t)(addr >> 32), &bad) &&
+         cell_allows(&r.table[port][n][2], &sample, data, &bad);
 }
 
 /* Returns -1 when the TLP is no MSI-X write this port may send */
@@ -457,18 +598,26 @@ static void regs_reset_port(int port, long long cycle) {
     r.vector[port][n].changed_at = cycle;
   }
 
-  /* Register writes of the port and rings through it that may still wait are discarded, but may
-   * have been consumed first. Only a discarded ring counts. */
+  /* Rings and queued register writes through the port that may still wait are discarded with
+   * the queues, but may have landed first. Only a discarded ring counts. A register write behind a
+   * write that surely has not left, or whose earliest landing is still to come, never landed. */
   for (i = 0; i < REGS_MARKERS; i++) {
     marker_t *marker = &r.marker[i];
 
-    if (!marker->used || marker->hi <= cycle || marker->start > cycle) continue;
-    if (marker->ingress != port && !(marker->is_ring && 1 - marker->ingress == port)) continue;
+    if (!marker->used || marker->start > cycle) continue;
     if (!marker->is_ring) {
-      marker->maybe = 1;
-      if (marker->hi == NEVER) marker->hi = cycle;
+      if (!marker->queued || marker->hi < cycle) continue;
+      if ((marker->hi == NEVER && posted_surely_ahead(marker->ingress, marker->start, NULL)) ||
+          marker->lo >= cycle) {
+        marker_drop(i);
+        marker->queued = 0;
+      } else {
+        marker->maybe = 1;
+      }
+      marker->hi = cycle - 1;
       continue;
     }
+    if (marker->hi <= cycle) continue;
     tally_add(&m.counter[port][CNT_RESET_DISCARD], -1, 0, cycle, cycle + EVENT_LATENCY, 1, 1, 0);
     marker->maybe = 1;
     if (marker->hi == NEVER) {
@@ -485,8 +634,8 @@ static void regs_reset_port(int port, long long cycle) {
 
       if (write->marker >= 0 && r.marker[write->marker].maybe) write->maybe = 1;
     }
-  for (n = 0; n < MSIX_VECTORS * 4; n++) {
-    cell_t *cell = &r.table[1 - port][n / 4][n % 4];
+  for (n = 0; n < 2 * MSIX_VECTORS * 4; n++) {
+    cell_t *cell = &r.table[n / (MSIX_VECTORS * 4)][n / 4 % MSIX_VECTORS][n % 4];
 
     for (k = 0; k < cell->count; k++)
       if (cell->write[k].marker >= 0 && r.marker[cell->write[k].marker].maybe)
@@ -561,6 +710,7 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring, 
   long long hi = tlp->end + DECIDE_SLACK + REGS_SLACK;
   uint32_t ring = 0;
   int is_ring = 0;
+  int flushed = m.reset_last[1 - port] >= tlp->start || m.reset_last[port] >= tlp->start;
   int marker;
   int i;
 
@@ -575,8 +725,9 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring, 
     }
   }
 
-  /* A reset of either port that has already started discards the ring at once, like a write */
-  if (is_ring && (m.reset_last[1 - port] >= tlp->start || m.reset_last[port] >= tlp->start)) {
+  /* A reset of either port that has already started discards the ring at once, like a write, and
+   * so it does a queued scratchpad or MSI-X table write */
+  if (is_ring && flushed) {
     int reset_port = m.reset_last[1 - port] >= tlp->start ? 1 - port : port;
 
     tally_add(&m.counter[reset_port][CNT_RESET_DISCARD], choice, alt, m.now,
@@ -607,17 +758,21 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring, 
       status->write[status->count - 1].choice = choice;
       status->write[status->count - 1].alt = alt;
     } else if (offset >= BAR0_SCRATCH && offset < BAR0_SCRATCH + 64) {
-      /* Taken either at its decision or in order with the writer's posted stream */
+      /* Taken at its decision in one-way mode, otherwise at the head of the writer's queue */
+      if (!prompt && flushed) continue;
       cell_write(&r.scratch[(offset - BAR0_SCRATCH) / 4], lo, prompt ? hi : NEVER, data, bits,
                  maybe, port, tlp->start, prompt ? -1 : marker);
+      if (!prompt && marker >= 0) r.marker[marker].queued = 1;
     } else if (offset >= BAR0_MSIX_TABLE && offset < BAR0_MSIX_TABLE + 16 * MSIX_VECTORS) {
       int n = (offset - BAR0_MSIX_TABLE) / 16;
       int word = (offset / 4) & 3;
 
+      if (!prompt && flushed) continue;
       if (word == 0) bits &= ~3u;
       if (word == 3) bits &= 1u;
       cell_write(&r.table[port][n][word], lo, prompt ? hi : NEVER, data, bits, maybe, port,
                  tlp->start, prompt ? -1 : marker);
+      if (!prompt && marker >= 0) r.marker[marker].queued = 1;
       if (word == 3) r.vector[port][n].changed_at = hi;
     }
   }
@@ -708,11 +863,32 @@ static void ring_settle(int port, long long lo, long long hi, uint32_t seen) {
 /* A BAR0 read completion left the port. start is the read's start beat, sent its first TX beat */
 static int regs_bar0_read_check(int port, long long start, long long sent, int offset, int len,
                                 const uint32_t *data) {
+  sample_t sample;
   int status = IPN_MODEL_OK;
   int i;
 
   if (!r.on) return IPN_MODEL_OK;
   regs_update();
+  sample.port = port;
+  sample.start = start;
+  sample.lo = start;
+  sample.hi = sent;
+
+  /* The read executes only after the queued register writes of its port that came before it */
+  for (i = 0; i < REGS_MARKERS; i++) {
+    const marker_t *marker = &r.marker[i];
+    long long ahead;
+
+    if (!marker->used || !marker->queued || marker->maybe || marker->ingress != port) continue;
+    if (marker->start >= start || marker->hi != NEVER) continue;
+    if (!posted_surely_ahead(port, marker->start, &ahead)) continue;
+    model_error("port %s cycle %lld: BAR0 read completion (request from cycle %lld) left before "
+                "the register write of cycle %lld took effect, which waits behind the write of "
+                "cycle %lld", port_names[port], sent, start, marker->start, ahead);
+    status = IPN_MODEL_MISMATCH;
+    break;
+  }
+
   for (i = 0; i < len; i++) {
     int at = offset + 4 * i;
     const cell_t *cell = NULL;
@@ -730,7 +906,7 @@ static int regs_bar0_read_check(int port, long long start, long long sent, int o
     else continue;
     r.words_checked++;
 
-    if (cell ? !cell_allows(cell, start, sent, data[i], &bad)
+    if (cell ? !cell_allows(cell, &sample, data[i], &bad)
              : ((data[i] ^ expected) & known) != 0) {
       model_error("port %s cycle %lld: BAR0 read of 0x%04x (request from cycle %lld) returned "
                   "0x%08x%s",
@@ -742,7 +918,7 @@ static int regs_bar0_read_check(int port, long long start, long long sent, int o
     }
     if (at == BAR0_DB_STATUS) ring_settle(port, start, sent, data[i]);
     if (cell && at >= BAR0_SCRATCH && at < BAR0_SCRATCH + 64) {
-      long long source = cell_source(cell, start, sent, data[i], 1 - port);
+      long long source = cell_source(cell, &sample, data[i], 1 - port);
 
       if (source != -NEVER && earlier_posted_open(1 - port, port, source)) {
         model_error("port %s cycle %lld: scratchpad 0x%04x read returns the value written in "

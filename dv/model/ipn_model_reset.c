@@ -225,6 +225,9 @@ void ipn_model_port_reset(int port, long long cycle) {
   }
   m.cut_start[port] = NEVER;
 
+  /* Register writes are judged against the queues as they were before this reset */
+  regs_reset_port(port, cycle);
+
   /* Posted records through the port whose first beat had not left. The oldest write toward the
    * port may have been leaving when its TX stream went into reset, and a write that had started
    * there is abandoned, so for these two the discard count is left open. */
@@ -259,8 +262,6 @@ void ipn_model_port_reset(int port, long long cycle) {
       if (toward) maybe_leaving = 0;
     }
   }
-
-  regs_reset_port(port, cycle);
 
   /* Local completions and error requests of the port */
   queue = &m.completions[port];

@@ -225,6 +225,8 @@ int main(void) {
   test_registers();
   test_lookup_window();
   test_msix_tags();
+  test_register_order();
+  test_register_discard();
   test_one_way();
   test_pacer();
   test_exit();

@@ -142,3 +142,142 @@ static void test_msix_tags(void) {
   now += 100;
   check(ipn_model_final_check(now) == before + 2, "MSI-X tag test ends with two errors");
 }
+
+/* A one-DW BAR0 write of value at offset */
+static void bar0_write(int port, int offset, uint32_t value, uint32_t seed) {
+  uint32_t in[8];
+  uint64_t base = port == HOST ? HOST_BAR0 : SECURE_BAR0;
+  int n = build_mwr(in, base + (uint64_t)offset, 1, 0xF, 0, 0x0300, seed, 0, 0);
+
+  in[3] = value;
+  ipn_model_rx_tlp(port, now, now, in, n, 1, 0);
+}
+
+/* A one-DW BAR0 read at offset and, later, its completion returning value */
+static void bar0_read(int port, int offset, int tag) {
+  uint32_t in[8];
+  uint64_t base = port == HOST ? HOST_BAR0 : SECURE_BAR0;
+  int n = build_mrd(in, base + (uint64_t)offset, 1, 0xF, 0, 0x0300, tag);
+
+  ipn_model_rx_tlp(port, now, now, in, n, 1, 0);
+}
+
+static int bar0_answer(int port, int offset, int tag, uint32_t value) {
+  uint32_t out[8];
+  int n = build_cpl(out, port == HOST ? HOST_RID : SECURE_RID, 0, 4, 0x0300, tag, offset & 0x7F,
+                    &value, 1);
+  int status = ipn_model_tx_tlp(port, now, now, out, n, 0);
+
+  ipn_model_rx_release(port, now, 0, 0, 1, 0);
+  return status;
+}
+
+/* A scratchpad write queued behind the writer's data lands after it, and the writer's own read
+ * waits for it */
+static void test_register_order(void) {
+  uint32_t in[32];
+  uint32_t out[32];
+  int n;
+  int before;
+
+  start();
+  ipn_model_set_features(0, 1, 0);
+  open_windows(0x12300000ull, 0x00500000ull, 3);
+  before = ipn_model_error_count();
+
+  n = build_mwr(in, HOST_BAR2 + 0x40, 16, 0xF, 0xF, HOST_RID, 60, 0, 0);
+  ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
+  now += 4;
+  bar0_write(HOST, 0x11C, 0xF1A60010u, 61);
+  now += 2;
+  bar0_read(HOST, 0x11C, 0x70);
+  now += 40;
+  check(bar0_answer(HOST, 0x11C, 0x70, 0xF1A60010u) == IPN_MODEL_MISMATCH,
+        "own read completion ahead of the data found");
+
+  n = build_piece(out, 0x12300040ull, 16, 0, 16, 0xF, 0xF, SECURE_RID, 60);
+  check(ipn_model_tx_tlp(SECURE, now, now + 1, out, n, 0) == IPN_MODEL_OK, "data leaves S");
+  release_posted(HOST, 16);
+  release_posted(HOST, 1);
+  now += 100;
+  bar0_read(HOST, 0x11C, 0x73);
+  now += 10;
+  check(bar0_answer(HOST, 0x11C, 0x73, 0) == IPN_MODEL_MISMATCH, "own read of the old value found");
+  bar0_read(HOST, 0x11C, 0x74);
+  now += 10;
+  check(bar0_answer(HOST, 0x11C, 0x74, 0xF1A60010u) == IPN_MODEL_OK, "own read of the new value");
+  bar0_read(SECURE, 0x11C, 0x71);
+  now += 10;
+  check(bar0_answer(SECURE, 0x11C, 0x71, 0xF1A60010u) == IPN_MODEL_OK, "other side reads it");
+
+  /* Two writes of one port land in order, and its read returns the second */
+  bar0_write(HOST, 0x104, 0x11111111u, 62);
+  now += 1;
+  bar0_write(HOST, 0x104, 0x22222222u, 63);
+  now += 1;
+  bar0_read(HOST, 0x104, 0x75);
+  now += 6;
+  check(bar0_answer(HOST, 0x104, 0x75, 0x11111111u) == IPN_MODEL_MISMATCH,
+        "own read of the first of two writes found");
+  bar0_read(HOST, 0x104, 0x76);
+  now += 6;
+  check(bar0_answer(HOST, 0x104, 0x76, 0x22222222u) == IPN_MODEL_OK, "own read of the second");
+  release_posted(HOST, 1);
+  release_posted(HOST, 1);
+  now += 100;
+  check(ipn_model_final_check(now) == before + 3, "register order ends with the planted faults");
+}
+
+/* A reset of either port discards the scratchpad and MSI-X table writes queued behind data */
+static void test_register_discard(void) {
+  uint32_t in[32];
+  int n;
+  int before;
+  int victim;
+
+  for (victim = 0; victim < 2; victim++) {
+    start();
+    ipn_model_set_features(0, 1, 0);
+    open_windows(0x12300000ull, 0x00500000ull, 3);
+    bar0_write(HOST, 0x11C, 0x0000AAAAu, 70);
+    bar0_write(HOST, 0x2000, 0xFEE00100u, 71);
+    now += 60;
+    release_posted(HOST, 1);
+    release_posted(HOST, 1);
+    before = ipn_model_error_count();
+
+    n = build_mwr(in, HOST_BAR2 + 0x40, 16, 0xF, 0xF, HOST_RID, 72, 0, 0);
+    ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
+    now += 4;
+    bar0_write(HOST, 0x11C, 0xF1A60010u, 73);
+    now += 1;
+    bar0_write(HOST, 0x2000, 0xFEE00200u, 74);
+    now += 50;
+    reset_port(victim == 0 ? HOST : SECURE, 4);
+    set_port(victim == 0 ? HOST : SECURE, 0, 1, now);
+    if (victim == 1) ipn_model_rx_release(HOST, now, 3, 6, 0, 0);
+    now += 20;
+    bar0_read(SECURE, 0x11C, 0x77);
+    now += 10;
+    check(bar0_answer(SECURE, 0x11C, 0x77, 0xF1A60010u) == IPN_MODEL_MISMATCH,
+          "discarded scratchpad write seen");
+    bar0_read(SECURE, 0x11C, 0x78);
+    now += 10;
+    check(bar0_answer(SECURE, 0x11C, 0x78, 0x0000AAAAu) == IPN_MODEL_OK, "old scratchpad value");
+    bar0_read(HOST, 0x11C, 0x79);
+    now += 10;
+    check(bar0_answer(HOST, 0x11C, 0x79, 0x0000AAAAu) == IPN_MODEL_OK,
+          "the writer reads the old value too");
+    if (victim == 1) {
+      bar0_read(HOST, 0x2000, 0x7A);
+      now += 10;
+      check(bar0_answer(HOST, 0x2000, 0x7A, 0xFEE00200u) == IPN_MODEL_MISMATCH,
+            "discarded MSI-X table write seen");
+      bar0_read(HOST, 0x2000, 0x7B);
+      now += 10;
+      check(bar0_answer(HOST, 0x2000, 0x7B, 0xFEE00100u) == IPN_MODEL_OK, "old MSI-X entry");
+    }
+    now += 100;
+    check(ipn_model_final_check(now) == before + 1 + victim, "register discard ends with the planted faults");
+  }
+}
