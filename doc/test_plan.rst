@@ -51,7 +51,9 @@ File                         Tests (``+test=`` names)
                              ``lut_remap``, ``lut_traffic``, ``lut_direct``, ``lut_lock``,
                              ``lut_regs``
 ``ipn_tests_doorbell.sv``    ``bar0``, ``bar0_stamp``, ``doorbell``, ``egress_all``, ``dr6``,
-                             ``scratch_race``, ``msix_mask``, ``msix_table``
+                             ``scratch_race``, ``msix_mask``, ``msix_table``, ``scratch_order``,
+                             ``scratch_order_reset``, ``msix_entry_order``,
+                             ``msix_entry_reset``, ``scratch_flag_poll``
 ``ipn_tests_audit.sv``       ``overflow``, ``containment``, ``dr10``, ``audit_pop``,
                              ``audit_errors``, ``contain_causes``, ``audit_timeout_overflow``,
                              ``contain_more_causes``, ``np_overflow``
@@ -60,7 +62,10 @@ File                         Tests (``+test=`` names)
                              ``commit_reset_global``, ``doorbell_reset_host``,
                              ``doorbell_reset_secure``, ``audit_reset_host``,
                              ``audit_reset_secure``, ``audit_reset_global``,
-                             ``oneway_reset_global``, ``oneway_reset_host``, ``oneway_reset_secure``
+                             ``oneway_reset_global``, ``oneway_reset_host``, ``oneway_reset_secure``,
+                             ``axil_reset_ready``, ``reset_one_cycle_global``,
+                             ``reset_one_cycle_host``, ``reset_one_cycle_secure``,
+                             ``reset_one_cycle_commit``
 ``ipn_tests_perf.sv``        ``perf_throughput``, ``perf_latency``, ``perf_throughput_lut``,
                              ``perf_read``
 ``ipn_tests_tags.sv``        ``tag_reads``, ``tag_local``, ``tag_read_status``, ``tag_alias``
@@ -71,49 +76,67 @@ File                         Tests (``+test=`` names)
 Top-level tests
 ---------------
 
-=======================  =================================================================
-Test                     What it drives
-=======================  =================================================================
-``posted_basic``         Posted writes both ways, every size from 1 DW to 256 bytes and
-                         every byte-enable pattern, 3-DW and 4-DW headers on both sides,
-                         window sizes 1 MB and 64 GB, window smaller than its BAR
-``mps``                  Egress MPS 128 and 256, MPS changed under traffic and while
-                         commits change window targets
-``malformed``            Every malformed case of the specification, each followed by legal
-                         traffic
-``poisoned``             Poisoned writes by EP and by the sideband, poisoned non-posted
-                         requests with data
-``unsupported``          IO, configuration, MRdLk, AtomicOps, messages, Vendor Defined
-                         Type 1, AT not zero
-``outside_window``       Beyond the window inside BAR2, BAR4, no BAR hit, window disabled
-``policy``               Window policy refusing each class
-``secure_range``         Secure ranges with and without the lock, commit refusals under the
-                         lock
-``bus_master``           Bus Master Enable cleared with writes queued toward the port, and
-                         new writes while it is clear (R5)
-``local_cpl``            UR and CA completions, Byte Count and Lower Address for every
-                         length and byte enable
-``bar0``                 BAR0 reads and writes of every size, legal and not
-``backpressure``         Random TX ready on both ports
-``credits``              Partner credits withheld and restored per class
-``reset_global``         Global reset in mid-traffic, then an access in the first cycle
-                         after it
-``reset_host``,          One port reset in mid-traffic, then traffic through it in the first
-``reset_secure``         cycle after it
-``dr2``                  Port reset with full queues, then a full credit burst (DR2)
-``dr7``                  Worst-case mixes of 256-byte and one-DW writes at full credits
-                         (DR7)
-``overflow``             A partner that overruns its posted credits, containment, then a
-                         BAR0 read on the other port that must complete (R3). At the end
-                         every credit of the overflow must have come back
-``containment``          Containment entered by a malformed TLP, requests refused, then left
-``commit_remap``         Window targets changed by commits under posted traffic
-``random``               Everything above at once
-``perf_throughput``      256-byte writes both ways at link pace, 20,000 TLPs
-``perf_throughput_lut``  ``perf_throughput`` through the lookup-table windows of both
-                         ports, every segment valid with a target below 4 GB
-``perf_latency``         Single writes with the egress idle
-=======================  =================================================================
+============================  =================================================================
+Test                          What it drives
+============================  =================================================================
+``posted_basic``              Posted writes both ways, every size from 1 DW to 256 bytes and
+                              every byte-enable pattern, 3-DW and 4-DW headers on both sides,
+                              window sizes 1 MB and 64 GB, window smaller than its BAR
+``mps``                       Egress MPS 128 and 256, MPS changed under traffic and while
+                              commits change window targets
+``malformed``                 Every malformed case of the specification, each followed by legal
+                              traffic
+``poisoned``                  Poisoned writes by EP and by the sideband, poisoned non-posted
+                              requests with data
+``unsupported``               IO, configuration, MRdLk, AtomicOps, messages, Vendor Defined
+                              Type 1, AT not zero
+``outside_window``            Beyond the window inside BAR2, BAR4, no BAR hit, window disabled
+``policy``                    Window policy refusing each class
+``secure_range``              Secure ranges with and without the lock, commit refusals under the
+                              lock
+``bus_master``                Bus Master Enable cleared with writes queued toward the port, and
+                              new writes while it is clear (R5)
+``local_cpl``                 UR and CA completions, Byte Count and Lower Address for every
+                              length and byte enable
+``bar0``                      BAR0 reads and writes of every size, legal and not
+``backpressure``              Random TX ready on both ports
+``credits``                   Partner credits withheld and restored per class
+``reset_global``              Global reset in mid-traffic, then an access in the first cycle
+                              after it
+``reset_host``,               One port reset in mid-traffic, then traffic through it in the first
+``reset_secure``              cycle after it
+``dr2``                       Port reset with full queues, then a full credit burst (DR2)
+``reset_one_cycle_host``,     Six one-cycle resets of the port in mid-traffic, with writes and
+``reset_one_cycle_secure``,   reads both ways and a commit running, some with posted credits
+``reset_one_cycle_global``    withheld or TX ready at 30% (the global reset for ``_global``). A
+                              BAR0 read and a window write on each port and an AXI read of
+                              ``COMMIT_STATUS`` start in the first cycle after the reset. Every
+                              assertion stays on, and the commit must finish, or after the
+                              global reset ``COMMIT_STATUS`` must read 0
+``reset_one_cycle_commit``    One commit (live epoch 1), no traffic, then a one-cycle global
+                              reset. ``COMMIT_STATUS`` reads 0 in the first cycle after it and
+                              20 cycles later. Once the windows are committed again it reads
+                              0x00010004, and writes and reads pass
+``axil_reset_ready``          A write and a read of ``CPL_TIMEOUT`` offered in every cycle of
+                              a global reset of 2 to 5 cycles. ``awready``, ``wready`` and
+                              ``arready`` must be low in every reset cycle, and both transfers
+                              are taken in the first cycle after it. The read returns the reset
+                              value (10000), the write is answered OKAY, and a later read
+                              returns the value written. In every test the management checker
+                              asserts that no transfer is taken while ``rst_n`` is low
+``dr7``                       Worst-case mixes of 256-byte and one-DW writes at full credits
+                              (DR7)
+``overflow``                  A partner that overruns its posted credits, containment, then a
+                              BAR0 read on the other port that must complete (R3). At the end
+                              every credit of the overflow must have come back
+``containment``               Containment entered by a malformed TLP, requests refused, then left
+``commit_remap``              Window targets changed by commits under posted traffic
+``random``                    Everything above at once
+``perf_throughput``           256-byte writes both ways at link pace, 20,000 TLPs
+``perf_throughput_lut``       ``perf_throughput`` through the lookup-table windows of both
+                              ports, every segment valid with a target below 4 GB
+``perf_latency``              Single writes with the egress idle
+============================  =================================================================
 
 Read path tests
 ---------------
@@ -661,6 +684,27 @@ Test                           What it drives
 ``audit_reset_global``         lose only those the model allows, the discard records add up to
                                the discards the model counts, and a global reset leaves the log
                                empty
+``scratch_order``              The destination's partner keeps its posted credits, and one-DW
+                               writes take the last of them. The writer then sends a 64-byte write
+                               through its direct window, a write of ``SCRATCH7`` and a read of
+                               it. No completion may come while the 64-byte write waits, and
+                               once credits return the read must return the new value and leave
+                               after the 64-byte write left the destination. Both directions
+``scratch_order_reset``        As ``scratch_order`` without the read, then a 4-cycle reset of
+                               the writer's port (rounds 1 and 2) or of the destination (rounds
+                               3 and 4) 50 cycles after the scratchpad write. The 64-byte write
+                               must never leave, and both ports read the old value
+``msix_entry_order``           As ``scratch_order`` with the message address and data of one
+                               MSI-X table entry, read back with a two-DW and a one-DW read
+``msix_entry_reset``           The writer's new entry waits behind the 64-byte write and the
+                               other port resets for 4 cycles. A ring from the other port must
+                               then send the MSI-X write with the old entry, never the new one,
+                               and the entry reads back old
+``scratch_flag_poll``          48 writes of up to 256 bytes toward a consumer whose partner
+                               returns credits at a sixth of the link rate with TX ready at 60%,
+                               then a scratchpad flag. The consumer polls the flag every 24
+                               cycles through its own BAR0. The first completion that carries the
+                               flag must leave after the last data DW left the consumer
 ``egress_all``                 One port's TX stream stalled for 600 cycles while the other port
                                sends writes and reads toward it and rings its doorbells, and the
                                port itself sends BAR0 reads and reads, so that its posted queue,

@@ -58,6 +58,12 @@ module ipn_tb_mgmt_checker (
       mgmt.rvalid && !mgmt.rready |=> mgmt.rvalid && $stable(mgmt.rdata) &&
       $stable(mgmt.rresp));
 
+  // Nothing is taken in reset, also in its first cycle
+  no_transfer_in_reset :
+  assert property (@(posedge clk) !mgmt.rst_n |->
+      !(mgmt.awvalid && mgmt.awready) && !(mgmt.wvalid && mgmt.wready) &&
+      !(mgmt.arvalid && mgmt.arready));
+
   // Nothing is answered in reset
   quiet_in_reset :
   assert property (@(posedge clk) !mgmt.rst_n && reset_past |->

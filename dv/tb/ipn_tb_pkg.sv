@@ -655,6 +655,12 @@ package ipn_tb_pkg;
     bit log_reads;
     bit [127:0] read_log[$];
 
+    // TX TLPs with their first and last beat cycles and first four DWs, while enabled
+    bit log_words;
+    longint word_start[$];
+    longint word_end[$];
+    bit [127:0] word_head[$];
+
     // Headers of the completions and error requests the model took, while enabled
     bit log_cpls;
     bit [95:0] checked_cpls[$];
@@ -820,6 +826,11 @@ package ipn_tb_pkg;
       count = tx_words.size() > MAX_DW ? MAX_DW : tx_words.size();
       for (int i = 0; i < count; i++) words[i] = tx_words[i];
       note_tx(cycle, count, words);
+      if (log_words) begin
+        word_start.push_back(tx_start);
+        word_end.push_back(cycle);
+        word_head.push_back({count > 3 ? words[3] : 32'h0, words[2], words[1], words[0]});
+      end
       if (log_tx) begin
         tx_log_start.push_back(tx_start);
         tx_log_header.push_back({words[2], words[1], words[0]});

@@ -3,7 +3,8 @@ class ipn_tests_doorbell extends ipn_env;
 
   static function bit owns(string name);
     return name inside {"bar0", "bar0_stamp", "doorbell", "egress_all", "dr6", "scratch_race",
-                        "msix_mask", "msix_table"};
+                        "msix_mask", "msix_table", "scratch_order", "scratch_order_reset",
+                        "msix_entry_order", "msix_entry_reset", "scratch_flag_poll"};
   endfunction
 
   virtual task automatic run_test(string name);
@@ -16,6 +17,11 @@ class ipn_tests_doorbell extends ipn_env;
       "scratch_race": test_scratch_race();
       "msix_mask": test_msix_mask();
       "msix_table": test_msix_table();
+      "scratch_order": test_scratch_order();
+      "scratch_order_reset": test_scratch_order_reset();
+      "msix_entry_order": test_msix_entry_order();
+      "msix_entry_reset": test_msix_entry_reset();
+      "scratch_flag_poll": test_scratch_flag_poll();
       default: super.run_test(name);
     endcase
   endtask
@@ -270,5 +276,352 @@ class ipn_tests_doorbell extends ipn_env;
     for (int p = 0; p < 2; p++)
       for (int n = 0; n < 32; n++) send(p, bar0_write(p, BAR0_DB_RING, 32'h1 << n));
     min_tx = 250;
+  endtask
+
+  // Register writes behind posted data
+
+  localparam int SCRATCH7 = BAR0_SCRATCH + 'h1C;
+
+  int probe_count;
+
+  function automatic bit [63:0] direct_target(int port, bit [63:0] addr);
+    bit [63:0] low = (64'd1 << win_exp[port]) - 1;
+    return (win_target[port] & ~low) | (addr & low);
+  endfunction
+
+  // A 64-byte write through the direct window that leaves as one piece
+  function automatic ipn_tlp block_write(int port);
+    bit [63:0] addr = bar2_base[port] + (window_offset(port) & ~64'hFF);
+    return mem_write(port, addr, 16, 4'hF, 4'hF);
+  endfunction
+
+  // A BAR0 read whose completion can be told apart from every other one of the test
+  function automatic ipn_tlp probe(int port, int offset, int length = 1);
+    ipn_tlp tlp = bar0_read(port, offset, length);
+    tlp.rid = 16'hC0DE;
+    tlp.tag = 10'(probe_count++);
+    return tlp;
+  endfunction
+
+  function automatic void log_words(bit on);
+    for (int p = 0; p < 2; p++) begin
+      monitor.ports[p].log_words = on;
+      monitor.ports[p].word_start.delete();
+      monitor.ports[p].word_end.delete();
+      monitor.ports[p].word_head.delete();
+    end
+  endfunction
+
+  // The port's partner keeps its posted credits, and one-DW writes from the other port take
+  // whatever is left of them
+  task automatic use_up_credits(int writer);
+    int dest = 1 - writer;
+    int rounds = 0;
+    sink[dest].withhold[CLASS_P] = 1;
+    while (credit_fits(sink[dest].limit[CRED_PH], sink[dest].consumed[CRED_PH], 1, 12) &&
+           rounds < 8) begin
+      int room = (sink[dest].limit[CRED_PH] - sink[dest].consumed[CRED_PH]) & 'hFFF;
+      for (int i = 0; i < room; i++) send(writer, window_write(writer, 4, 1));
+      wait_rx_idle(writer);
+      cycles(100);
+      rounds++;
+    end
+    if (credit_fits(sink[dest].limit[CRED_PH], sink[dest].consumed[CRED_PH], 1, 12))
+      tb_fail($sformatf("%s partner still grants posted credits", port_name(dest)));
+  endtask
+
+  // Cycle of the last beat of the posted write to target on the port's TX, -1 if none left
+  function automatic longint write_left(int port, bit [63:0] target);
+    ipn_port_monitor out = monitor.ports[port];
+    foreach (out.word_head[i]) begin
+      bit [127:0] head = out.word_head[i];
+      bit [31:0] dw0 = head[31:0];
+      bit [63:0] addr = dw0[29] ? {head[95:64], head[127:96]} : {32'h0, head[95:64]};
+      if (dw0[31:30] == 2'b01 && dw0[28:24] == 5'b00000 && (addr & ~64'h3) == target)
+        return out.word_end[i];
+    end
+    return -1;
+  endfunction
+
+  // Cycle of the first beat of the probe's completion on its port's TX, -1 if none came
+  function automatic longint answered(ipn_tlp tlp, int port, output bit [31:0] data);
+    ipn_port_monitor out = monitor.ports[port];
+    data = 0;
+    foreach (out.word_head[i]) begin
+      bit [127:0] head = out.word_head[i];
+      if (head[28:24] == 5'b01010 && head[95:80] == tlp.rid &&
+          header_tag(head[31:0], head[95:64]) == tlp.tag) begin
+        data = head[127:96];
+        return out.word_start[i];
+      end
+    end
+    return -1;
+  endfunction
+
+  // The probe was answered with value, and only after the write ahead of it left
+  function automatic void expect_answer(ipn_tlp tlp, int port, bit [31:0] value, longint after,
+                                        string what);
+    bit [31:0] data;
+    longint cycle = answered(tlp, port, data);
+    if (cycle < 0)
+      tb_fail($sformatf("%s: the read from %s was never answered", what, port_name(port)));
+    else if (data != value)
+      tb_fail($sformatf("%s: the read from %s returned %08h, expected %08h", what,
+                        port_name(port), data, value));
+    else if (cycle <= after)
+      tb_fail($sformatf("%s: the read from %s was answered in cycle %0d, before cycle %0d",
+                        what, port_name(port), cycle, after));
+  endfunction
+
+  // The writer's read of SCRATCH7 waits until the scratchpad write queued behind its 64-byte
+  // write has landed, and returns it
+  task automatic test_scratch_order();
+    doorbell_bring_up();
+    for (int writer = 0; writer < 2; writer++) begin
+      int dest = 1 - writer;
+      bit [31:0] value = 32'hF1A6_0010 + 32'(writer);
+      string what = $sformatf("scratchpad write of %s", port_name(writer));
+      bit [31:0] data;
+      ipn_tlp block;
+      ipn_tlp read;
+      longint left;
+      log_words(1);
+      use_up_credits(writer);
+      block = block_write(writer);
+      send(writer, block);
+      send(writer, bar0_write(writer, SCRATCH7, value));
+      read = probe(writer, SCRATCH7);
+      send(writer, read);
+      wait_rx_idle(writer);
+      cycles(300);
+      if (answered(read, writer, data) >= 0)
+        tb_fail($sformatf("%s: read answered with %08h while the 64-byte write still waits",
+                          what, data));
+
+      sink[dest].withhold[CLASS_P] = 0;
+      wait_all_idle();
+      cycles(400);
+      left = write_left(dest, direct_target(writer, block.addr));
+      if (left < 0) tb_fail($sformatf("%s: the 64-byte write never left %s", what, port_name(dest)));
+      expect_answer(read, writer, value, left, what);
+    end
+    log_words(0);
+    min_tx = 2 * 34;
+  endtask
+
+  // A reset of either port discards the scratchpad write queued behind the 64-byte write, so
+  // both sides read the old value and the 64-byte write never leaves
+  task automatic test_scratch_order_reset();
+    doorbell_bring_up();
+    for (int round = 0; round < 4; round++) begin
+      int writer = round % 2;
+      int dest = 1 - writer;
+      int victim = round < 2 ? writer : dest;
+      bit [31:0] old = 32'h0D1D_0000 + 32'(round);
+      string what = $sformatf("scratchpad write of %s, reset of %s", port_name(writer),
+                              port_name(victim));
+      ipn_tlp block;
+      ipn_tlp reads[2];
+      send(writer, bar0_write(writer, SCRATCH7, old));
+      wait_all_idle();
+      cycles(100);
+      log_words(1);
+      use_up_credits(writer);
+      block = block_write(writer);
+      send(writer, block);
+      send(writer, bar0_write(writer, SCRATCH7, 32'hF1A6_0010));
+      wait_rx_idle(writer);
+      cycles(50);
+      port_reset(victim, 4);
+      sink[dest].withhold[CLASS_P] = 0;
+      cycles(300);
+      for (int p = 0; p < 2; p++) begin
+        reads[p] = probe(p, SCRATCH7);
+        send(p, reads[p]);
+      end
+      wait_all_idle();
+      cycles(300);
+      for (int p = 0; p < 2; p++) expect_answer(reads[p], p, old, -1, what);
+      if (write_left(dest, direct_target(writer, block.addr)) >= 0)
+        tb_fail($sformatf("%s: the 64-byte write left %s", what, port_name(dest)));
+      msix_program(victim);
+      send(victim, bar0_write(victim, BAR0_DB_MASK, 0));
+      wait_all_idle();
+      cycles(100);
+    end
+    log_words(0);
+    min_tx = 4 * 32;
+  endtask
+
+  // The same for an MSI-X table entry: the writer's reads of the entry wait for its writes and
+  // return them
+  task automatic test_msix_entry_order();
+    doorbell_bring_up();
+    for (int writer = 0; writer < 2; writer++) begin
+      int dest = 1 - writer;
+      int entry = BAR0_MSIX_TABLE + 16 * (4 + 2 * writer);
+      bit [31:0] address = 32'hFEE0_7000 + 32'(writer << 8);
+      bit [31:0] message = 32'hC0DE_0000 + 32'(writer);
+      string what = $sformatf("MSI-X table write of %s", port_name(writer));
+      bit [31:0] data;
+      ipn_tlp block;
+      ipn_tlp reads[2];
+      longint left;
+      log_words(1);
+      use_up_credits(writer);
+      block = block_write(writer);
+      send(writer, block);
+      send(writer, bar0_write(writer, entry, address));
+      send(writer, bar0_write(writer, entry + 8, message));
+      reads[0] = probe(writer, entry, 2);
+      reads[1] = probe(writer, entry + 8);
+      send(writer, reads[0]);
+      send(writer, reads[1]);
+      wait_rx_idle(writer);
+      cycles(300);
+      foreach (reads[i])
+        if (answered(reads[i], writer, data) >= 0)
+          tb_fail($sformatf("%s: read answered with %08h while the 64-byte write still waits",
+                            what, data));
+
+      sink[dest].withhold[CLASS_P] = 0;
+      wait_all_idle();
+      cycles(400);
+      left = write_left(dest, direct_target(writer, block.addr));
+      if (left < 0) tb_fail($sformatf("%s: the 64-byte write never left %s", what, port_name(dest)));
+      expect_answer(reads[0], writer, address, left, what);
+      expect_answer(reads[1], writer, message, left, what);
+    end
+    log_words(0);
+    min_tx = 2 * 35;
+  endtask
+
+  // A reset of the other port discards the MSI-X table writes queued behind the 64-byte write,
+  // so the message of a ring after the reset carries the old entry
+  task automatic test_msix_entry_reset();
+    doorbell_bring_up();
+    for (int writer = 0; writer < 2; writer++) begin
+      int other = 1 - writer;
+      int vector = 6 + 2 * writer;
+      int entry = BAR0_MSIX_TABLE + 16 * vector;
+      bit [31:0] old_address = 32'hFEE0_5000 + 32'(writer << 8);
+      bit [31:0] old_message = 32'h01D0_0000 + 32'(writer);
+      string what = $sformatf("MSI-X table write of %s, reset of %s", port_name(writer),
+                              port_name(other));
+      ipn_tlp block;
+      ipn_tlp read;
+      longint sent_old = -1;
+      longint sent_new = -1;
+      send(writer, bar0_write(writer, entry, old_address));
+      send(writer, bar0_write(writer, entry + 8, old_message));
+      wait_all_idle();
+      cycles(100);
+      log_words(1);
+      use_up_credits(writer);
+      block = block_write(writer);
+      send(writer, block);
+      send(writer, bar0_write(writer, entry, 32'hFEE0_9000));
+      send(writer, bar0_write(writer, entry + 8, 32'hC0DE_F00D));
+      wait_rx_idle(writer);
+      cycles(50);
+      port_reset(other, 4);
+      sink[other].withhold[CLASS_P] = 0;
+      cycles(200);
+
+      // A ring from the other side raises the writer's vector
+      send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << vector));
+      wait_all_idle();
+      cycles(300);
+      read = probe(writer, entry + 8);
+      send(writer, read);
+      wait_all_idle();
+      cycles(200);
+      foreach (monitor.ports[writer].word_head[i]) begin
+        bit [127:0] head = monitor.ports[writer].word_head[i];
+        if (head[31:24] != 8'h40 || head[9:0] != 1) continue;
+        if (head[95:64] == old_address && head[127:96] == old_message)
+          sent_old = monitor.ports[writer].word_start[i];
+        if (head[95:64] == 32'hFEE0_9000 || head[127:96] == 32'hC0DE_F00D)
+          sent_new = monitor.ports[writer].word_start[i];
+      end
+      if (sent_new >= 0)
+        tb_fail($sformatf("%s: MSI-X write with the discarded entry in cycle %0d", what, sent_new));
+      if (sent_old < 0) tb_fail($sformatf("%s: no MSI-X write with the old entry", what));
+      expect_answer(read, writer, old_message, -1, what);
+      if (write_left(other, direct_target(writer, block.addr)) >= 0)
+        tb_fail($sformatf("%s: the 64-byte write left %s", what, port_name(other)));
+      send(writer, bar0_write(writer, BAR0_DB_STATUS, 32'hFFFF_FFFF));
+      msix_program(other);
+      send(other, bar0_write(other, BAR0_DB_MASK, 0));
+      wait_all_idle();
+      cycles(100);
+    end
+    log_words(0);
+    min_tx = 2 * 33;
+  endtask
+
+  // Producer and consumer: data toward the consumer, whose credits come back slowly, then a
+  // scratchpad flag, which the consumer polls through its own BAR0
+  task automatic test_scratch_flag_poll();
+    doorbell_bring_up();
+    for (int round = 0; round < 4; round++) begin
+      int producer = round % 2;
+      int consumer = 1 - producer;
+      int flag = BAR0_SCRATCH + 4 * (3 + round);
+      bit [31:0] value = 32'hF1A6_F000 + 32'(round);
+      string what = $sformatf("flag of %s", port_name(producer));
+      ipn_port_monitor out = monitor.ports[consumer];
+      ipn_tlp polls[$];
+      int total = 0;
+      int arrived = 0;
+      longint data_done = -1;
+      longint first_seen = -1;
+      bit seen = 0;
+      log_words(1);
+      sink[consumer].slow_divider = 6;
+      sink[consumer].ready_percent = 60;
+      for (int i = 0; i < 48; i++) begin
+        ipn_tlp tlp = window_write(producer, 256);
+        total += tlp.payload.size();
+        send(producer, tlp);
+      end
+      send(producer, bar0_write(producer, flag, value));
+
+      while (!seen && polls.size() < 400) begin
+        ipn_tlp tlp = probe(consumer, flag);
+        bit [31:0] data;
+        polls.push_back(tlp);
+        send(consumer, tlp);
+        cycles(24);
+        foreach (polls[i]) if (answered(polls[i], consumer, data) >= 0 && data == value) seen = 1;
+      end
+      sink[consumer].slow_divider = 1;
+      sink[consumer].ready_percent = 100;
+      wait_all_idle();
+      cycles(300);
+
+      foreach (out.word_head[i]) begin
+        bit [31:0] dw0 = out.word_head[i][31:0];
+        if (dw0[31:30] != 2'b01 || dw0[28:24] != 5'b00000 || data_done >= 0) continue;
+        arrived += dw0[9:0] == 0 ? 1024 : int'(dw0[9:0]);
+        if (arrived >= total) data_done = out.word_end[i];
+      end
+      foreach (polls[i]) begin
+        bit [31:0] data;
+        longint cycle = answered(polls[i], consumer, data);
+        if (cycle >= 0 && data == value && (first_seen < 0 || cycle < first_seen))
+          first_seen = cycle;
+      end
+      if (data_done < 0)
+        tb_fail($sformatf("%s: %0d of %0d data DWs left %s", what, arrived, total,
+                          port_name(consumer)));
+      else if (first_seen < 0)
+        tb_fail($sformatf("%s: never seen in %0d polls", what, polls.size()));
+      else if (first_seen <= data_done)
+        tb_fail($sformatf("%s: seen in cycle %0d, before the data had left %s in cycle %0d", what,
+                          first_seen, port_name(consumer), data_done));
+    end
+    log_words(0);
+    min_tx = 4 * 48;
   endtask
 endclass

@@ -6,7 +6,9 @@ class ipn_tests_reset extends ipn_env;
                         "read_reset_secure", "commit_reset_port", "commit_reset_global",
                         "doorbell_reset_host", "doorbell_reset_secure", "audit_reset_host",
                         "audit_reset_secure", "audit_reset_global", "oneway_reset_global",
-                        "oneway_reset_host", "oneway_reset_secure"};
+                        "oneway_reset_host", "oneway_reset_secure", "axil_reset_ready",
+                        "reset_one_cycle_global", "reset_one_cycle_host",
+                        "reset_one_cycle_secure", "reset_one_cycle_commit"};
   endfunction
 
   virtual task automatic run_test(string name);
@@ -27,6 +29,11 @@ class ipn_tests_reset extends ipn_env;
       "oneway_reset_global": test_oneway_reset(2);
       "oneway_reset_host": test_oneway_reset(PORT_HOST);
       "oneway_reset_secure": test_oneway_reset(PORT_SECURE);
+      "axil_reset_ready": test_axil_reset_ready();
+      "reset_one_cycle_global": test_reset_one_cycle(2);
+      "reset_one_cycle_host": test_reset_one_cycle(PORT_HOST);
+      "reset_one_cycle_secure": test_reset_one_cycle(PORT_SECURE);
+      "reset_one_cycle_commit": test_reset_one_cycle_commit();
       default: super.run_test(name);
     endcase
   endtask
@@ -412,5 +419,193 @@ class ipn_tests_reset extends ipn_env;
     end
     min_tx = 3 * 60;
     min_rx = 3 * 300;
+  endtask
+
+  // The management port with a write and a read offered in every cycle of a global reset: it
+  // takes neither until the first cycle after the reset, and answers both
+  task automatic test_axil_reset_ready();
+    bring_up(layout);
+    for (int round = 0; round < 4; round++) begin
+      int length = 2 + round;
+      int value = 1000 + 37 * round;
+      int resp;
+      int data;
+      bit write_taken = 0;
+      bit read_taken = 0;
+      int waited = 0;
+
+      @(negedge mgmt.clk);
+      mgmt.rst_n <= 1'b0;
+      mgmt.awaddr <= 16'(REG_CPL_TIMEOUT);
+      mgmt.wdata <= value;
+      mgmt.wstrb <= 4'hF;
+      mgmt.araddr <= 16'(REG_CPL_TIMEOUT);
+      mgmt.awvalid <= 1'b1;
+      mgmt.wvalid <= 1'b1;
+      mgmt.arvalid <= 1'b1;
+      repeat (length) begin
+        @(posedge mgmt.clk);
+        if (mgmt.awready || mgmt.wready || mgmt.arready)
+          tb_fail($sformatf("ready in reset: awready %0d wready %0d arready %0d", mgmt.awready,
+                            mgmt.wready, mgmt.arready));
+      end
+      @(negedge mgmt.clk);
+      mgmt.rst_n <= 1'b1;
+
+      // Both must be taken in the first cycle after the reset
+      @(posedge mgmt.clk);
+      if (!(mgmt.awready && mgmt.wready) || !mgmt.arready)
+        tb_fail($sformatf("first cycle after a reset of %0d cycles: awready %0d wready %0d arready %0d",
+                          length, mgmt.awready, mgmt.wready, mgmt.arready));
+      write_taken = mgmt.awready && mgmt.wready;
+      read_taken = mgmt.arready;
+      while (!(write_taken && read_taken) && waited < 20) begin
+        @(negedge mgmt.clk);
+        if (write_taken) begin
+          mgmt.awvalid <= 1'b0;
+          mgmt.wvalid <= 1'b0;
+        end
+        if (read_taken) mgmt.arvalid <= 1'b0;
+        @(posedge mgmt.clk);
+        write_taken |= mgmt.awvalid && mgmt.awready && mgmt.wready;
+        read_taken |= mgmt.arvalid && mgmt.arready;
+        waited++;
+      end
+      @(negedge mgmt.clk);
+      axil.idle();
+
+      // The B and R beats
+      waited = 0;
+      while (monitor.write_responses.num() == 0 || monitor.read_responses.num() == 0) begin
+        if (waited++ == 40) break;
+        @(negedge mgmt.clk);
+      end
+      if (monitor.write_responses.try_get(resp) == 0) tb_fail("no write response after the reset");
+      else if (resp != 0) tb_fail($sformatf("write after the reset answered %0d", resp));
+      if (monitor.read_responses.try_get(data) == 0) tb_fail("no read response after the reset");
+      else if (data != 10000)
+        tb_fail($sformatf("CPL_TIMEOUT read with its write reads %0d, expected the reset value",
+                          data));
+      axil.read(REG_CPL_TIMEOUT, data);
+      if (data != value) tb_fail($sformatf("CPL_TIMEOUT reads %0d, expected %0d", data, value));
+      cycles(20);
+    end
+    set_layout(layout);
+    commit_windows();
+    posted_both(40);
+    min_tx = 80;
+  endtask
+
+  // Each reset low for exactly one cycle in mid-traffic, with a commit running, and an access on
+  // each port and the management port in the first cycle after it. which is a port, or 2 for the
+  // global reset.
+  task automatic test_reset_one_cycle(int which);
+    int data;
+    int status;
+    bring_up(layout);
+    for (int round = 0; round < 6; round++) begin
+      int side = round % 2;
+      int quiet = which == 2 ? -1 : 1 - which;
+      ipn_tlp waiting[$];
+
+      // Queues toward one port back up in some rounds
+      if (round % 3 == 1) sink[side].withhold[CLASS_P] = 1;
+      if (round % 3 == 2) sink[1 - side].ready_percent = 30;
+      fork
+        posted_stream(0, 60);
+        posted_stream(1, 60);
+        for (int i = 0; i < 8; i++) random_read(0, 64);
+        for (int i = 0; i < 8; i++) random_read(1, 64);
+      join
+      move_target(side);
+      program_window(side);
+      commit_start();
+      cycles($urandom_range(150, 20));
+
+      // The other port's partner stops for a moment, so that its next TLP starts in the first
+      // cycle after the reset as well
+      if (quiet >= 0) begin
+        waiting = rx[quiet].pending;
+        rx[quiet].pending.delete();
+        while (rx[quiet].current != null) @(negedge mgmt.clk);
+      end
+      @(negedge mgmt.clk);
+      if (which == 2) mgmt.rst_n <= 1'b0;
+      else vif[which].rst_n <= 1'b0;
+      cycles(1);
+      for (int p = 0; p < 2; p++) begin
+        if (p != quiet) rx[p].pending.delete();
+        send(p, bar0_read(p, 'hC, 1));
+        send(p, window_write(p));
+      end
+      if (quiet >= 0) foreach (waiting[i]) send(quiet, waiting[i]);
+      if (which == 2) mgmt.rst_n <= 1'b1;
+      else vif[which].rst_n <= 1'b1;
+      axil.read(REG_COMMIT_STATUS, data);
+      cycles(40);
+      for (int p = 0; p < 2; p++) begin
+        sink[p].withhold[CLASS_P] = 0;
+        sink[p].ready_percent = 100;
+      end
+
+      if (which == 2) begin
+        forget_reads(0);
+        forget_reads(1);
+        if (data != 0) tb_fail($sformatf("COMMIT_STATUS reads %08h after the reset", data));
+        wait_all_idle();
+        set_layout(layout);
+        for (int p = 0; p < 2; p++) program_window(p);
+        axil.write_reg(REG_IRQ_ENABLE, 1);
+        commit_expect(0);
+      end else begin
+        forget_reads(which);
+        commit_wait(status);
+        if (status[1]) tb_fail("commit refused");
+      end
+      posted_stream(0, 30);
+      posted_stream(1, 30);
+      wait_all_idle();
+      wait_reads(30000);
+      cycles(200);
+    end
+    min_tx = 6 * 60;
+    min_rx = 6 * 60;
+  endtask
+
+  // One commit, no traffic, a one-cycle global reset: the live epoch and the commit count are
+  // back to zero, and traffic passes once the windows are committed again
+  task automatic test_reset_one_cycle_commit();
+    int data;
+    bring_up(layout);
+    wait_all_idle();
+    axil.read(REG_COMMIT_STATUS, data);
+    if (data != 'h0001_0004)
+      tb_fail($sformatf("COMMIT_STATUS reads %08h after bring-up, expected 00010004", data));
+    cycles(50);
+    @(negedge mgmt.clk);
+    mgmt.rst_n <= 1'b0;
+    cycles(1);
+    mgmt.rst_n <= 1'b1;
+    axil.read(REG_COMMIT_STATUS, data);
+    if (data != 0) tb_fail($sformatf("COMMIT_STATUS reads %08h after the reset, expected 0", data));
+    cycles(20);
+    axil.read(REG_COMMIT_STATUS, data);
+    if (data != 0) tb_fail($sformatf("COMMIT_STATUS reads %08h 20 cycles later, expected 0", data));
+    set_layout(layout);
+    for (int p = 0; p < 2; p++) program_window(p);
+    axil.write_reg(REG_IRQ_ENABLE, 1);
+    commit_expect(0);
+    axil.read(REG_COMMIT_STATUS, data);
+    if (data != 'h0001_0004)
+      tb_fail($sformatf("COMMIT_STATUS reads %08h after the new commit, expected 00010004", data));
+    posted_both(100);
+    for (int i = 0; i < 8; i++) begin
+      random_read(0, 64);
+      random_read(1, 64);
+    end
+    wait_all_idle();
+    wait_reads(20000);
+    expect_no_failed_reads("after the reset");
+    min_tx = 200;
   endtask
 endclass
