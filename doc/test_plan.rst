@@ -123,7 +123,9 @@ Test                          What it drives
                               are taken in the first cycle after it. The read returns the reset
                               value (10000), the write is answered OKAY, and a later read
                               returns the value written. In every test the management checker
-                              asserts that no transfer is taken while ``rst_n`` is low
+                              asserts that no transfer is taken while ``rst_n`` is low, and the
+                              monitor tells the model of a read before a write taken in the same
+                              cycle, because the read returns the old value
 ``dr7``                       Worst-case mixes of 256-byte and one-DW writes at full credits
                               (DR7)
 ``overflow``                  A partner that overruns its posted credits, containment, then a

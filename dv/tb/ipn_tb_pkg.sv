@@ -1228,15 +1228,8 @@ package ipn_tb_pkg;
         end
       end
 
-      // Acceptances
-      if (mgmt.awvalid && mgmt.awready && mgmt.wvalid && mgmt.wready) begin
-        expect_entry = new();
-        expect_entry.addr = int'(mgmt.awaddr);
-        expect_entry.resp = ipn_model_axi_write(cycle, int'(mgmt.awaddr), int'(mgmt.wdata),
-                                                int'(mgmt.wstrb));
-        write_expect.push_back(expect_entry);
-        axi_writes++;
-      end
+      // Acceptances. A read taken in the same cycle as a write returns the old value, so the
+      // model hears of the read first.
       if (mgmt.arvalid && mgmt.arready) begin
         int data;
         int mask;
@@ -1246,6 +1239,14 @@ package ipn_tb_pkg;
         expect_entry.data = data;
         expect_entry.mask = mask;
         read_expect.push_back(expect_entry);
+      end
+      if (mgmt.awvalid && mgmt.awready && mgmt.wvalid && mgmt.wready) begin
+        expect_entry = new();
+        expect_entry.addr = int'(mgmt.awaddr);
+        expect_entry.resp = ipn_model_axi_write(cycle, int'(mgmt.awaddr), int'(mgmt.wdata),
+                                                int'(mgmt.wstrb));
+        write_expect.push_back(expect_entry);
+        axi_writes++;
       end
     endfunction
 
