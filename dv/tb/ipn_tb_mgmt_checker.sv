@@ -63,9 +63,11 @@ module ipn_tb_mgmt_checker (
       !reset_past && mgmt.rvalid && !mgmt.rready |=> mgmt.rvalid && $stable(mgmt.rdata) &&
       $stable(mgmt.rresp));
 
-  // Nothing is taken or answered in reset
+  // Ready low in reset
   ready_low_in_reset :
   assert property (@(posedge clk) !mgmt.rst_n |-> !mgmt.awready && !mgmt.wready && !mgmt.arready);
+
+  // Nothing is answered in reset
   quiet_in_reset :
   assert property (@(posedge clk) !mgmt.rst_n && reset_past |->
       !mgmt.bvalid && !mgmt.rvalid);

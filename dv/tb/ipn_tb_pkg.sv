@@ -656,6 +656,12 @@ package ipn_tb_pkg;
     bit log_reads;
     bit [127:0] read_log[$];
 
+    // TX TLPs with their first and last beat cycles and first four DWs, while enabled
+    bit log_words;
+    longint word_start[$];
+    longint word_end[$];
+    bit [127:0] word_head[$];
+
     // Headers of the completions and error requests the model took, while enabled
     bit log_cpls;
     bit [95:0] checked_cpls[$];
@@ -821,6 +827,11 @@ package ipn_tb_pkg;
       count = tx_words.size() > MAX_DW ? MAX_DW : tx_words.size();
       for (int i = 0; i < count; i++) words[i] = tx_words[i];
       note_tx(cycle, count, words);
+      if (log_words) begin
+        word_start.push_back(tx_start);
+        word_end.push_back(cycle);
+        word_head.push_back({count > 3 ? words[3] : 32'h0, words[2], words[1], words[0]});
+      end
       if (log_tx) begin
         tx_log_start.push_back(tx_start);
         tx_log_header.push_back({words[2], words[1], words[0]});
@@ -1219,15 +1230,8 @@ package ipn_tb_pkg;
         end
       end
 
-      // Acceptances
-      if (mgmt.awvalid && mgmt.awready && mgmt.wvalid && mgmt.wready) begin
-        expect_entry = new();
-        expect_entry.addr = int'(mgmt.awaddr);
-        expect_entry.resp = ipn_model_axi_write(cycle, int'(mgmt.awaddr), int'(mgmt.wdata),
-                                                int'(mgmt.wstrb));
-        write_expect.push_back(expect_entry);
-        axi_writes++;
-      end
+      // Acceptances. A read taken in the same cycle as a write returns the old value, so the
+      // model hears of the read first.
       if (mgmt.arvalid && mgmt.arready) begin
         int data;
         int mask;
@@ -1237,6 +1241,14 @@ package ipn_tb_pkg;
         expect_entry.data = data;
         expect_entry.mask = mask;
         read_expect.push_back(expect_entry);
+      end
+      if (mgmt.awvalid && mgmt.awready && mgmt.wvalid && mgmt.wready) begin
+        expect_entry = new();
+        expect_entry.addr = int'(mgmt.awaddr);
+        expect_entry.resp = ipn_model_axi_write(cycle, int'(mgmt.awaddr), int'(mgmt.wdata),
+                                                int'(mgmt.wstrb));
+        write_expect.push_back(expect_entry);
+        axi_writes++;
       end
     endfunction
 
