@@ -695,6 +695,8 @@ class ipn_tests_reset extends ipn_env;
     end
     sink[s].ready_percent = 100;
     min_tx = 8;
+  endtask
+
   // The management port with a write and a read offered in every cycle of a global reset: it
   // takes neither until the first cycle after the reset, and answers both
   task automatic test_axil_reset_ready();
