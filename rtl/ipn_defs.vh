@@ -139,6 +139,7 @@
 `define IPN_PREC_FORWARD 2'd0
 `define IPN_PREC_SKIP 2'd1
 `define IPN_PREC_DOORBELL 2'd2
+`define IPN_PREC_REGISTER 2'd3
 
 // Non-posted decisions
 `define IPN_NP_ACTION_W 3

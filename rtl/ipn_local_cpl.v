@@ -2,9 +2,9 @@
 // credit release of dropped requests, in the order the decisions arrive.
 // Decisions wait in a 32-entry queue with the completion's byte count and lower
 // address already worked out. The head then moves through an execute stage (where a
-// BAR0 read is issued and stamped), a data stage (where the register data lands one
-// cycle later) and a skid register into the output stage, so one completion can
-// leave every cycle.
+// BAR0 read waits for the port's earlier scratchpad and MSI-X table writes, then is
+// issued and stamped), a data stage (where the register data lands one cycle later) and
+// a skid register into the output stage, so one completion can leave every cycle.
 
 `include "ipn_defs.vh"
 
@@ -29,6 +29,12 @@ module ipn_local_cpl (
     input wire [         `IPN_ADDR_W-1:0] np_addr,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`IPN_TLP_DATA_CRED_W-1:0] np_data_credits,
+    input wire [          `IPN_SEQ_W-1:0] np_stamp,
+
+    // register writes still queued in the port's own posted queue, and that queue's counts
+    input wire                  posted_registers_pending,
+    input wire [`IPN_SEQ_W-1:0] posted_retire_count,
+    input wire [`IPN_SEQ_W-1:0] posted_arrival_count,
 
     // BAR0 register read
     output wire                          bar0_rd_valid,
@@ -171,6 +177,7 @@ module ipn_local_cpl (
   reg  [    PointerWidth-1:0] queue_read_ptr_reg;
   reg  [      PointerWidth:0] queue_count_reg;
   reg  [Depth*EntryWidth-1:0] queue_entries_reg;
+  reg  [Depth*`IPN_SEQ_W-1:0] queue_stamps_reg;
 
   // Forwarded requests belong to the non-posted queue, never to this unit
   assign queue_push = np_valid && (np_action != `IPN_NP_FORWARD);
@@ -178,6 +185,7 @@ module ipn_local_cpl (
   always @(posedge clk) begin
     if (queue_push) begin
       queue_entries_reg[queue_write_ptr_reg*EntryWidth+:EntryWidth] <= entry_word;
+      queue_stamps_reg[queue_write_ptr_reg*`IPN_SEQ_W+:`IPN_SEQ_W]  <= np_stamp;
     end
   end
 
@@ -214,12 +222,13 @@ module ipn_local_cpl (
   wire out_advance;
   wire out_free;
   wire data_advance;
+  wire execute_waits;
   wire execute_advance;
 
   assign out_advance = out_valid_reg && (out_drop || cpl_ready);
   assign out_free = !out_valid_reg || out_advance;
   assign data_advance = data_valid_reg && !skid_valid_reg;
-  assign execute_advance = execute_valid_reg && (!data_valid_reg || data_advance);
+  assign execute_advance = execute_valid_reg && !execute_waits && (!data_valid_reg || data_advance);
   assign queue_pop = (queue_count_reg != {(PointerWidth + 1) {1'b0}}) &&
       (!execute_valid_reg || execute_advance);
 
@@ -258,17 +267,44 @@ module ipn_local_cpl (
   // Execute stage
 
   reg  [ EntryWidth-1:0] execute_entry_reg;
+  reg  [ `IPN_SEQ_W-1:0] execute_stamp_reg;
   wire                   execute_read;
   wire [OffsetWidth-1:0] execute_offset;
 
   always @(posedge clk) begin
     if (queue_pop) begin
       execute_entry_reg <= queue_entries_reg[queue_read_ptr_reg*EntryWidth+:EntryWidth];
+      execute_stamp_reg <= queue_stamps_reg[queue_read_ptr_reg*`IPN_SEQ_W+:`IPN_SEQ_W];
     end
   end
 
   assign execute_read   = execute_entry_reg[EntryWidth-2];
   assign execute_offset = execute_entry_reg[`IPN_TLP_DATA_CRED_W+:OffsetWidth];
+
+  // Register writes ahead of a read
+  // A BAR0 read waits until the scratchpad and MSI-X table writes of this port that arrived
+  // before it have left the posted queue: none is queued, or the retire count has reached
+  // the read's stamp. Both counts take a retirement a cycle after the write was applied, so
+  // the read sees it. Once clear the read stays clear, because the 8-bit counts could wrap
+  // past its stamp while the data stage holds it back.
+  wire [`IPN_SEQ_W-1:0] stamp_distance;
+  wire [`IPN_SEQ_W-1:0] queued_distance;
+  wire                  registers_settled;
+  reg                   execute_settled_reg;
+
+  assign stamp_distance = execute_stamp_reg - posted_retire_count;
+  assign queued_distance = posted_arrival_count - posted_retire_count;
+  assign registers_settled = !posted_registers_pending || (stamp_distance == 0) ||
+      (stamp_distance > queued_distance);
+  assign execute_waits = execute_read && !execute_settled_reg && !registers_settled;
+
+  always @(posedge clk) begin
+    if (!rst_n || queue_pop) begin
+      execute_settled_reg <= 1'b0;
+    end else if (registers_settled) begin
+      execute_settled_reg <= 1'b1;
+    end
+  end
 
   assign bar0_rd_valid  = execute_advance && execute_read;
   assign bar0_rd_offset = execute_offset;

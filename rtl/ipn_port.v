@@ -82,8 +82,9 @@ module ipn_port #(
     input wire                                        lock,
     input wire                                        containment,
 
-    // one-way mode: early receiver filter of an entry, and the pacer
+    // one-way mode: early receiver filters of an entry, and the pacer
     input  wire        posted_filter,
+    input  wire        peer_posted_filter,
     input  wire        pacer_stop,
     input  wire [31:0] pacer_credits,
     input  wire [15:0] pacer_interval,
@@ -140,21 +141,31 @@ module ipn_port #(
     output wire [         `IPN_DATA_W-1:0] outbound_pay_wr_data,
 
     // outbound direction: posted records and credit releases
-    output wire                        outbound_rec_wr_valid,
-    output wire [      `IPN_SEQ_W-1:0] outbound_rec_wr_seq,
-    output wire [`IPN_PREC_KIND_W-1:0] outbound_rec_wr_kind,
-    output wire [     `IPN_ADDR_W-1:0] outbound_rec_wr_addr,
-    output wire [      `IPN_LEN_W-1:0] outbound_rec_wr_length,
-    output wire [       `IPN_BE_W-1:0] outbound_rec_wr_first_be,
-    output wire [       `IPN_BE_W-1:0] outbound_rec_wr_last_be,
-    output wire [       `IPN_TC_W-1:0] outbound_rec_wr_tc,
-    output wire [     `IPN_ATTR_W-1:0] outbound_rec_wr_attr,
-    input  wire                        outbound_release_valid,
-    input  wire                        outbound_release_retired,
-    input  wire [  `IPN_REL_HDR_W-1:0] outbound_retired_ph,
-    input  wire [ `IPN_REL_DATA_W-1:0] outbound_retired_pd,
-    input  wire [  `IPN_REL_HDR_W-1:0] outbound_quiet_ph,
-    input  wire [ `IPN_REL_DATA_W-1:0] outbound_quiet_pd,
+    output wire                          outbound_rec_wr_valid,
+    output wire [        `IPN_SEQ_W-1:0] outbound_rec_wr_seq,
+    output wire [  `IPN_PREC_KIND_W-1:0] outbound_rec_wr_kind,
+    output wire [       `IPN_ADDR_W-1:0] outbound_rec_wr_addr,
+    output wire [        `IPN_LEN_W-1:0] outbound_rec_wr_length,
+    output wire [         `IPN_BE_W-1:0] outbound_rec_wr_first_be,
+    output wire [         `IPN_BE_W-1:0] outbound_rec_wr_last_be,
+    output wire [         `IPN_TC_W-1:0] outbound_rec_wr_tc,
+    output wire [       `IPN_ATTR_W-1:0] outbound_rec_wr_attr,
+    output wire [`IPN_BAR0_OFFSET_W-3:0] outbound_rec_wr_offset,
+    input  wire                          outbound_release_valid,
+    input  wire                          outbound_release_retired,
+    input  wire [    `IPN_REL_HDR_W-1:0] outbound_retired_ph,
+    input  wire [   `IPN_REL_DATA_W-1:0] outbound_retired_pd,
+    input  wire [    `IPN_REL_HDR_W-1:0] outbound_quiet_ph,
+    input  wire [   `IPN_REL_DATA_W-1:0] outbound_quiet_pd,
+
+    // outbound direction: register writes as their records retire, and the queue's state
+    input  wire                          outbound_reg_wr_valid,
+    input  wire [`IPN_BAR0_OFFSET_W-3:0] outbound_reg_wr_offset,
+    input  wire [                  63:0] outbound_reg_wr_data,
+    input  wire [                   7:0] outbound_reg_wr_be,
+    output wire                          outbound_reg_wr_hold,
+    input  wire                          outbound_registers_pending,
+    input  wire [        `IPN_SEQ_W-1:0] outbound_retire_count,
 
     // outbound direction: forwarded reads
     output wire                      outbound_np_push_valid,
@@ -558,6 +569,7 @@ module ipn_port #(
       .lock               (lock),
       .containment        (containment),
       .posted_filter      (posted_filter),
+      .peer_posted_filter (peer_posted_filter),
       .cfg_bar2_base      (cfg_bar2_base),
       .cfg_bar4_base      (cfg_bar4_base),
       .dest_in_reset      (~partner_rst_n),
@@ -571,6 +583,7 @@ module ipn_port #(
       .rec_wr_last_be     (outbound_rec_wr_last_be),
       .rec_wr_tc          (outbound_rec_wr_tc),
       .rec_wr_attr        (outbound_rec_wr_attr),
+      .rec_wr_offset      (outbound_rec_wr_offset),
       .reg_wr_valid       (reg_wr_valid),
       .reg_wr_offset      (reg_wr_offset),
       .reg_wr_data        (reg_wr_data),
@@ -600,42 +613,46 @@ module ipn_port #(
   );
 
   ipn_local_cpl u_local_cpl (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .oneway_sender          (oneway_sender),
-      .np_valid               (np_valid),
-      .np_action              (np_action),
-      .np_kind                (np_kind),
-      .np_requester_id        (np_requester_id),
-      .np_tag                 (np_tag),
-      .np_tc                  (np_tc),
-      .np_attr                (np_attr),
-      .np_length              (np_length),
-      .np_first_be            (np_first_be),
-      .np_last_be             (np_last_be),
-      .np_addr                (np_addr),
-      .np_data_credits        (np_data_credits),
-      .bar0_rd_valid          (bar0_rd_valid),
-      .bar0_rd_offset         (bar0_rd_offset),
-      .bar0_rd_data           (bar0_rd_data),
-      .drop_count             (drop_count),
-      .return_arrival_count   (inbound_arrival_count),
-      .cpl_valid              (lcpl_valid),
-      .cpl_ready              (lcpl_ready),
-      .cpl_status             (lcpl_status),
-      .cpl_byte_count         (lcpl_byte_count),
-      .cpl_lower_addr         (lcpl_lower_addr),
-      .cpl_requester_id       (lcpl_requester_id),
-      .cpl_tag                (lcpl_tag),
-      .cpl_tc                 (lcpl_tc),
-      .cpl_attr               (lcpl_attr),
-      .cpl_length             (lcpl_length),
-      .cpl_data               (lcpl_data),
-      .cpl_locked             (lcpl_locked),
-      .cpl_stamp_en           (lcpl_stamp_en),
-      .cpl_stamp              (lcpl_stamp),
-      .np_release_valid       (np_release_valid),
-      .np_release_data_credits(np_release_data_credits)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .oneway_sender           (oneway_sender),
+      .np_valid                (np_valid),
+      .np_action               (np_action),
+      .np_kind                 (np_kind),
+      .np_requester_id         (np_requester_id),
+      .np_tag                  (np_tag),
+      .np_tc                   (np_tc),
+      .np_attr                 (np_attr),
+      .np_length               (np_length),
+      .np_first_be             (np_first_be),
+      .np_last_be              (np_last_be),
+      .np_addr                 (np_addr),
+      .np_data_credits         (np_data_credits),
+      .np_stamp                (np_stamp),
+      .posted_registers_pending(outbound_registers_pending),
+      .posted_retire_count     (outbound_retire_count),
+      .posted_arrival_count    (outbound_arrival_count),
+      .bar0_rd_valid           (bar0_rd_valid),
+      .bar0_rd_offset          (bar0_rd_offset),
+      .bar0_rd_data            (bar0_rd_data),
+      .drop_count              (drop_count),
+      .return_arrival_count    (inbound_arrival_count),
+      .cpl_valid               (lcpl_valid),
+      .cpl_ready               (lcpl_ready),
+      .cpl_status              (lcpl_status),
+      .cpl_byte_count          (lcpl_byte_count),
+      .cpl_lower_addr          (lcpl_lower_addr),
+      .cpl_requester_id        (lcpl_requester_id),
+      .cpl_tag                 (lcpl_tag),
+      .cpl_tc                  (lcpl_tc),
+      .cpl_attr                (lcpl_attr),
+      .cpl_length              (lcpl_length),
+      .cpl_data                (lcpl_data),
+      .cpl_locked              (lcpl_locked),
+      .cpl_stamp_en            (lcpl_stamp_en),
+      .cpl_stamp               (lcpl_stamp),
+      .np_release_valid        (np_release_valid),
+      .np_release_data_credits (np_release_data_credits)
   );
 
   ipn_rx_credit u_rx_credit (
@@ -676,16 +693,29 @@ module ipn_port #(
 
   // ------------------------------------------------------------------
   // Doorbells, MSI-X and BAR0 registers
+  // A register write comes from the translator or from a record that leaves the outbound
+  // queue. The queue holds its record back in a cycle in which the translator writes.
+  wire                          register_wr_valid;
+  wire [`IPN_BAR0_OFFSET_W-3:0] register_wr_offset;
+  wire [                  63:0] register_wr_data;
+  wire [                   7:0] register_wr_be;
+
+  assign outbound_reg_wr_hold = reg_wr_valid;
+  assign register_wr_valid = reg_wr_valid || outbound_reg_wr_valid;
+  assign register_wr_offset = reg_wr_valid ? reg_wr_offset : outbound_reg_wr_offset;
+  assign register_wr_data = reg_wr_valid ? reg_wr_data : outbound_reg_wr_data;
+  assign register_wr_be = reg_wr_valid ? reg_wr_be : outbound_reg_wr_be;
+
   if (DOORBELL_EN != 0) begin : g_doorbell
     ipn_doorbell #(
         .SIDE(SIDE)
     ) u_doorbell (
         .clk              (clk),
         .rst_n            (rst_n),
-        .reg_wr_valid     (reg_wr_valid),
-        .reg_wr_offset    (reg_wr_offset),
-        .reg_wr_data      (reg_wr_data),
-        .reg_wr_be        (reg_wr_be),
+        .reg_wr_valid     (register_wr_valid),
+        .reg_wr_offset    (register_wr_offset),
+        .reg_wr_data      (register_wr_data),
+        .reg_wr_be        (register_wr_be),
         .ring_valid       (inbound_doorbell_valid),
         .ring_bits        (inbound_doorbell_bits),
         .bar0_rd_valid    (bar0_rd_valid),
@@ -709,10 +739,10 @@ module ipn_port #(
     wire unused_doorbell;
 
     assign unused_doorbell = ^{
-        reg_wr_valid,
-        reg_wr_offset,
-        reg_wr_data,
-        reg_wr_be,
+        register_wr_valid,
+        register_wr_offset,
+        register_wr_data,
+        register_wr_be,
         inbound_doorbell_valid,
         inbound_doorbell_bits,
         bar0_rd_valid,

@@ -28,15 +28,16 @@ module ipn_posted_queue (
     input wire [`IPN_PQ_ROW_W-1:0] pay_wr_row,
     input wire [  `IPN_DATA_W-1:0] pay_wr_data,
 
-    input wire                        rec_wr_valid,
-    input wire [      `IPN_SEQ_W-1:0] rec_wr_seq,
-    input wire [`IPN_PREC_KIND_W-1:0] rec_wr_kind,
-    input wire [     `IPN_ADDR_W-1:0] rec_wr_addr,
-    input wire [      `IPN_LEN_W-1:0] rec_wr_length,
-    input wire [       `IPN_BE_W-1:0] rec_wr_first_be,
-    input wire [       `IPN_BE_W-1:0] rec_wr_last_be,
-    input wire [       `IPN_TC_W-1:0] rec_wr_tc,
-    input wire [     `IPN_ATTR_W-1:0] rec_wr_attr,
+    input wire                          rec_wr_valid,
+    input wire [        `IPN_SEQ_W-1:0] rec_wr_seq,
+    input wire [  `IPN_PREC_KIND_W-1:0] rec_wr_kind,
+    input wire [       `IPN_ADDR_W-1:0] rec_wr_addr,
+    input wire [        `IPN_LEN_W-1:0] rec_wr_length,
+    input wire [         `IPN_BE_W-1:0] rec_wr_first_be,
+    input wire [         `IPN_BE_W-1:0] rec_wr_last_be,
+    input wire [         `IPN_TC_W-1:0] rec_wr_tc,
+    input wire [       `IPN_ATTR_W-1:0] rec_wr_attr,
+    input wire [`IPN_BAR0_OFFSET_W-3:0] rec_wr_offset,
 
     output wire                     head_valid,
     output wire [   `IPN_SEQ_W-1:0] head_seq,
@@ -74,6 +75,13 @@ module ipn_posted_queue (
     output wire                      doorbell_valid,
     output wire [`IPN_DOORBELLS-1:0] doorbell_bits,
 
+    output wire                          register_valid,
+    output wire [`IPN_BAR0_OFFSET_W-3:0] register_offset,
+    output wire [                  63:0] register_data,
+    output wire [                   7:0] register_be,
+    input  wire                          register_hold,
+    output wire                          register_pending,
+
     output wire send_empty
 );
 
@@ -81,7 +89,8 @@ module ipn_posted_queue (
   localparam integer EntryWidth = `IPN_PQ_ENTRY_W;
   localparam integer Rows = `IPN_PQ_ROWS;
   localparam integer FieldsWidth = 2 * `IPN_BE_W + `IPN_TC_W + `IPN_ATTR_W;
-  localparam integer RecordWidth = `IPN_ADDR_W + `IPN_LEN_W + FieldsWidth;
+  localparam integer OffsetWidth = `IPN_BAR0_OFFSET_W - 2;
+  localparam integer RecordWidth = OffsetWidth + `IPN_ADDR_W + `IPN_LEN_W + FieldsWidth;
   localparam integer Prefetch = 4;
   localparam integer PrefetchLimit = 3;
   localparam integer PrefetchPtrWidth = $clog2(Prefetch);
@@ -100,6 +109,7 @@ module ipn_posted_queue (
   localparam integer RecFirstBeLsb = RecLastBeLsb + `IPN_BE_W;
   localparam integer RecLengthLsb = RecFirstBeLsb + `IPN_BE_W;
   localparam integer RecAddrLsb = RecLengthLsb + `IPN_LEN_W;
+  localparam integer RecOffsetLsb = RecAddrLsb + `IPN_ADDR_W;
 
   integer index;
 
@@ -162,7 +172,13 @@ module ipn_posted_queue (
   assign rec_live = rec_offset < {1'b0, entries_used_reg};
   assign rec_fire = rec_wr_valid & rec_live & ~dropping;
   assign rec_data = {
-    rec_wr_addr, rec_wr_length, rec_wr_first_be, rec_wr_last_be, rec_wr_tc, rec_wr_attr
+    rec_wr_offset,
+    rec_wr_addr,
+    rec_wr_length,
+    rec_wr_first_be,
+    rec_wr_last_be,
+    rec_wr_tc,
+    rec_wr_attr
   };
 
   // Prefetch of written records
@@ -205,8 +221,13 @@ module ipn_posted_queue (
   assign head_rec = head_rec_reg;
   assign head_kind = head_kind_reg;
 
-  // Markers retire on their own, forwarded writes when the egress says so
-  assign retire_fire = head_present && !dropping &&
+  // Markers retire on their own, forwarded writes when the egress says so. A register record
+  // waits while the translator writes the port's registers itself, so that the two never
+  // meet at the doorbell unit.
+  wire register_held;
+
+  assign register_held = (head_kind == `IPN_PREC_REGISTER) && register_hold;
+  assign retire_fire = head_present && !dropping && !register_held &&
       ((head_kind != `IPN_PREC_FORWARD) || head_retire);
 
   assign head_valid = head_present && (head_kind == `IPN_PREC_FORWARD);
@@ -518,13 +539,17 @@ module ipn_posted_queue (
   // subtracts the one still on its way.
   reg  [       EntryWidth:0] sendable_count_reg;
   reg                        sendable_retired_reg;
+  wire                       rec_sendable;
+  wire                       head_sendable;
   wire                       sendable_written;
   wire                       sendable_retired;
   wire [       EntryWidth:0] sendable_count;
 
-  assign sendable_written = rec_fire && (rec_wr_kind != `IPN_PREC_SKIP);
-  assign sendable_retired = retire_fire && (head_kind != `IPN_PREC_SKIP);
-  assign sendable_count   = sendable_count_reg - {{EntryWidth{1'b0}}, sendable_retired_reg};
+  assign rec_sendable = (rec_wr_kind == `IPN_PREC_FORWARD) || (rec_wr_kind == `IPN_PREC_DOORBELL);
+  assign head_sendable = (head_kind == `IPN_PREC_FORWARD) || (head_kind == `IPN_PREC_DOORBELL);
+  assign sendable_written = rec_fire && rec_sendable;
+  assign sendable_retired = retire_fire && head_sendable;
+  assign sendable_count = sendable_count_reg - {{EntryWidth{1'b0}}, sendable_retired_reg};
 
   always @(posedge clk) begin
     if (!rst_n || dropping) begin
@@ -537,19 +562,49 @@ module ipn_posted_queue (
     end
   end
 
-  assign send_empty = sendable_count_reg == {{EntryWidth{1'b0}}, sendable_retired_reg};
+  // Register records
+  // Scratchpad and MSI-X table writes of the ingress port, applied to its registers as they
+  // retire. They count in send_empty, but a reset discards them without a trace, so they
+  // stay out of the sendable count. The pending flag drops only once the count has taken
+  // the retirement, a cycle after the write, so a BAR0 read it releases sees the new value.
+  reg  [EntryWidth:0] register_count_reg;
+  reg                 register_retired_reg;
+  wire                register_written;
+
+  assign register_written = rec_fire && (rec_wr_kind == `IPN_PREC_REGISTER);
+
+  always @(posedge clk) begin
+    if (!rst_n || dropping) begin
+      register_count_reg   <= 0;
+      register_retired_reg <= 1'b0;
+    end else begin
+      register_count_reg <= register_count_reg + {{EntryWidth{1'b0}}, register_written} -
+          {{EntryWidth{1'b0}}, register_retired_reg};
+      register_retired_reg <= register_valid;
+    end
+  end
+
+  assign register_valid = head_present && !dropping && !register_hold &&
+      (head_kind == `IPN_PREC_REGISTER);
+  assign register_offset = head_rec[RecOffsetLsb+:OffsetWidth];
+  assign register_data = head_addr;
+  assign register_be = {head_rec[RecLastBeLsb+:`IPN_BE_W], head_rec[RecFirstBeLsb+:`IPN_BE_W]};
+  assign register_pending = (register_count_reg != 0) ||
+      (rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER));
+
+  assign send_empty = (sendable_count_reg == {{EntryWidth{1'b0}}, sendable_retired_reg}) &&
+      (register_count_reg == {{EntryWidth{1'b0}}, register_retired_reg});
 
   // Discarded writes and rings
   // Those already written are the sendable count. A record that arrives while the queue
   // drops, or behind the retire pointer, belongs to an entry flushed before its decision and
-  // counts if it is a write or a ring, so skip records of dropped TLPs never count. A late
+  // counts if it is a write or a ring, so skip and register records never count. A late
   // record is charged to the last flush, because a port in reset writes no records.
   reg                 flush_cause_egress_reg;
   wire                late_record;
   wire [EntryWidth:0] discarded_count;
 
-  assign late_record = rec_wr_valid && (dropping || rec_offset[`IPN_SEQ_W-1]) &&
-      (rec_wr_kind != `IPN_PREC_SKIP);
+  assign late_record = rec_wr_valid && (dropping || rec_offset[`IPN_SEQ_W-1]) && rec_sendable;
   assign discarded_count = (dropping ? sendable_count : {(EntryWidth + 1) {1'b0}}) +
       {{EntryWidth{1'b0}}, late_record};
 

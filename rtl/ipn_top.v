@@ -443,6 +443,13 @@ module ipn_top #(
   wire [                       `IPN_BE_W-1:0] rec_wr_last_be       [0:Ports-1];
   wire [                       `IPN_TC_W-1:0] rec_wr_tc            [0:Ports-1];
   wire [                     `IPN_ATTR_W-1:0] rec_wr_attr          [0:Ports-1];
+  wire [              `IPN_BAR0_OFFSET_W-3:0] rec_wr_offset        [0:Ports-1];
+  wire                                        register_valid       [0:Ports-1];
+  wire [              `IPN_BAR0_OFFSET_W-3:0] register_offset      [0:Ports-1];
+  wire [                                63:0] register_data        [0:Ports-1];
+  wire [                                 7:0] register_be          [0:Ports-1];
+  wire                                        register_hold        [0:Ports-1];
+  wire                                        registers_pending    [0:Ports-1];
   wire                                        release_valid        [0:Ports-1];
   wire                                        release_retired      [0:Ports-1];
   wire [                  `IPN_REL_HDR_W-1:0] retired_ph           [0:Ports-1];
@@ -516,6 +523,7 @@ module ipn_top #(
   wire                         pacer_stop;
   wire                         exit_ready       [0:Ports-1];
   wire                         send_empty       [0:Ports-1];
+  wire                         sender_quiet     [0:Ports-1];
   wire                         posted_idle      [0:Ports-1];
 
   // Commit hold and the lookup-table windows
@@ -536,7 +544,11 @@ module ipn_top #(
     for (side = 0; side < Ports; side = side + 1) begin : g_side
       localparam integer Far = Ports - 1 - side;
 
-      assign logic_rst_n[side] = rst_n & port_rst_n[side];
+      assign logic_rst_n[side]  = rst_n & port_rst_n[side];
+
+      // An entry that makes this port the sender flips once the queue toward it holds
+      // nothing and the queue from it holds no register write
+      assign sender_quiet[side] = send_empty[Far] & ~registers_pending[side];
 
       ipn_port #(
           .SIDE         (side),
@@ -611,6 +623,7 @@ module ipn_top #(
           .lock                         (lock),
           .containment                  (containment),
           .posted_filter                (posted_filter[side]),
+          .peer_posted_filter           (posted_filter[Far]),
           .pacer_stop                   (pacer_stop),
           .pacer_credits                (pacer_credits),
           .pacer_interval               (pacer_interval),
@@ -659,12 +672,20 @@ module ipn_top #(
           .outbound_rec_wr_last_be      (rec_wr_last_be[side]),
           .outbound_rec_wr_tc           (rec_wr_tc[side]),
           .outbound_rec_wr_attr         (rec_wr_attr[side]),
+          .outbound_rec_wr_offset       (rec_wr_offset[side]),
           .outbound_release_valid       (release_valid[side]),
           .outbound_release_retired     (release_retired[side]),
           .outbound_retired_ph          (retired_ph[side]),
           .outbound_retired_pd          (retired_pd[side]),
           .outbound_quiet_ph            (quiet_ph[side]),
           .outbound_quiet_pd            (quiet_pd[side]),
+          .outbound_reg_wr_valid        (register_valid[side]),
+          .outbound_reg_wr_offset       (register_offset[side]),
+          .outbound_reg_wr_data         (register_data[side]),
+          .outbound_reg_wr_be           (register_be[side]),
+          .outbound_reg_wr_hold         (register_hold[side]),
+          .outbound_registers_pending   (registers_pending[side]),
+          .outbound_retire_count        (retire_count[side]),
           .outbound_np_push_valid       (np_push_valid[side]),
           .outbound_np_push_addr        (np_push_addr[side]),
           .outbound_np_push_length      (np_push_length[side]),
@@ -753,12 +774,19 @@ module ipn_top #(
           .ingress_rec_wr_last_be      (rec_wr_last_be[side]),
           .ingress_rec_wr_tc           (rec_wr_tc[side]),
           .ingress_rec_wr_attr         (rec_wr_attr[side]),
+          .ingress_rec_wr_offset       (rec_wr_offset[side]),
           .ingress_release_valid       (release_valid[side]),
           .ingress_release_retired     (release_retired[side]),
           .ingress_retired_ph          (retired_ph[side]),
           .ingress_retired_pd          (retired_pd[side]),
           .ingress_quiet_ph            (quiet_ph[side]),
           .ingress_quiet_pd            (quiet_pd[side]),
+          .ingress_reg_wr_valid        (register_valid[side]),
+          .ingress_reg_wr_offset       (register_offset[side]),
+          .ingress_reg_wr_data         (register_data[side]),
+          .ingress_reg_wr_be           (register_be[side]),
+          .ingress_reg_wr_hold         (register_hold[side]),
+          .ingress_registers_pending   (registers_pending[side]),
           .arrival_count               (arrival_count[side]),
           .retire_count                (retire_count[side]),
           .return_arrival_count        (arrival_count[Far]),
@@ -963,8 +991,8 @@ module ipn_top #(
       .secure_hold             (hold[Secure]),
       .h2s_reads_empty         (reads_empty[H2s]),
       .s2h_reads_empty         (reads_empty[S2h]),
-      .to_host_send_empty      (send_empty[S2h]),
-      .to_secure_send_empty    (send_empty[H2s]),
+      .to_host_send_empty      (sender_quiet[Host]),
+      .to_secure_send_empty    (sender_quiet[Secure]),
       .host_exit_ready         (exit_ready[Host]),
       .secure_exit_ready       (exit_ready[Secure]),
       .host_posted_filter      (posted_filter[Host]),

@@ -64,6 +64,7 @@ module ipn_xlate #(
     input wire                                        lock,
     input wire                                        containment,
     input wire                                        posted_filter,
+    input wire                                        peer_posted_filter,
 
     // segment table of the lookup-table window, read in the cycle after the request
     output wire                         seg_lookup_en,
@@ -78,15 +79,16 @@ module ipn_xlate #(
     input wire                   dest_bus_master_en,
 
     // posted records
-    output wire                        rec_wr_valid,
-    output wire [      `IPN_SEQ_W-1:0] rec_wr_seq,
-    output wire [`IPN_PREC_KIND_W-1:0] rec_wr_kind,
-    output wire [     `IPN_ADDR_W-1:0] rec_wr_addr,
-    output wire [      `IPN_LEN_W-1:0] rec_wr_length,
-    output wire [       `IPN_BE_W-1:0] rec_wr_first_be,
-    output wire [       `IPN_BE_W-1:0] rec_wr_last_be,
-    output wire [       `IPN_TC_W-1:0] rec_wr_tc,
-    output wire [     `IPN_ATTR_W-1:0] rec_wr_attr,
+    output wire                          rec_wr_valid,
+    output wire [        `IPN_SEQ_W-1:0] rec_wr_seq,
+    output wire [  `IPN_PREC_KIND_W-1:0] rec_wr_kind,
+    output wire [       `IPN_ADDR_W-1:0] rec_wr_addr,
+    output wire [        `IPN_LEN_W-1:0] rec_wr_length,
+    output wire [         `IPN_BE_W-1:0] rec_wr_first_be,
+    output wire [         `IPN_BE_W-1:0] rec_wr_last_be,
+    output wire [         `IPN_TC_W-1:0] rec_wr_tc,
+    output wire [       `IPN_ATTR_W-1:0] rec_wr_attr,
+    output wire [`IPN_BAR0_OFFSET_W-3:0] rec_wr_offset,
 
     // BAR0 register writes
     output wire                          reg_wr_valid,
@@ -129,6 +131,8 @@ module ipn_xlate #(
   localparam integer OffsetDwWidth = `IPN_BAR0_OFFSET_W - 2;
   localparam integer RingReachWidth = $clog2(RingDw + 1);
   localparam integer ScratchReachWidth = $clog2(ScratchLastDw + 1);
+  localparam integer TableFirstDw = {18'd0, `IPN_BAR0_MSIX_TABLE} >> 2;
+  localparam integer TableLastDw = TableFirstDw + 4 * `IPN_MSIX_VECTORS - 1;
 
   localparam integer Ranges = `IPN_SECURE_RANGES;
 
@@ -138,7 +142,7 @@ module ipn_xlate #(
       `IPN_TLP_DATA_CRED_W + 1;
 
   // Decisions taken in the first stage
-  localparam integer FlagsWidth = 15;
+  localparam integer FlagsWidth = 16;
   localparam integer FlagWindowHit = 4;
 
   integer bit_index;
@@ -311,9 +315,28 @@ module ipn_xlate #(
   assign entry_oneway_receiver = (entry_oneway_enable && (entry_oneway_dir != SideBit[0])) ||
       (posted_filter && req_posted);
 
+  // Scratchpad and MSI-X table writes
+  // Such a write normally waits in the queue behind the port's earlier posted TLPs. In
+  // one-way mode, and from the cycle either port's entry filter is up, it takes effect when
+  // decided instead. We sample that here with the epoch, because a TLP that saw the old
+  // epoch just before the flip is decided a few cycles into the mode, and the filter only
+  // drops one cycle after the flip.
+  wire entry_table_write;
+  wire entry_registers_now;
+  wire entry_queue_register;
+
+  assign entry_table_write = ((entry_first_dw >= ScratchFirstDw[OffsetDwWidth-1:0]) &&
+      (entry_first_dw <= ScratchLastDw[OffsetDwWidth-1:0])) ||
+      ((entry_first_dw >= TableFirstDw[OffsetDwWidth-1:0]) &&
+      (entry_first_dw <= TableLastDw[OffsetDwWidth-1:0]));
+  assign entry_registers_now = entry_oneway_enable || posted_filter || peer_posted_filter;
+  assign entry_queue_register = req_posted && entry_bar0 && entry_table_write &&
+      !entry_registers_now;
+
   wire [FlagsWidth-1:0] entry_flags;
 
   assign entry_flags = {
+    entry_queue_register,
     entry_sender_full,
     entry_overflow,
     entry_malformed,
@@ -444,6 +467,7 @@ module ipn_xlate #(
           check_last_be, check_requester_id, check_tag, check_tc, check_attr, check_immediate,
           check_seq, check_stamp, check_data_credits, check_epoch} = check_record_reg;
 
+  wire check_queue_register;
   wire check_sender_full;
   wire check_overflow;
   wire check_malformed;
@@ -460,10 +484,10 @@ module ipn_xlate #(
   wire check_oneway_sender;
   wire check_oneway_receiver;
 
-  assign {check_sender_full, check_overflow, check_malformed, check_poisoned, check_unsupported,
-          check_vendor1, check_bar0, check_bar0_size_ok, check_reaches_peer, check_ring,
-          check_window_hit, check_allow_posted, check_allow_np, check_oneway_sender,
-          check_oneway_receiver} = check_flags_reg;
+  assign {check_queue_register, check_sender_full, check_overflow, check_malformed,
+          check_poisoned, check_unsupported, check_vendor1, check_bar0, check_bar0_size_ok,
+          check_reaches_peer, check_ring, check_window_hit, check_allow_posted, check_allow_np,
+          check_oneway_sender, check_oneway_receiver} = check_flags_reg;
 
   wire check_secure_hit;
 
@@ -494,6 +518,7 @@ module ipn_xlate #(
       .check_epoch          (check_epoch),
       .check_translated     (check_translated_reg),
       .check_window         (check_window_reg),
+      .check_queue_register (check_queue_register),
       .check_sender_full    (check_sender_full),
       .check_overflow       (check_overflow),
       .check_malformed      (check_malformed),
@@ -523,6 +548,7 @@ module ipn_xlate #(
       .rec_wr_last_be       (rec_wr_last_be),
       .rec_wr_tc            (rec_wr_tc),
       .rec_wr_attr          (rec_wr_attr),
+      .rec_wr_offset        (rec_wr_offset),
       .reg_wr_valid         (reg_wr_valid),
       .reg_wr_offset        (reg_wr_offset),
       .reg_wr_data          (reg_wr_data),

@@ -34,6 +34,7 @@ module ipn_xlate_decide #(
     input wire                            check_window,
 
     // checks of the earlier stages
+    input wire check_queue_register,
     input wire check_sender_full,
     input wire check_overflow,
     input wire check_malformed,
@@ -58,15 +59,16 @@ module ipn_xlate_decide #(
     input wire dest_bus_master_en,
 
     // posted records
-    output wire                        rec_wr_valid,
-    output wire [      `IPN_SEQ_W-1:0] rec_wr_seq,
-    output wire [`IPN_PREC_KIND_W-1:0] rec_wr_kind,
-    output wire [     `IPN_ADDR_W-1:0] rec_wr_addr,
-    output wire [      `IPN_LEN_W-1:0] rec_wr_length,
-    output wire [       `IPN_BE_W-1:0] rec_wr_first_be,
-    output wire [       `IPN_BE_W-1:0] rec_wr_last_be,
-    output wire [       `IPN_TC_W-1:0] rec_wr_tc,
-    output wire [     `IPN_ATTR_W-1:0] rec_wr_attr,
+    output wire                          rec_wr_valid,
+    output wire [        `IPN_SEQ_W-1:0] rec_wr_seq,
+    output wire [  `IPN_PREC_KIND_W-1:0] rec_wr_kind,
+    output wire [       `IPN_ADDR_W-1:0] rec_wr_addr,
+    output wire [        `IPN_LEN_W-1:0] rec_wr_length,
+    output wire [         `IPN_BE_W-1:0] rec_wr_first_be,
+    output wire [         `IPN_BE_W-1:0] rec_wr_last_be,
+    output wire [         `IPN_TC_W-1:0] rec_wr_tc,
+    output wire [       `IPN_ATTR_W-1:0] rec_wr_attr,
+    output wire [`IPN_BAR0_OFFSET_W-3:0] rec_wr_offset,
 
     // BAR0 register writes
     output wire                          reg_wr_valid,
@@ -150,7 +152,12 @@ module ipn_xlate_decide #(
         decision_err_type = `IPN_ERR_UNSUPPORTED;
         decision_reason   = `IPN_REASON_BAR0_SIZE;
       end else if (check_posted) begin
-        decision_reg_wr = 1'b1;
+        // A sender's write without an entry has no record to wait in
+        if ((DOORBELL_EN != 0) && check_queue_register && !check_overflow) begin
+          decision_rec_kind = `IPN_PREC_REGISTER;
+        end else begin
+          decision_reg_wr = 1'b1;
+        end
         if ((DOORBELL_EN != 0) && check_ring) begin
           decision_rec_kind = `IPN_PREC_DOORBELL;
         end
@@ -262,8 +269,11 @@ module ipn_xlate_decide #(
     rec_wr_last_be_reg  <= check_last_be;
     rec_wr_tc_reg       <= check_tc;
     rec_wr_attr_reg     <= check_attr;
+    // A register record carries the write's data where a forward record has its address
     if (decision_rec_kind == `IPN_PREC_DOORBELL) begin
       rec_wr_addr_reg <= {32'd0, check_ring_bits};
+    end else if (check_bar0) begin
+      rec_wr_addr_reg <= check_immediate;
     end else begin
       rec_wr_addr_reg <= check_translated;
     end
@@ -314,6 +324,7 @@ module ipn_xlate_decide #(
   assign rec_wr_last_be  = rec_wr_last_be_reg;
   assign rec_wr_tc       = rec_wr_tc_reg;
   assign rec_wr_attr     = rec_wr_attr_reg;
+  assign rec_wr_offset   = reg_wr_offset_reg;
 
   assign reg_wr_valid    = reg_wr_valid_reg;
   assign reg_wr_offset   = reg_wr_offset_reg;

@@ -52,11 +52,24 @@ module ipn_posted_queue_checker (
     input wire                              send_empty,
     input wire                              doorbell_valid,
     input wire                              alloc_fire,
-    input wire [`IPN_ADDR_W+`IPN_LEN_W+2*`IPN_BE_W+`IPN_TC_W+`IPN_ATTR_W-1:0] rec_data,
-    input wire [`IPN_ADDR_W+`IPN_LEN_W+2*`IPN_BE_W+`IPN_TC_W+`IPN_ATTR_W-1:0] head_rec
+    input wire [`IPN_BAR0_OFFSET_W-2+`IPN_ADDR_W+`IPN_LEN_W+2*`IPN_BE_W+`IPN_TC_W+`IPN_ATTR_W-1:0] rec_data,
+    input wire [`IPN_BAR0_OFFSET_W-2+`IPN_ADDR_W+`IPN_LEN_W+2*`IPN_BE_W+`IPN_TC_W+`IPN_ATTR_W-1:0] head_rec,
+    input wire                              register_valid,
+    input wire [    `IPN_BAR0_OFFSET_W-3:0] register_offset,
+    input wire [                      63:0] register_data,
+    input wire [                       7:0] register_be,
+    input wire                              register_hold,
+    input wire                              register_pending
 );
 
-  localparam int RecordW = `IPN_ADDR_W + `IPN_LEN_W + 2 * `IPN_BE_W + `IPN_TC_W + `IPN_ATTR_W;
+  localparam int OffsetW = `IPN_BAR0_OFFSET_W - 2;
+  localparam int RecordW = OffsetW + `IPN_ADDR_W + `IPN_LEN_W + 2 * `IPN_BE_W + `IPN_TC_W +
+      `IPN_ATTR_W;
+  // Record fields, from the low end: attributes, TC, last and first BE, length, address
+  localparam int RecLastBeLsb = `IPN_ATTR_W + `IPN_TC_W;
+  localparam int RecFirstBeLsb = RecLastBeLsb + `IPN_BE_W;
+  localparam int RecAddrLsb = RecFirstBeLsb + `IPN_BE_W + `IPN_LEN_W;
+  localparam int RecOffsetLsb = RecAddrLsb + `IPN_ADDR_W;
   // Cycles the oldest written record may wait at an egress that is always ready. The unit
   // proof gives the same bound.
   localparam int HeadBound = 2;
@@ -111,18 +124,35 @@ module ipn_posted_queue_checker (
   a_drop_empties :
   assert property (@(posedge clk) disable iff (!rst_n) dropping |=> (entries_used == 0));
 
-  // Sendable records, kept as one bit per entry
+  // Records other than skip markers, kept as one bit per entry, and among them the writes
+  // and rings that a reset counts and the register writes
   reg [`IPN_PQ_ENTRIES-1:0] sendable_ref;
+  reg [`IPN_PQ_ENTRIES-1:0] discardable_ref;
+  reg [`IPN_PQ_ENTRIES-1:0] register_ref;
+
+  function automatic logic counted_kind(input logic [`IPN_PREC_KIND_W-1:0] kind);
+    return (kind == `IPN_PREC_FORWARD) || (kind == `IPN_PREC_DOORBELL);
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n || dropping) begin
       sendable_ref <= {`IPN_PQ_ENTRIES{1'b0}};
+      discardable_ref <= {`IPN_PQ_ENTRIES{1'b0}};
+      register_ref <= {`IPN_PQ_ENTRIES{1'b0}};
     end else begin
       if (retire_fire) begin
         sendable_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]] <= 1'b0;
+        discardable_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]] <= 1'b0;
+        register_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]] <= 1'b0;
       end
       if (rec_fire && (rec_wr_kind != `IPN_PREC_SKIP)) begin
         sendable_ref[rec_wr_seq[`IPN_PQ_ENTRY_W-1:0]] <= 1'b1;
+      end
+      if (rec_fire && counted_kind(rec_wr_kind)) begin
+        discardable_ref[rec_wr_seq[`IPN_PQ_ENTRY_W-1:0]] <= 1'b1;
+      end
+      if (rec_fire && (rec_wr_kind == `IPN_PREC_REGISTER)) begin
+        register_ref[rec_wr_seq[`IPN_PQ_ENTRY_W-1:0]] <= 1'b1;
       end
     end
   end
@@ -144,6 +174,22 @@ module ipn_posted_queue_checker (
   assert property (@(posedge clk) disable iff (!rst_n) send_empty |-> !head_valid);
   a_empty_no_doorbell :
   assert property (@(posedge clk) disable iff (!rst_n) send_empty |=> !doorbell_valid);
+  a_empty_no_register :
+  assert property (@(posedge clk) disable iff (!rst_n) send_empty |-> !register_valid);
+
+  // A register write leaves only as its record retires at the head, and never beside a
+  // write of the translator
+  a_register_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      register_valid == (retire_fire && (head_kind == `IPN_PREC_REGISTER)));
+  a_register_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) register_valid |-> !register_hold);
+
+  // A queued register write, or one on its way in, keeps the pending flag up
+  a_register_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (register_ref != 0) || (rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER)) |->
+      register_pending);
 
   // Entries flushed before their record was written, kept by arrival number. A new
   // allocation of an arrival number clears what an earlier flush left of it.
@@ -186,15 +232,15 @@ module ipn_posted_queue_checker (
       rec_wr_valid && !dropping |-> rec_fire != flushed_ref[rec_wr_seq]);
 
   // Discards count the written writes and rings of a flush, and each write or ring whose
-  // record arrives for a flushed entry, never a skip record
+  // record arrives for a flushed entry, never a skip or register record
   reg [`IPN_PQ_ENTRY_W:0] discard_expected;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       discard_expected <= 0;
     end else begin
-      discard_expected <= (dropping ? $countones(sendable_ref) : 0) +
-          (record_flushed && (rec_wr_kind != `IPN_PREC_SKIP));
+      discard_expected <= (dropping ? $countones(discardable_ref) : 0) +
+          (record_flushed && counted_kind(rec_wr_kind));
     end
   end
 
@@ -231,7 +277,18 @@ module ipn_posted_queue_checker (
   a_record_intact:
   assert property (@(posedge clk) disable iff (!rst_n)
       retire_fire |-> (head_kind == kind_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]]) &&
-      ((head_kind != `IPN_PREC_FORWARD) || (head_rec == record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]])));
+      ((head_kind == `IPN_PREC_SKIP) || (head_kind == `IPN_PREC_DOORBELL) ||
+       (head_rec == record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]])));
+
+  // A register write carries the fields its record was written with
+  a_register_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      register_valid |-> {register_offset, register_data, register_be} == {
+        record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]][RecOffsetLsb+:OffsetW],
+        record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]][RecAddrLsb+:`IPN_ADDR_W],
+        record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]][RecLastBeLsb+:`IPN_BE_W],
+        record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]][RecFirstBeLsb+:`IPN_BE_W]
+      });
 
   // The counts take a retirement a cycle late
   logic retire_counted;
@@ -253,7 +310,8 @@ module ipn_posted_queue_checker (
   logic [3:0] head_wait;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || dropping || !oldest_written || retire_fire || (head_valid && !head_retire))
+    if (!rst_n || dropping || !oldest_written || retire_fire || (head_valid && !head_retire) ||
+        ((head_kind == `IPN_PREC_REGISTER) && register_hold))
       head_wait <= '0;
     else if (head_wait != '1) head_wait <= head_wait + 4'd1;
   end
@@ -435,5 +493,11 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
     .doorbell_valid(doorbell_valid),
     .alloc_fire   (alloc_fire),
     .rec_data     (rec_data),
-    .head_rec     (head_rec_reg)
+    .head_rec     (head_rec_reg),
+    .register_valid(register_valid),
+    .register_offset(register_offset),
+    .register_data(register_data),
+    .register_be  (register_be),
+    .register_hold(register_hold),
+    .register_pending(register_pending)
 );

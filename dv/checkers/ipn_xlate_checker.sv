@@ -22,6 +22,7 @@ module ipn_xlate_checker #(
     input logic [                 1:0] oneway_enable,
     input logic [                 1:0] oneway_dir,
     input logic                        posted_filter,
+    input logic                        peer_posted_filter,
     input logic                        rec_wr_valid,
     input logic [      `IPN_SEQ_W-1:0] rec_wr_seq,
     input logic [`IPN_PREC_KIND_W-1:0] rec_wr_kind,
@@ -128,6 +129,18 @@ module ipn_xlate_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       np_valid && $past(entry_sender_live, Latency) |-> np_action != `IPN_NP_FORWARD);
 
+  // A record that entered under a live set with one-way mode on, or while either port's
+  // entry filter was up, is never a register write, and a register record is never also
+  // written at once (proofs roles_host and roles_secure)
+  a_oneway_no_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_wr_valid && $past(oneway_enable[live_epoch] || posted_filter || peer_posted_filter,
+                            Latency) |-> rec_wr_kind != `IPN_PREC_REGISTER);
+
+  a_register_record_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER) |-> !reg_wr_valid);
+
   a_record_seq :
   assert property (@(posedge clk) disable iff (!rst_n) rec_wr_valid |-> rec_wr_seq == $past(
       req_seq, Latency
@@ -189,13 +202,8 @@ module ipn_xlate_checker #(
   if (DOORBELL_EN == 0) begin : g_no_doorbell
     a_no_doorbell :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rec_wr_valid |-> rec_wr_kind != `IPN_PREC_DOORBELL);
+        rec_wr_valid |-> rec_wr_kind inside {`IPN_PREC_FORWARD, `IPN_PREC_SKIP});
   end
-
-  a_record_kind_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rec_wr_valid |->
-      rec_wr_kind inside {`IPN_PREC_FORWARD, `IPN_PREC_SKIP, `IPN_PREC_DOORBELL});
 
   a_forward_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -267,6 +275,7 @@ bind ipn_xlate ipn_xlate_checker #(
     .oneway_enable   (oneway_enable),
     .oneway_dir      (oneway_dir),
     .posted_filter   (posted_filter),
+    .peer_posted_filter(peer_posted_filter),
     .rec_wr_valid    (rec_wr_valid),
     .rec_wr_seq      (rec_wr_seq),
     .rec_wr_kind     (rec_wr_kind),

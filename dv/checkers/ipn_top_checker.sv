@@ -1,0 +1,159 @@
+// Assertions on the scratchpad and MSI-X table writes of one port, which pass through the
+// port's outbound posted queue and come back to its doorbell unit
+
+`include "ipn_defs.vh"
+
+module ipn_top_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic oneway_live,
+    input logic port_rst_n,
+
+    // translator writes and queue writes at the port's doorbell unit
+    input logic xlate_reg_wr_valid,
+    input logic queue_reg_wr_valid,
+
+    // parser records of the port, in arrival order
+    input logic                   req_valid,
+    input logic                   req_posted,
+    input logic                   req_np_overflow,
+    input logic [`IPN_KIND_W-1:0] req_kind,
+    input logic [ `IPN_SEQ_W-1:0] req_stamp,
+
+    // the port's outbound queue
+    input logic                  alloc_fire,
+    input logic [`IPN_SEQ_W-1:0] arrival_count,
+    input logic                  register_written,
+    input logic [`IPN_SEQ_W-1:0] rec_wr_seq,
+    input logic                  queue_dropping,
+    input logic                  registers_pending,
+
+    // non-posted decisions and BAR0 reads of the port
+    input logic                        np_valid,
+    input logic [`IPN_NP_ACTION_W-1:0] np_action,
+    input logic                        read_executed
+);
+
+  // The two sources of the port's register writes never meet
+  a_register_sources_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(xlate_reg_wr_valid && queue_reg_wr_valid));
+
+  // No register record is written into or left in the queue while one-way mode is live
+  a_no_register_while_oneway :
+  assert property (@(posedge clk) disable iff (!rst_n) oneway_live |-> !registers_pending);
+
+  // A BAR0 read executes only once every register record of its port that arrived before it
+  // has left the queue, applied at the head or discarded by a reset. Posted TLPs are numbered
+  // from reset without wrapping, and a record or a read takes the number that its 8-bit
+  // sequence or stamp stands for among the last 256 arrivals.
+  longint arrivals;
+  longint queued_registers[$];
+  longint request_marks[$];
+  longint read_marks[$];
+
+  function automatic longint unwrap(input logic [`IPN_SEQ_W-1:0] number);
+    return arrivals - longint'(arrival_count - number);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrivals <= 0;
+      queued_registers.delete();
+    end else begin
+      arrivals <= arrivals + longint'(alloc_fire);
+      if (queue_dropping) begin
+        queued_registers.delete();
+      end else begin
+        if (queue_reg_wr_valid && (queued_registers.size() != 0)) begin
+          void'(queued_registers.pop_front());
+        end
+        if (register_written) begin
+          queued_registers.push_back(unwrap(rec_wr_seq));
+        end
+      end
+    end
+  end
+
+  // Non-posted requests are decided in arrival order, except receiver overflows and reserved
+  // types, which are never decided
+  always_ff @(posedge clk) begin
+    if (!rst_n || !port_rst_n) begin
+      request_marks.delete();
+      read_marks.delete();
+    end else begin
+      if (read_executed && (read_marks.size() != 0)) begin
+        void'(read_marks.pop_front());
+      end
+      if (np_valid && (request_marks.size() != 0)) begin
+        if (np_action == `IPN_NP_BAR0_READ) begin
+          read_marks.push_back(request_marks[0]);
+        end
+        void'(request_marks.pop_front());
+      end
+      if (req_valid && !req_posted && !req_np_overflow && (req_kind != `IPN_KIND_RESERVED)) begin
+        request_marks.push_back(unwrap(req_stamp));
+      end
+    end
+  end
+
+  a_request_seen :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_rst_n)
+      np_valid |-> request_marks.size() != 0);
+
+  a_read_decided :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_rst_n)
+      read_executed |-> read_marks.size() != 0);
+
+  a_read_after_registers :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_rst_n)
+      read_executed && (read_marks.size() != 0) && (queued_registers.size() != 0) |->
+      queued_registers[0] >= read_marks[0]);
+
+endmodule
+
+bind ipn_top ipn_top_checker u_host_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .oneway_live       (oneway_enable[live_epoch]),
+    .port_rst_n        (logic_rst_n[0]),
+    .xlate_reg_wr_valid(g_side[0].u_port.reg_wr_valid),
+    .queue_reg_wr_valid(register_valid[0]),
+    .req_valid         (g_side[0].u_port.req_valid),
+    .req_posted        (g_side[0].u_port.req_posted),
+    .req_np_overflow   (g_side[0].u_port.req_np_overflow),
+    .req_kind          (g_side[0].u_port.req_kind),
+    .req_stamp         (g_side[0].u_port.req_stamp),
+    .alloc_fire        (g_side[0].u_dir.u_posted_queue.alloc_fire),
+    .arrival_count     (arrival_count[0]),
+    .register_written  (g_side[0].u_dir.u_posted_queue.register_written),
+    .rec_wr_seq        (rec_wr_seq[0]),
+    .queue_dropping    (g_side[0].u_dir.u_posted_queue.dropping),
+    .registers_pending (registers_pending[0]),
+    .np_valid          (g_side[0].u_port.np_valid),
+    .np_action         (g_side[0].u_port.np_action),
+    .read_executed     (g_side[0].u_port.bar0_rd_valid)
+);
+
+bind ipn_top ipn_top_checker u_secure_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .oneway_live       (oneway_enable[live_epoch]),
+    .port_rst_n        (logic_rst_n[1]),
+    .xlate_reg_wr_valid(g_side[1].u_port.reg_wr_valid),
+    .queue_reg_wr_valid(register_valid[1]),
+    .req_valid         (g_side[1].u_port.req_valid),
+    .req_posted        (g_side[1].u_port.req_posted),
+    .req_np_overflow   (g_side[1].u_port.req_np_overflow),
+    .req_kind          (g_side[1].u_port.req_kind),
+    .req_stamp         (g_side[1].u_port.req_stamp),
+    .alloc_fire        (g_side[1].u_dir.u_posted_queue.alloc_fire),
+    .arrival_count     (arrival_count[1]),
+    .register_written  (g_side[1].u_dir.u_posted_queue.register_written),
+    .rec_wr_seq        (rec_wr_seq[1]),
+    .queue_dropping    (g_side[1].u_dir.u_posted_queue.dropping),
+    .registers_pending (registers_pending[1]),
+    .np_valid          (g_side[1].u_port.np_valid),
+    .np_action         (g_side[1].u_port.np_action),
+    .read_executed     (g_side[1].u_port.bar0_rd_valid)
+);
