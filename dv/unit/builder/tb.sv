@@ -135,6 +135,15 @@ module tb;
   logic [           `IPN_BE_W-1:0] rec_wr_last_be = '0;
   logic [           `IPN_TC_W-1:0] rec_wr_tc = '0;
   logic [         `IPN_ATTR_W-1:0] rec_wr_attr = '0;
+  logic [  `IPN_BAR0_OFFSET_W-3:0] rec_wr_offset = '0;
+
+  // Register writes back to the ingress port
+  wire                             register_valid;
+  wire  [  `IPN_BAR0_OFFSET_W-3:0] register_offset;
+  wire  [                    63:0] register_data;
+  wire  [                     7:0] register_be;
+  logic                            register_hold = 1'b0;
+  wire                             register_pending;
 
   // Queue to egress
   wire                             head_valid;
@@ -296,6 +305,7 @@ module tb;
       .rec_wr_last_be      (rec_wr_last_be),
       .rec_wr_tc           (rec_wr_tc),
       .rec_wr_attr         (rec_wr_attr),
+      .rec_wr_offset       (rec_wr_offset),
       .head_valid          (head_valid),
       .head_seq            (head_seq),
       .head_addr           (head_addr),
@@ -322,7 +332,13 @@ module tb;
       .discard_count       (discard_count),
       .discard_cause_egress(discard_cause_egress),
       .doorbell_valid      (doorbell_valid),
-      .doorbell_bits       (doorbell_bits)
+      .doorbell_bits       (doorbell_bits),
+      .register_valid      (register_valid),
+      .register_offset     (register_offset),
+      .register_data       (register_data),
+      .register_be         (register_be),
+      .register_hold       (register_hold),
+      .register_pending    (register_pending)
   );
 
   ipn_tx_arbiter u_arbiter (
@@ -492,6 +508,7 @@ module tb;
     int seq;
     int kind;
     logic [63:0] addr;
+    int offset;
     int length;
     int first_be;
     int last_be;
@@ -503,7 +520,7 @@ module tb;
   } record_t;
 
   // Queue entry from allocation until its credits come back. Sendable entries hold a written
-  // write or doorbell marker, which a reset discard counts.
+  // write or doorbell marker, which a reset discard counts, and never a register write.
   typedef struct {
     int seq;
     int credits;
@@ -555,6 +572,7 @@ module tb;
   msix_t expected_msixs[$];
   cpl_t expected_cpls[$];
   int expected_doorbells[$];
+  logic [`IPN_BAR0_OFFSET_W-3+64+8:0] expected_registers[$];
   int retire_order[$];
   record_t pending_records[$];
   row_write_t pending_rows[$];
@@ -608,6 +626,8 @@ module tb;
   int poisoned_tlps = 0;
   int mixed_mps_writes = 0;
   int doorbells_seen = 0;
+  int registers_seen = 0;
+  int registers_held = 0;
   bit stimulus_on = 1'b1;
 
   // Config history, one entry per cycle
@@ -667,8 +687,8 @@ module tb;
     logic [`IPN_DATA_W-1:0] row_data;
 
     kind_draw = $urandom_range(99);
-    record.kind = (kind_draw < 84) ? `IPN_PREC_FORWARD :
-        (kind_draw < 92) ? `IPN_PREC_SKIP : `IPN_PREC_DOORBELL;
+    record.kind = (kind_draw < 84) ? `IPN_PREC_FORWARD : (kind_draw < 90) ? `IPN_PREC_SKIP :
+        (kind_draw < 95) ? `IPN_PREC_DOORBELL : `IPN_PREC_REGISTER;
     if (record.kind == `IPN_PREC_FORWARD) begin
       case ($urandom_range(3))
         0: record.length = 64;
@@ -696,6 +716,11 @@ module tb;
     record.attr = $urandom_range(7);
     if (record.kind == `IPN_PREC_DOORBELL) begin
       record.addr[31:0] = $urandom();
+    end
+    // A register record carries the write's data in place of the address
+    record.offset = $urandom_range(4095);
+    if (record.kind == `IPN_PREC_REGISTER) begin
+      record.addr = {$urandom(), $urandom()};
     end
     rows = (record.length + 15) / 16;
     credits = bm_data_credits(record.length);
@@ -1275,6 +1300,7 @@ module tb;
     pending_records.delete();
     pending_rows.delete();
     expected_doorbells.delete();
+    expected_registers.delete();
   endtask
 
   // Reset of the egress port. The TX stream and the local completer restart and the
@@ -1291,6 +1317,7 @@ module tb;
     expected_writes.delete();
     retire_order.delete();
     expected_doorbells.delete();
+    expected_registers.delete();
     expected_cpls.delete();
     foreach (pending_records[index]) pending_records[index].dropped = 1'b1;
     ph_used = 0;
@@ -1471,6 +1498,9 @@ module tb;
           (ready_mode == 1) ? $urandom_range(1) : ($urandom_range(4) == 0);
       if (burst_phase != 0) tx_ready = 1'b1;
 
+      // The translator of the ingress port writes registers of its own now and then
+      register_hold = stimulus_on && ($urandom_range(3) == 0);
+
       // Edge phases: completions of both sources, read pieces, then posted and MSI-X
       // writes, each waiting for one credit at a time, so a stale check of the last grant
       // would overdraw
@@ -1528,6 +1558,7 @@ module tb;
             rec_wr_last_be = record.last_be[3:0];
             rec_wr_tc = record.tc[2:0];
             rec_wr_attr = record.attr[2:0];
+            rec_wr_offset = record.offset[`IPN_BAR0_OFFSET_W-3:0];
           end
         end
       end
@@ -1639,9 +1670,9 @@ module tb;
       if (rec_wr_valid) begin
         record = pending_records.pop_front();
         if (record.dropped || !ingress_rst_n || !egress_rst_n || egress_tail) begin
-          late_record = record.kind != `IPN_PREC_SKIP;
+          late_record = (record.kind == `IPN_PREC_FORWARD) || (record.kind == `IPN_PREC_DOORBELL);
           late_records += late_record;
-        end else if (record.kind != `IPN_PREC_SKIP) begin
+        end else if ((record.kind == `IPN_PREC_FORWARD) || (record.kind == `IPN_PREC_DOORBELL)) begin
           foreach (outstanding[index]) begin
             if (outstanding[index].seq == record.seq) outstanding[index].sendable = 1'b1;
           end
@@ -1652,6 +1683,10 @@ module tb;
           retire_order.push_back(record.seq);
         end else if (record.kind == `IPN_PREC_DOORBELL && !record.dropped) begin
           expected_doorbells.push_back(record.addr[31:0]);
+        end else if (record.kind == `IPN_PREC_REGISTER && !record.dropped && ingress_rst_n &&
+                     egress_rst_n && !egress_tail) begin
+          expected_registers.push_back({record.offset[`IPN_BAR0_OFFSET_W-3:0], record.addr,
+                                        record.last_be[3:0], record.first_be[3:0]});
         end
       end
       if (cpl_valid && cpl_ready) begin
@@ -1705,6 +1740,22 @@ module tb;
         doorbells_seen++;
         if (expected_doorbells.size() == 0) fail("doorbell without a marker");
         else if (expected_doorbells.pop_front() != doorbell_bits) fail("doorbell bits differ");
+      end
+      if (register_hold && u_queue.head_present && (u_queue.head_kind == `IPN_PREC_REGISTER) &&
+          ingress_rst_n && egress_rst_n && !egress_tail) begin
+        registers_held++;
+      end
+      if (register_valid) begin
+        registers_seen++;
+        if (register_hold) fail("register write beside a write of the translator");
+        if (expected_registers.size() == 0) fail("register write without a record");
+        else if (expected_registers.pop_front() !=
+                 {register_offset, register_data, register_be}) begin
+          fail("register write differs from its record");
+        end
+      end
+      if (expected_registers.size() != 0 && !register_pending) begin
+        fail("register write queued without the pending flag");
       end
       if (release_valid) begin
         release_ph_total += release_ph;
@@ -1791,6 +1842,11 @@ module tb;
     end
     if (expected_writes.size() != 0) fail($sformatf("%0d writes never sent", expected_writes.size()));
     if (expected_doorbells.size() != 0) fail("doorbells never rung");
+    if (expected_registers.size() != 0) fail("register writes never applied");
+    if (registers_seen == 0 || registers_held == 0) begin
+      fail($sformatf("%0d register writes applied, %0d held back by the translator",
+                     registers_seen, registers_held));
+    end
     if (expected_cpls.size() != 0) fail("completions never sent");
     if (release_ph_total + unreleased_ph_total != alloc_total) begin
       fail($sformatf("released %0d headers (and %0d dropped by an ingress reset) for %0d entries",
@@ -1847,6 +1903,8 @@ module tb;
              tlps_checked, posted_tlps, cpl_tlps, poisoned_tlps, flush_count, flush_hits);
     $display("bme discards %0d, doorbells %0d, pieces with MPS changed in window %0d, cycles %0d",
              bme_discards, doorbells_seen, mixed_mps_writes, cycle);
+    $display("register writes %0d, held back by the translator in %0d cycles", registers_seen,
+             registers_held);
     $display("egress resets %0d (%0d with traffic), %0d allocations dropped, %0d lumps of %0d",
              egress_resets, egress_hits, egress_drop_allocs, lumps, dropped_records);
     $display("discards %0d, of which %0d came with a record after the flush", discard_total,

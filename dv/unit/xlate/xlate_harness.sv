@@ -91,6 +91,7 @@ module xlate_harness #(
     logic [1:0]  kind;
     logic [63:0] addr;
     logic        check_addr;
+    logic [11:0] offset;
     logic [9:0]  length;
     logic [3:0]  first_be;
     logic [3:0]  last_be;
@@ -138,6 +139,14 @@ module xlate_harness #(
     logic [7:0]  stamp;
   } execution_t;
 
+  // A BAR0 read from its decision to its execution, and whether the port's register writes
+  // ahead of it were seen settled in that time
+  typedef struct packed {
+    logic [7:0] stamp;
+    logic       settled;
+    logic       waited;
+  } waiting_read_t;
+
   // ------------------------------------------------------------------
   // DUT signals
 
@@ -149,6 +158,8 @@ module xlate_harness #(
   logic         lock;
   logic         containment;
   logic         posted_filter;
+  logic         peer_posted_filter;
+  logic [7:0]   req_stamp;
   logic [63:0]  bar2_base;
   logic [63:0]  bar4_base;
   logic         dest_in_reset;
@@ -163,6 +174,7 @@ module xlate_harness #(
   logic [3:0]   rec_wr_last_be;
   logic [2:0]   rec_wr_tc;
   logic [2:0]   rec_wr_attr;
+  logic [11:0]  rec_wr_offset;
   logic         reg_wr_valid;
   logic [11:0]  reg_wr_offset;
   logic [63:0]  reg_wr_data;
@@ -195,6 +207,10 @@ module xlate_harness #(
   logic [63:0]  bar0_rd_data;
   logic [31:0]  drop_count;
   logic [7:0]   return_arrival_count;
+  logic [7:0]   np_stamp;
+  logic         registers_pending;
+  logic [7:0]   posted_arrivals;
+  logic [7:0]   posted_retires;
   logic         cpl_valid;
   logic         cpl_ready;
   logic [2:0]   cpl_status;
@@ -296,8 +312,8 @@ module xlate_harness #(
       .seg_lookup_addr    (seg_lookup_addr),
       .seg_lookup_valid   (seg_lookup_valid),
       .seg_lookup_target  (seg_lookup_target),
-      .req_stamp          ('0),
-      .np_stamp           (),
+      .req_stamp          (req_stamp),
+      .np_stamp           (np_stamp),
       .np_window          (np_window),
       .np_epoch           (np_epoch),
       .oneway_enable      ({bank[1].oneway_enable, bank[0].oneway_enable}),
@@ -308,6 +324,7 @@ module xlate_harness #(
       .lock               (lock),
       .containment        (containment),
       .posted_filter      (posted_filter),
+      .peer_posted_filter (peer_posted_filter),
       .cfg_bar2_base      (bar2_base),
       .cfg_bar4_base      (bar4_base),
       .dest_in_reset      (dest_in_reset),
@@ -321,6 +338,7 @@ module xlate_harness #(
       .rec_wr_last_be     (rec_wr_last_be),
       .rec_wr_tc          (rec_wr_tc),
       .rec_wr_attr        (rec_wr_attr),
+      .rec_wr_offset      (rec_wr_offset),
       .reg_wr_valid       (reg_wr_valid),
       .reg_wr_offset      (reg_wr_offset),
       .reg_wr_data        (reg_wr_data),
@@ -362,6 +380,10 @@ module xlate_harness #(
       .np_last_be             (np_last_be),
       .np_addr                (np_addr),
       .np_data_credits        (np_data_credits),
+      .np_stamp               (np_stamp),
+      .posted_registers_pending(registers_pending),
+      .posted_retire_count    (posted_retires),
+      .posted_arrival_count   (posted_arrivals),
       .bar0_rd_valid          (bar0_rd_valid),
       .bar0_rd_offset         (bar0_rd_offset),
       .bar0_rd_data           (bar0_rd_data),
@@ -418,11 +440,18 @@ module xlate_harness #(
     return 0;
   endfunction
 
+  // Scratchpads and the MSI-X table, whose writes wait in the queue outside one-way mode
+  function automatic bit table_write(request_t r);
+    return (r.addr[13:2] >= 12'h040 && r.addr[13:2] <= 12'h04f) ||
+        (r.addr[13:2] >= 12'h800 && r.addr[13:2] <= 12'h87f);
+  endfunction
+
   function automatic bit window_size_ok(logic [5:0] size);
     return size >= 20 && size <= 36;
   endfunction
 
-  function automatic outcome_t decide_table(request_t r, bank_t b, logic epoch, logic filter);
+  function automatic outcome_t decide_table(request_t r, bank_t b, logic epoch, logic filter,
+                                            logic peer_filter);
     outcome_t o;
     bit forwardable;
     bit sender;
@@ -482,6 +511,12 @@ module xlate_harness #(
         o.reason   = `IPN_REASON_BAR0_SIZE;
       end else if (r.posted) begin
         o.reg_valid = 1;
+        if (DOORBELL_EN != 0 && r.has_entry && table_write(r) &&
+            !(b.oneway_enable || filter || peer_filter)) begin
+          o.reg_valid = 0;
+          o.rec_kind  = `IPN_PREC_REGISTER;
+          o.rec_addr  = r.immediate;
+        end
         // a ring needs at least one enabled byte of DB_RING
         if (DOORBELL_EN != 0 && r.addr[13:0] <= 14'h008 && r.addr[13:0] + 4 * r.length > 14'h008)
         begin
@@ -586,9 +621,10 @@ module xlate_harness #(
   // A posted TLP that found no room while its port was the one-way sender is decided by the
   // table, under whichever mode is live at its decision. What would have been queued (a
   // forward or a ring) is an overflow drop, everything else stands.
-  function automatic outcome_t decide(request_t r, bank_t b, logic epoch, logic filter);
+  function automatic outcome_t decide(request_t r, bank_t b, logic epoch, logic filter,
+                                      logic peer_filter);
     outcome_t o;
-    o = decide_table(r, b, epoch, filter);
+    o = decide_table(r, b, epoch, filter, peer_filter);
     if (r.sender_full && o.rec_kind != `IPN_PREC_SKIP) begin
       o.err_type  = `IPN_ERR_NONE;
       o.reason    = `IPN_REASON_OVERFLOW;
@@ -741,7 +777,8 @@ module xlate_harness #(
     // BAR and address
     pick = $urandom % 100;
     if (bar0_request || pick < 22) begin
-      int dw = chance(60) ? $urandom % 6 : chance(50) ? 'h3e + $urandom % 20 : $urandom % 4096;
+      int dw = chance(60) ? $urandom % 6 : chance(50) ? 'h3e + $urandom % 20 :
+          chance(30) ? 'h7fe + $urandom % 132 : $urandom % 4096;
       r.bar_hit = 3'b001;
       r.addr = bar0_base | {50'd0, 12'(dw), 2'b00};
       if (r.kind == `IPN_KIND_MWR || r.kind == `IPN_KIND_MRD) begin
@@ -855,6 +892,17 @@ module xlate_harness #(
   int              overflow_reported;
   int              overflow_outside_mode;
   logic [31:0]     register_salt;
+  logic [7:0]      read_stamps[$];
+  waiting_read_t   waiting_reads[$];
+  int              register_records;
+  int              reads_waited;
+
+  // The port's register writes ahead of a read with this stamp have left its posted queue
+  function automatic bit registers_settled(logic [7:0] stamp);
+    logic [7:0] distance = stamp - posted_retires;
+    logic [7:0] queued = posted_arrivals - posted_retires;
+    return !registers_pending || distance == 0 || distance > queued;
+  endfunction
 
   // Cases of the entry filter and of the sender without queue room
   function automatic void count_oneway_cases(request_t r, bank_t b, outcome_t o);
@@ -886,7 +934,8 @@ module xlate_harness #(
     return expected_events.size() == 0 && expected_records.size() == 0 &&
         expected_register_writes.size() == 0 && expected_decisions.size() == 0 &&
         expected_completions.size() == 0 && expected_releases.size() == 0 &&
-        expected_reads.size() == 0 && executions.size() == 0;
+        expected_reads.size() == 0 && executions.size() == 0 && read_stamps.size() == 0 &&
+        waiting_reads.size() == 0;
   endfunction
 
   // ------------------------------------------------------------------
@@ -903,6 +952,8 @@ module xlate_harness #(
       expected_completions.delete();
       expected_releases.delete();
       expected_reads.delete();
+      read_stamps.delete();
+      waiting_reads.delete();
       executions.delete();
       outstanding = 0;
       read_data_due <= 0;
@@ -912,14 +963,17 @@ module xlate_harness #(
         outcome_t o;
         bank_t b;
         b = bank[live_epoch];
-        o = decide(req, b, live_epoch, posted_filter);
+        o = decide(req, b, live_epoch, posted_filter, peer_posted_filter);
         count_oneway_cases(req, b, o);
         expected_events.push_back('{o.err_type, o.reason, req.posted, o.forwarded, req.header,
                                     live_epoch});
         if (o.rec_valid) begin
           expected_records.push_back('{req.seq, o.rec_kind, o.rec_addr,
-                                       o.rec_kind != `IPN_PREC_SKIP, req.length, req.first_be,
-                                       req.last_be, req.tc, req.attr});
+                                       o.rec_kind != `IPN_PREC_SKIP, req.addr[13:2], req.length,
+                                       req.first_be, req.last_be, req.tc, req.attr});
+          if (o.rec_kind == `IPN_PREC_REGISTER) register_records++;
+          if (o.rec_kind == `IPN_PREC_REGISTER && (posted_filter || peer_posted_filter))
+            fail("register write queued while an entry filters");
         end
         if (o.reg_valid) begin
           expected_register_writes.push_back('{req.addr[13:2], req.immediate,
@@ -941,7 +995,10 @@ module xlate_harness #(
           if (o.np_action != `IPN_NP_FORWARD) expected_releases.push_back(req.data_credits);
           if (o.np_action != `IPN_NP_DROP && o.np_action != `IPN_NP_FORWARD)
             expected_completions.push_back(expected_completion(d));
-          if (o.np_action == `IPN_NP_BAR0_READ) expected_reads.push_back(req.addr[13:2]);
+          if (o.np_action == `IPN_NP_BAR0_READ) begin
+            expected_reads.push_back(req.addr[13:2]);
+            read_stamps.push_back(req_stamp);
+          end
           if (o.np_action != `IPN_NP_FORWARD) outstanding++;
           action_seen[o.np_action]++;
         end
@@ -969,7 +1026,8 @@ module xlate_harness #(
           r = expected_records.pop_front();
           if (rec_wr_seq != r.seq || rec_wr_kind != r.kind || rec_wr_length != r.length ||
               rec_wr_first_be != r.first_be || rec_wr_last_be != r.last_be ||
-              rec_wr_tc != r.tc || rec_wr_attr != r.attr || (r.check_addr && rec_wr_addr != r.addr))
+              rec_wr_tc != r.tc || rec_wr_attr != r.attr || (r.check_addr && rec_wr_addr != r.addr) ||
+              (r.kind == `IPN_PREC_REGISTER && rec_wr_offset != r.offset))
             fail($sformatf("posted record: got seq %0d kind %0d addr %h, expected seq %0d kind %0d addr %h",
                            rec_wr_seq, rec_wr_kind, rec_wr_addr, r.seq, r.kind, r.addr));
         end
@@ -999,6 +1057,32 @@ module xlate_harness #(
                np_first_be, np_last_be, np_addr, np_data_credits} != d)
             fail($sformatf("decision: got action %0d kind %0d tag %h addr %h, expected action %0d kind %0d tag %h addr %h",
                            np_action, np_kind, np_tag, np_addr, d.action, d.kind, d.tag, d.addr));
+        end
+      end
+
+      // A BAR0 read waits from its decision until the register writes ahead of it have left
+      // the posted queue, in this cycle at the latest
+      if (np_valid && np_action == `IPN_NP_BAR0_READ) begin
+        if (read_stamps.size() == 0) fail("BAR0 read decided without a request");
+        else begin
+          logic [7:0] stamp;
+          stamp = read_stamps.pop_front();
+          if (np_stamp != stamp) fail($sformatf("BAR0 read stamp %0d, expected %0d", np_stamp, stamp));
+          waiting_reads.push_back('{stamp, 1'b0, 1'b0});
+        end
+      end
+      foreach (waiting_reads[index]) begin
+        if (registers_settled(waiting_reads[index].stamp)) waiting_reads[index].settled = 1;
+        else if (!waiting_reads[index].settled) waiting_reads[index].waited = 1;
+      end
+      if (bar0_rd_valid) begin
+        if (waiting_reads.size() == 0) fail("BAR0 read executed without a decision");
+        else begin
+          waiting_read_t w;
+          w = waiting_reads.pop_front();
+          if (!w.settled) fail($sformatf("BAR0 read with stamp %0d executed ahead of register writes",
+                                         w.stamp));
+          if (w.waited) reads_waited++;
         end
       end
 
@@ -1076,6 +1160,7 @@ module xlate_harness #(
   int  ready_percent;
   int  posted_only;
   int  filter_percent;
+  int  pending_percent;
   bit  bar0_only;
   bit  sending;
   bit  send_next;
@@ -1093,6 +1178,13 @@ module xlate_harness #(
     return_arrival_count <= return_arrival_count + 8'(chance(30));
     oneway_sender <= chance(20);
     posted_filter <= chance(filter_percent);
+    peer_posted_filter <= chance(filter_percent / 2);
+
+    // the port's own posted queue, whose register writes a BAR0 read waits for
+    if (8'(posted_arrivals - posted_retires) < 60 && chance(25)) posted_arrivals <= posted_arrivals + 1;
+    if (posted_retires != posted_arrivals && chance(40)) posted_retires <= posted_retires + 1;
+    registers_pending <= chance(pending_percent);
+    req_stamp <= posted_arrivals;
     if (chance(10)) live_epoch <= ~live_epoch;
     cpl_ready <= chance(ready_percent);
 
@@ -1238,6 +1330,7 @@ module xlate_harness #(
   task automatic throughput_burst(int count);
     completion_cycles.delete();
     ready_percent = 100;
+    pending_percent = 0;
     bank[0].oneway_enable = 0;
     bank[1].oneway_enable = 0;
     burst_remaining = count;
@@ -1261,8 +1354,16 @@ module xlate_harness #(
     ready_percent = 100;
     posted_only = 0;
     filter_percent = 0;
+    pending_percent = 0;
     miss_percent = 4;
     posted_filter = 0;
+    peer_posted_filter = 0;
+    req_stamp = 0;
+    registers_pending = 0;
+    posted_arrivals = 0;
+    posted_retires = 0;
+    register_records = 0;
+    reads_waited = 0;
     bar0_only = 0;
     burst_remaining = 0;
     req_valid = 0;
@@ -1293,6 +1394,7 @@ module xlate_harness #(
       bar0_only = (phase % 6 == 5);
       filter_percent = (phase % 5 == 3) ? 100 : (phase % 5 == 4) ? 30 : 0;
       miss_percent = (phase % 8 == 6) ? 50 : 4;
+      pending_percent = (phase % 3 == 0) ? 100 : (phase % 3 == 1) ? 50 : 0;
       // Sender phases with a full queue toward the receiver, every other one BAR0 writes only
       if (phase % 16 == 14) begin
         posted_only = 1;
@@ -1349,6 +1451,11 @@ module xlate_harness #(
     if (kind_seen[`IPN_PREC_FORWARD] == 0 || kind_seen[`IPN_PREC_SKIP] == 0)
       fail("posted record kinds missing");
     if (DOORBELL_EN != 0 && kind_seen[`IPN_PREC_DOORBELL] == 0) fail("no doorbell record");
+    if (DOORBELL_EN != 0 && register_records == 0) fail("no register record");
+    if (DOORBELL_EN == 0 && register_records != 0) fail("register record without doorbells");
+    if (reads_waited == 0) fail("no BAR0 read waited for register writes");
+    $display("side %0d: %0d register records, %0d BAR0 reads waited for register writes", SIDE,
+             register_records, reads_waited);
     if (filter_bar0_drops == 0 || filter_window_drops == 0 || filter_np_decisions == 0)
       fail($sformatf("entry filter: %0d BAR0 drops, %0d window drops, %0d non-posted decisions",
                      filter_bar0_drops, filter_window_drops, filter_np_decisions));
