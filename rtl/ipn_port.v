@@ -694,7 +694,9 @@ module ipn_port #(
   // ------------------------------------------------------------------
   // Doorbells, MSI-X and BAR0 registers
   // A register write comes from the translator or from a record that leaves the outbound
-  // queue. The queue holds its record back in a cycle in which the translator writes.
+  // queue. The queue holds its record back in a cycle in which the translator writes. The
+  // queue's valid picks the fields, so that the structural check of one-way mode sees the
+  // queue's fields fold away with its valid held at zero.
   wire                          register_wr_valid;
   wire [`IPN_BAR0_OFFSET_W-3:0] register_wr_offset;
   wire [                  63:0] register_wr_data;
@@ -702,9 +704,9 @@ module ipn_port #(
 
   assign outbound_reg_wr_hold = reg_wr_valid;
   assign register_wr_valid = reg_wr_valid || outbound_reg_wr_valid;
-  assign register_wr_offset = reg_wr_valid ? reg_wr_offset : outbound_reg_wr_offset;
-  assign register_wr_data = reg_wr_valid ? reg_wr_data : outbound_reg_wr_data;
-  assign register_wr_be = reg_wr_valid ? reg_wr_be : outbound_reg_wr_be;
+  assign register_wr_offset = outbound_reg_wr_valid ? outbound_reg_wr_offset : reg_wr_offset;
+  assign register_wr_data = outbound_reg_wr_valid ? outbound_reg_wr_data : reg_wr_data;
+  assign register_wr_be = outbound_reg_wr_valid ? outbound_reg_wr_be : reg_wr_be;
 
   if (DOORBELL_EN != 0) begin : g_doorbell
     ipn_doorbell #(
