@@ -1,4 +1,5 @@
-// Posted queue proofs: order, record integrity, flush accounting, head progress and skip markers
+// Posted queue proofs: order, record integrity, flush accounting, head progress, skip markers
+// and register records
 
 `include "ipn_defs.vh"
 
@@ -9,6 +10,8 @@ module ipn_pq_harness #(
     parameter integer HEAD_BOUND = 2,
     // 1: from a cycle with no write or ring queued on, only skip markers are written
     parameter integer SKIP_ONLY = 0,
+    // 1: from a cycle with no register record pending on, no register record is written
+    parameter integer NO_REGISTER = 0,
     // 0 leaves out the helper invariants, which only the induction needs
     parameter integer INVARIANTS = 1
 ) (
@@ -29,7 +32,9 @@ module ipn_pq_harness #(
     input wire [       `IPN_BE_W-1:0] rec_wr_last_be,
     input wire [       `IPN_TC_W-1:0] rec_wr_tc,
     input wire [     `IPN_ATTR_W-1:0] rec_wr_attr,
+    input wire [`IPN_BAR0_OFFSET_W-3:0] rec_wr_offset,
 
+    input wire register_hold_in,
     input wire head_retire_in,
     input wire head_discard_in,
     input wire [`IPN_SEQ_W-1:0] watch_seq_in,
@@ -39,7 +44,9 @@ module ipn_pq_harness #(
   localparam integer Entries = `IPN_PQ_ENTRIES;
   localparam integer EntryW = `IPN_PQ_ENTRY_W;
   localparam integer SeqW = `IPN_SEQ_W;
-  localparam integer RecW = `IPN_ADDR_W + `IPN_LEN_W + 2 * `IPN_BE_W + `IPN_TC_W + `IPN_ATTR_W;
+  localparam integer OffsetW = `IPN_BAR0_OFFSET_W - 2;
+  localparam integer RecW = OffsetW + `IPN_ADDR_W + `IPN_LEN_W + 2 * `IPN_BE_W + `IPN_TC_W +
+      `IPN_ATTR_W;
   // Records decided but not yet written, at most. The translator's pipeline holds fewer.
   localparam integer MaxUnwritten = 16;
 
@@ -84,7 +91,7 @@ module ipn_pq_harness #(
     end
     assume (alloc_rows != 0);
     if (PROGRESS != 0) begin
-      assume (ingress_rst_n && egress_rst_n);
+      assume (ingress_rst_n && egress_rst_n && !register_hold_in);
     end
   end
 
@@ -115,6 +122,22 @@ module ipn_pq_harness #(
     end
   end
 
+  // No register records
+  // From a free cycle at which none is pending, the translator writes no register record.
+  // This is the queue from a one-way sender from the flip on.
+  wire register_pending;
+
+  always @* begin
+    if (NO_REGISTER != 0) begin
+      if (live_start) begin
+        assume (!register_pending);
+      end
+      if (live && rec_wr_valid) begin
+        assume (rec_wr_kind != `IPN_PREC_REGISTER);
+      end
+    end
+  end
+
   // Egress: takes only a forwarded head, and a discard is a retirement
   wire head_valid;
   wire head_retire = (PROGRESS != 0) ? head_valid : head_retire_in & head_valid;
@@ -123,6 +146,7 @@ module ipn_pq_harness #(
   // Ghost state
   reg  [SeqW-1:0] retire_expect_reg;
   reg  [Entries-1:0] sendable_reg;
+  reg  [Entries-1:0] registers_reg;
   reg  [RecW-1:0] watch_rec_reg;
   reg  [`IPN_PREC_KIND_W-1:0] watch_kind_reg;
   reg  watch_written_reg;
@@ -137,13 +161,18 @@ module ipn_pq_harness #(
   wire discard_valid;
   wire [6:0] discard_count;
   wire doorbell_valid;
+  wire register_valid;
+  wire [OffsetW-1:0] register_offset;
+  wire [63:0] register_data;
+  wire [7:0] register_be;
 
   wire retire_fire = dut.retire_fire;
   wire [`IPN_PREC_KIND_W-1:0] head_kind = dut.head_kind_reg;
-  wire [RecW-1:0] head_rec = {head_addr, head_length, head_first_be, head_last_be, head_tc,
-                              head_attr};
-  wire [RecW-1:0] rec_data = {rec_wr_addr, rec_wr_length, rec_wr_first_be, rec_wr_last_be,
-                              rec_wr_tc, rec_wr_attr};
+  wire [RecW-1:0] head_rec = {register_offset, head_addr, head_length, head_first_be,
+                              head_last_be, head_tc, head_attr};
+  wire [RecW-1:0] rec_data = {rec_wr_offset, rec_wr_addr, rec_wr_length, rec_wr_first_be,
+                              rec_wr_last_be, rec_wr_tc, rec_wr_attr};
+  wire register_kind = (rec_wr_kind == `IPN_PREC_REGISTER);
   wire rec_stored = rec_wr_valid && !record_late && !dropping;
   wire [SeqW-1:0] arrived_next = arrived_reg + {{(SeqW - 1) {1'b0}}, alloc_fire};
 
@@ -154,6 +183,7 @@ module ipn_pq_harness #(
       late_left_reg     <= 0;
       retire_expect_reg <= 0;
       sendable_reg      <= 0;
+      registers_reg     <= 0;
       watch_written_reg <= 1'b0;
     end else begin
       arrived_reg <= arrived_next;
@@ -173,17 +203,22 @@ module ipn_pq_harness #(
       if (dropping) begin
         retire_expect_reg <= arrived_next;
         sendable_reg      <= 0;
+        registers_reg     <= 0;
         watch_written_reg <= 1'b0;
       end else begin
         retire_expect_reg <= retire_expect_reg + {{(SeqW - 1) {1'b0}}, retire_fire};
         if (retire_fire) begin
           sendable_reg[head_seq[EntryW-1:0]] <= 1'b0;
+          registers_reg[head_seq[EntryW-1:0]] <= 1'b0;
           if (head_seq == watch_seq) begin
             watch_written_reg <= 1'b0;
           end
         end
         if (rec_stored && (rec_wr_kind != `IPN_PREC_SKIP)) begin
           sendable_reg[rec_wr_seq[EntryW-1:0]] <= 1'b1;
+        end
+        if (rec_stored && register_kind) begin
+          registers_reg[rec_wr_seq[EntryW-1:0]] <= 1'b1;
         end
         if (rec_stored && (rec_wr_seq == watch_seq)) begin
           watch_written_reg <= 1'b1;
@@ -194,14 +229,18 @@ module ipn_pq_harness #(
     end
   end
 
-  // Discards expected one cycle later: the sendable records of a flush and every late
-  // write or ring
+  // Discards expected one cycle later: the writes and rings of a flush and every late
+  // write or ring. Register records count nowhere.
   integer bit_index;
   reg [EntryW:0] sendable_ones;
+  reg [EntryW:0] register_ones;
   always @* begin
     sendable_ones = 0;
+    register_ones = 0;
     for (bit_index = 0; bit_index < Entries; bit_index = bit_index + 1) begin
-      sendable_ones = sendable_ones + {{EntryW{1'b0}}, sendable_reg[bit_index]};
+      sendable_ones = sendable_ones +
+          {{EntryW{1'b0}}, sendable_reg[bit_index] && !registers_reg[bit_index]};
+      register_ones = register_ones + {{EntryW{1'b0}}, registers_reg[bit_index]};
     end
   end
 
@@ -212,7 +251,7 @@ module ipn_pq_harness #(
     end else begin
       discard_expect_reg <= (dropping ? sendable_ones : 0) +
           {{EntryW{1'b0}}, rec_wr_valid && (record_late || dropping) &&
-           (rec_wr_kind != `IPN_PREC_SKIP)};
+           (rec_wr_kind != `IPN_PREC_SKIP) && !register_kind};
     end
   end
 
@@ -262,7 +301,11 @@ module ipn_pq_harness #(
             (dut.entry_kind_reg[seq[EntryW-1:0]] != `IPN_PREC_SKIP))) begin
           entries_ok = 1'b0;
         end
-      end else if (sendable_reg[seq[EntryW-1:0]]) begin
+        if (registers_reg[seq[EntryW-1:0]] != (dut.entry_written_reg[seq[EntryW-1:0]] &&
+            (dut.entry_kind_reg[seq[EntryW-1:0]] == `IPN_PREC_REGISTER))) begin
+          entries_ok = 1'b0;
+        end
+      end else if (sendable_reg[seq[EntryW-1:0]] || registers_reg[seq[EntryW-1:0]]) begin
         entries_ok = 1'b0;
       end
     end
@@ -304,7 +347,9 @@ module ipn_pq_harness #(
        (dut.head_rec_reg == dut.fifo_rec_reg[fifo_rd]));
   // The queue's count takes a retirement a cycle late, the ghost's at once
   wire sendable_ok = (dut.sendable_count_reg -
-                      {{EntryW{1'b0}}, dut.sendable_retired_reg} == sendable_ones);
+                      {{EntryW{1'b0}}, dut.sendable_retired_reg} == sendable_ones) &&
+      (dut.register_count_reg - {{EntryW{1'b0}}, dut.register_retired_reg} == register_ones) &&
+      (!dut.register_retired_reg || (dut.register_count_reg != 0));
 
   // Properties
   always @(posedge clk) begin
@@ -343,13 +388,31 @@ module ipn_pq_harness #(
       assert (!discard_valid || (discard_count == {{(6 - EntryW) {1'b0}}, discard_expect_reg}));
       a_flush_send_empty : assert (send_empty == (sendable_reg == 0));
 
-      // Skip markers only: no head and no ring reach the egress
+      // Skip markers only: no head, no ring and no register write reach the egress
       if ((SKIP_ONLY != 0) && live) begin
         a_skip_send_empty : assert (send_empty);
         a_skip_no_head : assert (!head_valid);
+        a_skip_no_register : assert (!register_valid);
       end
       if ((SKIP_ONLY != 0) && live_reg) begin
         a_skip_no_doorbell : assert (!doorbell_valid);
+      end
+
+      // Register records: applied only as they retire at the head, never beside a write of
+      // the translator, with the fields they were written with, and pending while queued
+      a_register_at_head : assert (register_valid == (retire_fire && (head_kind == `IPN_PREC_REGISTER)));
+      if (register_valid) begin
+        a_register_not_held : assert (!register_hold_in);
+      end
+      if (register_valid && (head_seq == watch_seq)) begin
+        a_register_fields : assert (head_rec == watch_rec_reg);
+      end
+      if ((registers_reg != 0) || (rec_wr_valid && register_kind)) begin
+        a_register_pending : assert (register_pending);
+      end
+      if ((NO_REGISTER != 0) && live) begin
+        a_no_register_pending : assert (!register_pending);
+        a_no_register_write : assert (!register_valid);
       end
 
       // Progress
@@ -383,6 +446,7 @@ module ipn_pq_harness #(
       .rec_wr_last_be      (rec_wr_last_be),
       .rec_wr_tc           (rec_wr_tc),
       .rec_wr_attr         (rec_wr_attr),
+      .rec_wr_offset       (rec_wr_offset),
       .head_valid          (head_valid),
       .head_seq            (head_seq),
       .head_addr           (head_addr),
@@ -410,6 +474,12 @@ module ipn_pq_harness #(
       .discard_cause_egress(),
       .doorbell_valid      (doorbell_valid),
       .doorbell_bits       (),
+      .register_valid      (register_valid),
+      .register_offset     (register_offset),
+      .register_data       (register_data),
+      .register_be         (register_be),
+      .register_hold       (register_hold_in),
+      .register_pending    (register_pending),
       .send_empty          (send_empty)
   );
 

@@ -1,5 +1,5 @@
-// Translator's one-way roles on one copy: the receiver queues nothing toward the sender, and
-// neither side forwards a read
+// Translator's one-way roles on one copy: the receiver queues nothing toward the sender,
+// neither side forwards a read, and no register record is queued in or near the mode
 
 `include "ipn_defs.vh"
 
@@ -52,6 +52,7 @@ module ipn_xlate_role_harness #(
     input wire                                        lock,
     input wire                                        containment,
     input wire                                        posted_filter,
+    input wire                                        peer_posted_filter,
     input wire                                        seg_lookup_valid,
     input wire [               `IPN_SEG_TARGET_W-1:0] seg_lookup_target,
     input wire [                     `IPN_ADDR_W-1:0] cfg_bar2_base,
@@ -75,16 +76,23 @@ module ipn_xlate_role_harness #(
   wire entry_receiver = (entry_enable && (oneway_dir[live_epoch] != SIDE[0])) ||
       (posted_filter && req_posted);
 
+  // Register writes take effect when decided for a request that entered under a live set with
+  // one-way mode on, or while either side's entry filter was up
+  wire entry_registers_now = entry_enable || posted_filter || peer_posted_filter;
+
   reg [3:0] sender_reg;
   reg [3:0] receiver_reg;
+  reg [3:0] registers_now_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sender_reg   <= 4'd0;
-      receiver_reg <= 4'd0;
+      sender_reg        <= 4'd0;
+      receiver_reg      <= 4'd0;
+      registers_now_reg <= 4'd0;
     end else begin
-      sender_reg   <= {sender_reg[2:0], req_valid && entry_sender};
-      receiver_reg <= {receiver_reg[2:0], req_valid && entry_receiver};
+      sender_reg        <= {sender_reg[2:0], req_valid && entry_sender};
+      receiver_reg      <= {receiver_reg[2:0], req_valid && entry_receiver};
+      registers_now_reg <= {registers_now_reg[2:0], req_valid && entry_registers_now};
     end
   end
 
@@ -112,6 +120,9 @@ module ipn_xlate_role_harness #(
       end
       if (sender_reg[3]) begin
         a_sender_no_read : assert (!(np_valid && (np_action == `IPN_NP_FORWARD)));
+      end
+      if (registers_now_reg[3]) begin
+        a_oneway_no_register : assert (!(rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER)));
       end
     end
   end
@@ -166,6 +177,7 @@ module ipn_xlate_role_harness #(
       .lock               (lock),
       .containment        (containment),
       .posted_filter      (posted_filter),
+      .peer_posted_filter (peer_posted_filter),
       .cfg_bar2_base      (cfg_bar2_base),
       .cfg_bar4_base      (cfg_bar4_base),
       .dest_in_reset      (dest_in_reset),
@@ -179,6 +191,7 @@ module ipn_xlate_role_harness #(
       .rec_wr_last_be     (),
       .rec_wr_tc          (),
       .rec_wr_attr        (),
+      .rec_wr_offset      (),
       .reg_wr_valid       (reg_wr_valid),
       .reg_wr_offset      (reg_wr_offset),
       .reg_wr_data        (),
