@@ -136,10 +136,12 @@ Posted path, stamps and ordering
 ``ipn_posted_queue`` holds one direction's payload rows and a 64-entry header queue. The
 parser allocates the entry and rows at the start beat and gets an arrival number, which
 is simply the entry's sequence number. The translator later writes the record into that
-entry: a forward record with the translated header, a doorbell marker, or a skip record
-for anything dropped or consumed (a refused write, a BAR0 register write, a malformed
-TLP). Records retire strictly in order at the head. Skip records retire by themselves in
-one cycle, and forward records retire when the egress builder has sent their last piece.
+entry: a forward record with the translated header, a doorbell marker, a register record
+for a scratchpad or MSI-X table write (see `Doorbells, scratchpads and MSI-X`_), or a skip
+record for anything dropped or consumed (a refused write, a BAR0 write that took effect
+at once, a malformed TLP). Records retire strictly in order at the head. Markers and
+register records retire by themselves in one cycle, and forward records retire when the
+egress builder has sent their last piece.
 The retire counter is therefore exact, and it is what the stamps are compared against.
 Written records are read ahead into a four-entry FIFO whose head is held in registers of
 its own, so the egress split of the head write starts from flops.
@@ -156,10 +158,11 @@ retire count. A drop in the cycle after a retirement leaves that record out of i
 because its credits go back with the retirement.
 
 For the one-way entry the queue also counts the records it could still send (forward
-records and doorbell markers, ``send_empty`` when none is left). A retirement hangs on TX
-ready, so it reaches that count a cycle late from a register, and ``send_empty``
-compares the count with the retirement still on its way. The flag is therefore exact in
-every cycle.
+records and doorbell markers) and, apart from them, its register records. ``send_empty``
+is set when neither is left. A retirement hangs on TX ready, so it reaches both counts a
+cycle late from a register, and ``send_empty`` compares each count with the retirement
+still on its way. The flag is therefore exact in every cycle. A reset's discard count
+takes only the first count, because a discarded register write counts nowhere.
 
 Every forwarded non-posted request and forwarded completion carries a stamp: the arrival
 count of the posted queue of its own ingress port when it arrived. Egress lets it go only
@@ -480,6 +483,46 @@ for every vector, so the pick leaves them out and they only gate whether the pic
 taken. The 16 scratchpads sit in ``ipn_scratchpad``, shared by both sides and reset only
 by ``rst_n``. A byte that both sides write in one cycle takes the secure side's value.
 
+Register writes in order
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A scratchpad or MSI-X table write must not pass the posted writes its port sent before
+it, so the translator does not apply it. It writes a register record into the queue from
+its own port instead, with the 64 data bits in the address field, the byte enables in the
+first and last BE and the DW offset in a field of its own (the header RAM is 100 bits
+wide, which still fits two 64x64 tiles). When the record retires at the head, the queue
+hands the write back to its port (``ipn_dir`` and ``ipn_port``), and the doorbell unit
+takes it like a write from the translator. ``DB_STATUS`` and ``DB_MASK`` writes still take
+effect when decided, so both sources share the unit's one write port. A register record
+at the head waits in a cycle in which the translator writes, and the two never meet. A
+reset of either port drops the record with the queue. For example, take a host whose
+writes toward S wait for S's posted credits. It writes a 64-byte buffer and then
+``SCRATCH7``. The scratchpad keeps its old value until the buffer has left S, and if H is
+reset meanwhile, both are gone and S reads the old value.
+
+A BAR0 read of port X must return X's earlier register writes. The local completer holds
+a read in its execute stage until the queue from X has no register record pending, or the
+queue's retire count has reached the read's stamp (the number of X's posted TLPs before
+it, which the translator carries for every non-posted request). The pending flag counts a
+record from the cycle it leaves the translator's output register, and the flag and the
+retire count both take a retirement a cycle after its write reached the registers, so the
+read data includes the write. A read that has passed stays passed, because the 8-bit
+counts could wrap past its stamp while the data stage holds it. The read then takes its
+stamp against the queue toward X as before.
+
+In one-way mode the queue from the sender drains at the receiver's pace, so a register
+record there would let the receiver decide when the sender's own registers change. The
+translator therefore applies scratchpad and MSI-X table writes at once when the TLP
+entered under a live set with one-way mode on, or while either port's entry filter was up
+(the sender-to-be reads its peer's filter). It samples this with the epoch as the TLP
+enters. A TLP that saw the old epoch just before the flip is decided a few cycles into the
+mode, but the filter drops only a cycle after the flip, so that TLP saw the filter. The
+flip into the mode waits until the queue toward the new sender is ``send_empty``, which
+includes its register records, and the queue from the new sender has none pending. Both
+flags stay set once reached, because every later TLP of either port sees the filter. Note
+that a record queued before the filter rose may still take effect after a later write of
+its port that was applied at once, as the interface specification allows.
+
 Control plane and commit
 ------------------------
 
@@ -547,8 +590,8 @@ port frees. Concretely:
 * the sender's posted credits are released by a fixed-rate pacer that counts only the
   TLPs it has received, never the queue state;
 * the sender's non-posted requests are answered CA locally, without a stamp;
-* the sender's BAR0 register writes and error reports do not need queue room, so a
-  stalled receiver cannot make them disappear;
+* the sender's BAR0 register writes take effect when decided and its error reports need
+  no queue room, so a stalled receiver can neither delay nor drop them;
 * entering one-way mode waits until both trackers are empty and the queue toward the
   sender has drained, so nothing from Y is left queued toward X after the flip.
 
@@ -571,8 +614,9 @@ Entry runs as extra steps of the commit sequencer. After the usual drain it wait
 read paths to report empty, which covers orphans and completions still being returned.
 Then the receiver-to-be's translator decides its posted writes by the receiver's rules
 (``posted_filter``), a guard of 16 cycles lets writes decided before that reach the queue,
-and the flip waits for the queue toward the sender to report that it holds no write and no
-doorbell marker (``send_empty``). The plan first held these writes at the translator
+and the flip waits for the queue toward the sender to report that it holds no write, no
+doorbell marker and no register record (``send_empty``), and for the queue from the sender
+to have no register record pending (`Register writes in order`_). The plan first held these writes at the translator
 input instead. Every one of them is dropped by rule 7 after the flip anyway, and a hold
 would have needed a FIFO of up to 96 full requests per port beside the non-posted hold,
 so we decide them at once. The receiver also gets its credits back sooner.

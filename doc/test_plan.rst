@@ -885,7 +885,10 @@ Test                     What it checks
                          flushed entry was written for eight cycles, which the posted
                          queue's checker (``a_record_placed``) caught in
                          ``builder_random_4`` under Verilator once the queue took
-                         retirements into its counts a cycle late
+                         retirements into its counts a cycle late. Register records come
+                         back as register writes in order with their fields, never in a
+                         cycle in which the translator is said to write, and never count as
+                         discards
 ``unit_xlate``           The decision table and the local completer against a model, with
                          random configuration and epoch flips. A model of the segment tables
                          of both epochs answers the translator's lookups one cycle later, as
@@ -895,7 +898,11 @@ Test                     What it checks
                          A third instance runs a build without the lookup-table window. Two
                          closing phases send writes of a sender without queue room that are
                          forwarded, register writes, rings, malformed and reported window
-                         misses, so every seed sees each of these outcomes
+                         misses, so every seed sees each of these outcomes. Scratchpad and
+                         MSI-X table writes must leave as register records outside one-way
+                         mode and the entry filters of both ports, and every BAR0 read must
+                         wait until the port's queue, modelled by its counts and pending
+                         flag, has none pending or has retired the read's stamp
 ``ctrl_unit_regs``,      Register map, segment tables, commit and lock check, counters,
 ``ctrl_unit_errors``     error requests and containment against a model. The commit's hold
                          and drain are seen at the ports: each window is held exactly when
