@@ -504,7 +504,7 @@ A BAR0 read of port X must return X's earlier register writes. The local complet
 a read in its execute stage until the queue from X has no register record pending, or the
 queue's retire count has reached the read's stamp (the number of X's posted TLPs before
 it, which the translator carries for every non-posted request). The pending flag counts a
-record from the cycle it leaves the translator's output register, and the flag and the
+record from the cycle it sits in the translator's output register, and the flag and the
 retire count both take a retirement a cycle after its write reached the registers, so the
 read data includes the write. A read that has passed stays passed, because the 8-bit
 counts could wrap past its stamp while the data stage holds it. The read then takes its
@@ -521,7 +521,8 @@ flip into the mode waits until the queue toward the new sender is ``send_empty``
 includes its register records, and the queue from the new sender has none pending. Both
 flags stay set once reached, because every later TLP of either port sees the filter. Note
 that a record queued before the filter rose may still take effect after a later write of
-its port that was applied at once, as the interface specification allows.
+its port that was applied at once, because the interface specification applies the
+writes of an entry when they are decided and the queued one when it reaches the head.
 
 Control plane and commit
 ------------------------
@@ -615,9 +616,9 @@ read paths to report empty, which covers orphans and completions still being ret
 Then the receiver-to-be's translator decides its posted writes by the receiver's rules
 (``posted_filter``), a guard of 16 cycles lets writes decided before that reach the queue,
 and the flip waits for the queue toward the sender to report that it holds no write, no
-doorbell marker and no register record (``send_empty``), and for the queue from the sender
-to have no register record pending (`Register writes in order`_). The plan first held these writes at the translator
-input instead. Every one of them is dropped by rule 7 after the flip anyway, and a hold
+doorbell marker and no register record (``send_empty``), and for the queue from the
+sender to have no register record pending (`Register writes in order`_). The plan first
+held these writes at the translator input instead. Every one of them is dropped by rule 7 after the flip anyway, and a hold
 would have needed a FIFO of up to 96 full requests per port beside the non-posted hold,
 so we decide them at once. The receiver also gets its credits back sooner.
 
