@@ -1022,7 +1022,10 @@ Test                     What it checks
                          ``builder_random_4`` under Verilator once the queue took
                          retirements into its counts a cycle late. A reset's discard
                          count leaves out the head write once a start beat of it was on offer
-                         (from its first piece for an egress reset, its last for a flush)
+                         (from its first piece for an egress reset, its last for a flush).
+                         Register records come back as register writes in order with their
+                         fields, never in a cycle in which the translator is said to write,
+                         and never count as discards
 ``builder_discard``      Returned completions fill the TX stream while writes queue behind
                          them, and an egress reset, a flush or a Bus Master Enable drop comes
                          at every offset in turn. The discards reported must equal the writes
@@ -1043,7 +1046,11 @@ Test                     What it checks
                          A third instance runs a build without the lookup-table window. Two
                          closing phases send writes of a sender without queue room that are
                          forwarded, register writes, rings, malformed and reported window
-                         misses, so every seed sees each of these outcomes
+                         misses, so every seed sees each of these outcomes. Scratchpad and
+                         MSI-X table writes must leave as register records outside one-way
+                         mode and the entry filters of both ports, and every BAR0 read must
+                         wait until the port's queue, modelled by its counts and pending
+                         flag, has none pending or has retired the read's stamp
 ``ctrl_unit_regs``,      Register map, segment tables, commit and lock check, counters,
 ``ctrl_unit_errors``     error requests and containment against a model. The commit's hold
                          and drain are seen at the ports: each window is held exactly when
