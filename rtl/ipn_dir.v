@@ -46,7 +46,6 @@ module ipn_dir #(
     output wire [`IPN_BAR0_OFFSET_W-3:0] ingress_reg_wr_offset,
     output wire [                  63:0] ingress_reg_wr_data,
     output wire [                   7:0] ingress_reg_wr_be,
-    input  wire                          ingress_reg_wr_hold,
     output wire                          ingress_registers_pending,
 
     // posted order of this direction and of the return direction
@@ -246,7 +245,6 @@ module ipn_dir #(
       .register_offset     (ingress_reg_wr_offset),
       .register_data       (ingress_reg_wr_data),
       .register_be         (ingress_reg_wr_be),
-      .register_hold       (ingress_reg_wr_hold),
       .register_pending    (ingress_registers_pending),
       .send_empty          (queue_send_empty)
   );

@@ -2,9 +2,9 @@
 // credit release of dropped requests, in the order the decisions arrive.
 // Decisions wait in a 32-entry queue with the completion's byte count and lower
 // address already worked out. The head then moves through an execute stage (where a
-// BAR0 read waits for the port's earlier scratchpad and MSI-X table writes, then is
-// issued and stamped), a data stage (where the register data lands one cycle later) and
-// a skid register into the output stage, so one completion can leave every cycle.
+// BAR0 read waits for the port's earlier register writes, then is issued and stamped),
+// a data stage (where the register data lands one cycle later) and a skid register
+// into the output stage, so one completion can leave every cycle.
 
 `include "ipn_defs.vh"
 
@@ -282,10 +282,10 @@ module ipn_local_cpl (
   assign execute_offset = execute_entry_reg[`IPN_TLP_DATA_CRED_W+:OffsetWidth];
 
   // Register writes ahead of a read
-  // A BAR0 read waits until the scratchpad and MSI-X table writes of this port that arrived
-  // before it have left the posted queue: none is queued, or the retire count has reached
-  // the read's stamp. Both counts take a retirement a cycle after the write was applied, so
-  // the read sees it. Once clear the read stays clear, because the 8-bit counts could wrap
+  // A BAR0 read waits until the register writes of this port that arrived before it have
+  // left the posted queue: none is queued, or the retire count has reached the read's
+  // stamp. Both counts take a retirement a cycle after the write was applied, so the read
+  // sees it. Once clear the read stays clear, because the 8-bit counts could wrap
   // past its stamp while the data stage holds it back.
   wire [`IPN_SEQ_W-1:0] stamp_distance;
   wire [`IPN_SEQ_W-1:0] queued_distance;

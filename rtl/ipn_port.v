@@ -159,13 +159,12 @@ module ipn_port #(
     input  wire [   `IPN_REL_DATA_W-1:0] outbound_quiet_pd,
 
     // outbound direction: register writes as their records retire, and the queue's state
-    input  wire                          outbound_reg_wr_valid,
-    input  wire [`IPN_BAR0_OFFSET_W-3:0] outbound_reg_wr_offset,
-    input  wire [                  63:0] outbound_reg_wr_data,
-    input  wire [                   7:0] outbound_reg_wr_be,
-    output wire                          outbound_reg_wr_hold,
-    input  wire                          outbound_registers_pending,
-    input  wire [        `IPN_SEQ_W-1:0] outbound_retire_count,
+    input wire                          outbound_reg_wr_valid,
+    input wire [`IPN_BAR0_OFFSET_W-3:0] outbound_reg_wr_offset,
+    input wire [                  63:0] outbound_reg_wr_data,
+    input wire [                   7:0] outbound_reg_wr_be,
+    input wire                          outbound_registers_pending,
+    input wire [        `IPN_SEQ_W-1:0] outbound_retire_count,
 
     // outbound direction: forwarded reads
     output wire                      outbound_np_push_valid,
@@ -571,6 +570,7 @@ module ipn_port #(
       .containment        (containment),
       .posted_filter      (posted_filter),
       .peer_posted_filter (peer_posted_filter),
+      .registers_pending  (outbound_registers_pending),
       .cfg_bar2_base      (cfg_bar2_base),
       .cfg_bar4_base      (cfg_bar4_base),
       .dest_in_reset      (~partner_rst_n),
@@ -694,16 +694,15 @@ module ipn_port #(
 
   // ------------------------------------------------------------------
   // Doorbells, MSI-X and BAR0 registers
-  // A register write comes from the translator or from a record that leaves the outbound
-  // queue. The queue holds its record back in a cycle in which the translator writes. The
-  // queue's valid picks the fields, so that the structural check of one-way mode sees the
+  // A register write comes from the translator or from the outbound queue, never from both
+  // in one cycle, because the translator writes only while no record of the port is queued.
+  // The queue's valid picks the fields, so that the structural check of one-way mode sees the
   // queue's fields fold away with its valid held at zero.
   wire                          register_wr_valid;
   wire [`IPN_BAR0_OFFSET_W-3:0] register_wr_offset;
   wire [                  63:0] register_wr_data;
   wire [                   7:0] register_wr_be;
 
-  assign outbound_reg_wr_hold = reg_wr_valid;
   assign register_wr_valid = reg_wr_valid || outbound_reg_wr_valid;
   assign register_wr_offset = outbound_reg_wr_valid ? outbound_reg_wr_offset : reg_wr_offset;
   assign register_wr_data = outbound_reg_wr_valid ? outbound_reg_wr_data : reg_wr_data;

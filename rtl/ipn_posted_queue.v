@@ -80,7 +80,6 @@ module ipn_posted_queue (
     output wire [`IPN_BAR0_OFFSET_W-3:0] register_offset,
     output wire [                  63:0] register_data,
     output wire [                   7:0] register_be,
-    input  wire                          register_hold,
     output wire                          register_pending,
 
     output wire send_empty
@@ -222,13 +221,8 @@ module ipn_posted_queue (
   assign head_rec = head_rec_reg;
   assign head_kind = head_kind_reg;
 
-  // Markers retire on their own, forwarded writes when the egress says so. A register record
-  // waits while the translator writes the port's registers itself, so that the two never
-  // meet at the doorbell unit.
-  wire register_held;
-
-  assign register_held = (head_kind == `IPN_PREC_REGISTER) && register_hold;
-  assign retire_fire = head_present && !dropping && !register_held &&
+  // Markers retire on their own, forwarded writes when the egress says so
+  assign retire_fire = head_present && !dropping &&
       ((head_kind != `IPN_PREC_FORWARD) || head_retire);
 
   assign head_valid = head_present && (head_kind == `IPN_PREC_FORWARD);
@@ -564,15 +558,27 @@ module ipn_posted_queue (
   end
 
   // Register records
-  // Scratchpad and MSI-X table writes of the ingress port, applied to its registers as they
-  // retire. They count in send_empty, but a reset discards them without a trace, so they
-  // stay out of the sendable count. The pending flag drops only once the count has taken
-  // the retirement, a cycle after the write, so a BAR0 read it releases sees the new value.
+  // BAR0 register writes of the ingress port, applied to its registers as they retire. They
+  // count in send_empty, but a reset discards them without a trace, so they stay out of the
+  // sendable count. The pending flag drops only once the count has taken the retirement, a
+  // cycle after the write, so a BAR0 read it releases sees the new value.
   reg  [EntryWidth:0] register_count_reg;
   reg                 register_retired_reg;
+  wire                register_record;
   wire                register_written;
+  wire                register_at_head;
+  wire                register_at_once;
 
+  assign register_record = rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER);
   assign register_written = rec_fire && (rec_wr_kind == `IPN_PREC_REGISTER);
+  assign register_at_head = head_present && !dropping && (head_kind == `IPN_PREC_REGISTER);
+
+  // A record that comes in while the other port's reset flushes the queue, or behind the
+  // retire pointer after that flush, has nothing left ahead of it, so it takes effect at once
+  // rather than being lost. A port in reset writes no records, so a late one always follows
+  // an egress flush.
+  assign register_at_once = register_record && ingress_rst_n &&
+      (dropping || rec_offset[`IPN_SEQ_W-1]);
 
   always @(posedge clk) begin
     if (!rst_n || dropping) begin
@@ -581,17 +587,16 @@ module ipn_posted_queue (
     end else begin
       register_count_reg <= register_count_reg + {{EntryWidth{1'b0}}, register_written} -
           {{EntryWidth{1'b0}}, register_retired_reg};
-      register_retired_reg <= register_valid;
+      register_retired_reg <= register_at_head;
     end
   end
 
-  assign register_valid = head_present && !dropping && !register_hold &&
-      (head_kind == `IPN_PREC_REGISTER);
-  assign register_offset = head_rec[RecOffsetLsb+:OffsetWidth];
-  assign register_data = head_addr;
-  assign register_be = {head_rec[RecLastBeLsb+:`IPN_BE_W], head_rec[RecFirstBeLsb+:`IPN_BE_W]};
-  assign register_pending = (register_count_reg != 0) ||
-      (rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER));
+  assign register_valid = register_at_head || register_at_once;
+  assign register_offset = register_at_once ? rec_wr_offset : head_rec[RecOffsetLsb+:OffsetWidth];
+  assign register_data = register_at_once ? rec_wr_addr : head_addr;
+  assign register_be = register_at_once ? {rec_wr_last_be, rec_wr_first_be} :
+      {head_rec[RecLastBeLsb+:`IPN_BE_W], head_rec[RecFirstBeLsb+:`IPN_BE_W]};
+  assign register_pending = (register_count_reg != 0) || register_record;
 
   assign send_empty = (sendable_count_reg == {{EntryWidth{1'b0}}, sendable_retired_reg}) &&
       (register_count_reg == {{EntryWidth{1'b0}}, register_retired_reg});

@@ -448,7 +448,6 @@ module ipn_top #(
   wire [              `IPN_BAR0_OFFSET_W-3:0] register_offset      [0:Ports-1];
   wire [                                63:0] register_data        [0:Ports-1];
   wire [                                 7:0] register_be          [0:Ports-1];
-  wire                                        register_hold        [0:Ports-1];
   wire                                        registers_pending    [0:Ports-1];
   wire                                        release_valid        [0:Ports-1];
   wire                                        release_retired      [0:Ports-1];
@@ -545,11 +544,12 @@ module ipn_top #(
     for (side = 0; side < Ports; side = side + 1) begin : g_side
       localparam integer Far = Ports - 1 - side;
 
-      assign logic_rst_n[side]  = rst_n & port_rst_n[side];
+      assign logic_rst_n[side] = rst_n & port_rst_n[side];
 
       // An entry that makes this port the sender flips once the queue toward it holds
-      // nothing and the queue from it holds no register write
-      assign sender_quiet[side] = send_empty[Far] & ~registers_pending[side];
+      // nothing and neither port has a register record queued or on its way
+      assign sender_quiet[side] = send_empty[Far] & ~registers_pending[Far] &
+          ~registers_pending[side];
 
       ipn_port #(
           .SIDE         (side),
@@ -684,7 +684,6 @@ module ipn_top #(
           .outbound_reg_wr_offset       (register_offset[side]),
           .outbound_reg_wr_data         (register_data[side]),
           .outbound_reg_wr_be           (register_be[side]),
-          .outbound_reg_wr_hold         (register_hold[side]),
           .outbound_registers_pending   (registers_pending[side]),
           .outbound_retire_count        (retire_count[side]),
           .outbound_np_push_valid       (np_push_valid[side]),
@@ -787,7 +786,6 @@ module ipn_top #(
           .ingress_reg_wr_offset       (register_offset[side]),
           .ingress_reg_wr_data         (register_data[side]),
           .ingress_reg_wr_be           (register_be[side]),
-          .ingress_reg_wr_hold         (register_hold[side]),
           .ingress_registers_pending   (registers_pending[side]),
           .arrival_count               (arrival_count[side]),
           .retire_count                (retire_count[side]),

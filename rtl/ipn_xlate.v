@@ -66,6 +66,9 @@ module ipn_xlate #(
     input wire                                        posted_filter,
     input wire                                        peer_posted_filter,
 
+    // register records still queued in this port's own posted queue or on their way there
+    input wire registers_pending,
+
     // segment table of the lookup-table window, read in the cycle after the request
     output wire                         seg_lookup_en,
     output wire [  `IPN_SEG_ADDR_W-1:0] seg_lookup_addr,
@@ -131,8 +134,6 @@ module ipn_xlate #(
   localparam integer OffsetDwWidth = `IPN_BAR0_OFFSET_W - 2;
   localparam integer RingReachWidth = $clog2(RingDw + 1);
   localparam integer ScratchReachWidth = $clog2(ScratchLastDw + 1);
-  localparam integer TableFirstDw = {18'd0, `IPN_BAR0_MSIX_TABLE} >> 2;
-  localparam integer TableLastDw = TableFirstDw + 4 * `IPN_MSIX_VECTORS - 1;
 
   localparam integer Ranges = `IPN_SECURE_RANGES;
 
@@ -142,7 +143,7 @@ module ipn_xlate #(
       `IPN_TLP_DATA_CRED_W + 1;
 
   // Decisions taken in the first stage
-  localparam integer FlagsWidth = 16;
+  localparam integer FlagsWidth = 15;
   localparam integer FlagWindowHit = 4;
 
   integer bit_index;
@@ -315,28 +316,9 @@ module ipn_xlate #(
   assign entry_oneway_receiver = (entry_oneway_enable && (entry_oneway_dir != SideBit[0])) ||
       (posted_filter && req_posted);
 
-  // Scratchpad and MSI-X table writes
-  // Such a write normally waits in the queue behind the port's earlier posted TLPs. In
-  // one-way mode, and from the cycle either port's entry filter is up, it takes effect when
-  // decided instead. We sample that here with the epoch, because a TLP that saw the old
-  // epoch just before the flip is decided a few cycles into the mode, and the filter only
-  // drops one cycle after the flip.
-  wire entry_table_write;
-  wire entry_registers_now;
-  wire entry_queue_register;
-
-  assign entry_table_write = ((entry_first_dw >= ScratchFirstDw[OffsetDwWidth-1:0]) &&
-      (entry_first_dw <= ScratchLastDw[OffsetDwWidth-1:0])) ||
-      ((entry_first_dw >= TableFirstDw[OffsetDwWidth-1:0]) &&
-      (entry_first_dw <= TableLastDw[OffsetDwWidth-1:0]));
-  assign entry_registers_now = entry_oneway_enable || posted_filter || peer_posted_filter;
-  assign entry_queue_register = req_posted && entry_bar0 && entry_table_write &&
-      !entry_registers_now;
-
   wire [FlagsWidth-1:0] entry_flags;
 
   assign entry_flags = {
-    entry_queue_register,
     entry_sender_full,
     entry_overflow,
     entry_malformed,
@@ -467,7 +449,6 @@ module ipn_xlate #(
           check_last_be, check_requester_id, check_tag, check_tc, check_attr, check_immediate,
           check_seq, check_stamp, check_data_credits, check_epoch} = check_record_reg;
 
-  wire check_queue_register;
   wire check_sender_full;
   wire check_overflow;
   wire check_malformed;
@@ -484,14 +465,26 @@ module ipn_xlate #(
   wire check_oneway_sender;
   wire check_oneway_receiver;
 
-  assign {check_queue_register, check_sender_full, check_overflow, check_malformed,
-          check_poisoned, check_unsupported, check_vendor1, check_bar0, check_bar0_size_ok,
-          check_reaches_peer, check_ring, check_window_hit, check_allow_posted, check_allow_np,
-          check_oneway_sender, check_oneway_receiver} = check_flags_reg;
+  assign {check_sender_full, check_overflow, check_malformed, check_poisoned, check_unsupported,
+          check_vendor1, check_bar0, check_bar0_size_ok, check_reaches_peer, check_ring,
+          check_window_hit, check_allow_posted, check_allow_np, check_oneway_sender,
+          check_oneway_receiver} = check_flags_reg;
 
   wire check_secure_hit;
 
   assign check_secure_hit = (SIDE == {31'd0, `IPN_SIDE_HOST}) && (|check_in_range);
+
+  // Register writes at the decision
+  // A BAR0 register write normally waits in the port's queue as a record. It takes effect
+  // when decided while the live set, not the TLP's own epoch copy, has one-way mode on, and
+  // while an entry filters once no record of this port is queued or on its way. The pending
+  // flag cannot rise again while the filter is up, so the flip can wait for it to drop.
+  wire decide_oneway_live;
+  wire decide_registers_now;
+
+  assign decide_oneway_live = live_epoch ? oneway_enable[1] : oneway_enable[0];
+  assign decide_registers_now = decide_oneway_live ||
+      ((posted_filter || peer_posted_filter) && !registers_pending);
 
   ipn_xlate_decide #(
       .DOORBELL_EN (DOORBELL_EN),
@@ -518,7 +511,7 @@ module ipn_xlate #(
       .check_epoch          (check_epoch),
       .check_translated     (check_translated_reg),
       .check_window         (check_window_reg),
-      .check_queue_register (check_queue_register),
+      .registers_now        (decide_registers_now),
       .check_sender_full    (check_sender_full),
       .check_overflow       (check_overflow),
       .check_malformed      (check_malformed),

@@ -33,8 +33,10 @@ module ipn_xlate_decide #(
     input wire [         `IPN_ADDR_W-1:0] check_translated,
     input wire                            check_window,
 
+    // register writes take effect now rather than as records
+    input wire registers_now,
+
     // checks of the earlier stages
-    input wire check_queue_register,
     input wire check_sender_full,
     input wire check_overflow,
     input wire check_malformed,
@@ -152,14 +154,14 @@ module ipn_xlate_decide #(
         decision_err_type = `IPN_ERR_UNSUPPORTED;
         decision_reason   = `IPN_REASON_BAR0_SIZE;
       end else if (check_posted) begin
-        // A sender's write without an entry has no record to wait in
-        if ((DOORBELL_EN != 0) && check_queue_register && !check_overflow) begin
+        // A ring covers no other writable register. A sender's write without an entry has
+        // no record to wait in.
+        if ((DOORBELL_EN != 0) && check_ring) begin
+          decision_rec_kind = `IPN_PREC_DOORBELL;
+        end else if ((DOORBELL_EN != 0) && !registers_now && !check_overflow) begin
           decision_rec_kind = `IPN_PREC_REGISTER;
         end else begin
           decision_reg_wr = 1'b1;
-        end
-        if ((DOORBELL_EN != 0) && check_ring) begin
-          decision_rec_kind = `IPN_PREC_DOORBELL;
         end
       end else begin
         decision_np_action = `IPN_NP_BAR0_READ;

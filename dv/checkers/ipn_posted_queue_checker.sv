@@ -59,7 +59,6 @@ module ipn_posted_queue_checker (
     input wire [    `IPN_BAR0_OFFSET_W-3:0] register_offset,
     input wire [                      63:0] register_data,
     input wire [                       7:0] register_be,
-    input wire                              register_hold,
     input wire                              register_pending
 );
 
@@ -182,15 +181,8 @@ module ipn_posted_queue_checker (
   a_empty_no_doorbell :
   assert property (@(posedge clk) disable iff (!rst_n) send_empty |=> !doorbell_valid);
   a_empty_no_register :
-  assert property (@(posedge clk) disable iff (!rst_n) send_empty |-> !register_valid);
-
-  // A register write leaves only as its record retires at the head, and never beside a
-  // write of the translator
-  a_register_at_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      register_valid == (retire_fire && (head_kind == `IPN_PREC_REGISTER)));
-  a_register_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n) register_valid |-> !register_hold);
+      send_empty |-> !(retire_fire && (head_kind == `IPN_PREC_REGISTER)));
 
   // A queued register write, or one on its way in, keeps the pending flag up
   a_register_pending :
@@ -237,6 +229,18 @@ module ipn_posted_queue_checker (
   a_record_placed :
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_wr_valid && !dropping |-> rec_fire != flushed_ref[rec_wr_seq]);
+
+  // A register write leaves as its record retires at the head, or at once when its record
+  // comes in for an entry that a reset of the egress port has flushed
+  wire register_arrives = rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER);
+  wire register_head = retire_fire && (head_kind == `IPN_PREC_REGISTER);
+
+  a_register_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      register_valid == (register_head || (register_arrives && !flush && record_flushed)));
+  a_register_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(register_head && register_arrives && record_flushed));
 
   // A write the egress has started is the written forward record at the head
   a_started_head :
@@ -296,11 +300,19 @@ module ipn_posted_queue_checker (
   // A register write carries the fields its record was written with
   a_register_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      register_valid |-> {register_offset, register_data, register_be} == {
+      register_head |-> {register_offset, register_data, register_be} == {
         record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]][RecOffsetLsb+:OffsetW],
         record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]][RecAddrLsb+:`IPN_ADDR_W],
         record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]][RecLastBeLsb+:`IPN_BE_W],
         record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]][RecFirstBeLsb+:`IPN_BE_W]
+      });
+  a_register_fields_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      register_valid && !register_head |-> {register_offset, register_data, register_be} == {
+        rec_data[RecOffsetLsb+:OffsetW],
+        rec_data[RecAddrLsb+:`IPN_ADDR_W],
+        rec_data[RecLastBeLsb+:`IPN_BE_W],
+        rec_data[RecFirstBeLsb+:`IPN_BE_W]
       });
 
   // The counts take a retirement a cycle late
@@ -323,8 +335,7 @@ module ipn_posted_queue_checker (
   logic [3:0] head_wait;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || dropping || !oldest_written || retire_fire || (head_valid && !head_retire) ||
-        ((head_kind == `IPN_PREC_REGISTER) && register_hold))
+    if (!rst_n || dropping || !oldest_written || retire_fire || (head_valid && !head_retire))
       head_wait <= '0;
     else if (head_wait != '1) head_wait <= head_wait + 4'd1;
   end
@@ -512,6 +523,5 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
     .register_offset(register_offset),
     .register_data(register_data),
     .register_be  (register_be),
-    .register_hold(register_hold),
     .register_pending(register_pending)
 );

@@ -1,5 +1,5 @@
-// Assertions on the scratchpad and MSI-X table writes of one port, which pass through the
-// port's outbound posted queue and come back to its doorbell unit
+// Assertions on the BAR0 register writes of one port, which pass through the port's outbound
+// posted queue and come back to its doorbell unit
 
 `include "ipn_defs.vh"
 
@@ -24,6 +24,7 @@ module ipn_top_checker (
     input logic                  alloc_fire,
     input logic [`IPN_SEQ_W-1:0] arrival_count,
     input logic                  register_written,
+    input logic                  register_at_head,
     input logic [`IPN_SEQ_W-1:0] rec_wr_seq,
     input logic                  queue_dropping,
     input logic                  registers_pending,
@@ -39,9 +40,12 @@ module ipn_top_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(xlate_reg_wr_valid && queue_reg_wr_valid));
 
-  // No register record is written into or left in the queue while one-way mode is live
+  // No register record is written into, left in or taken from the queue while the live set
+  // has one-way mode on
   a_no_register_while_oneway :
   assert property (@(posedge clk) disable iff (!rst_n) oneway_live |-> !registers_pending);
+  a_no_queue_write_while_oneway :
+  assert property (@(posedge clk) disable iff (!rst_n) oneway_live |-> !queue_reg_wr_valid);
 
   // A BAR0 read executes only once every register record of its port that arrived before it
   // has left the queue, applied at the head or discarded by a reset. Posted TLPs are numbered
@@ -65,7 +69,7 @@ module ipn_top_checker (
       if (queue_dropping) begin
         queued_registers.delete();
       end else begin
-        if (queue_reg_wr_valid && (queued_registers.size() != 0)) begin
+        if (register_at_head && (queued_registers.size() != 0)) begin
           void'(queued_registers.pop_front());
         end
         if (register_written) begin
@@ -127,6 +131,7 @@ bind ipn_top ipn_top_checker u_host_checker (
     .alloc_fire        (g_side[0].u_dir.u_posted_queue.alloc_fire),
     .arrival_count     (arrival_count[0]),
     .register_written  (g_side[0].u_dir.u_posted_queue.register_written),
+    .register_at_head  (g_side[0].u_dir.u_posted_queue.register_at_head),
     .rec_wr_seq        (rec_wr_seq[0]),
     .queue_dropping    (g_side[0].u_dir.u_posted_queue.dropping),
     .registers_pending (registers_pending[0]),
@@ -150,6 +155,7 @@ bind ipn_top ipn_top_checker u_secure_checker (
     .alloc_fire        (g_side[1].u_dir.u_posted_queue.alloc_fire),
     .arrival_count     (arrival_count[1]),
     .register_written  (g_side[1].u_dir.u_posted_queue.register_written),
+    .register_at_head  (g_side[1].u_dir.u_posted_queue.register_at_head),
     .rec_wr_seq        (rec_wr_seq[1]),
     .queue_dropping    (g_side[1].u_dir.u_posted_queue.dropping),
     .registers_pending (registers_pending[1]),

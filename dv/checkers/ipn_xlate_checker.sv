@@ -23,6 +23,7 @@ module ipn_xlate_checker #(
     input logic [                 1:0] oneway_dir,
     input logic                        posted_filter,
     input logic                        peer_posted_filter,
+    input logic                        registers_pending,
     input logic                        rec_wr_valid,
     input logic [      `IPN_SEQ_W-1:0] rec_wr_seq,
     input logic [`IPN_PREC_KIND_W-1:0] rec_wr_kind,
@@ -112,11 +113,12 @@ module ipn_xlate_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       latency_valid && rec_wr_valid |-> $past(req_valid && req_posted && req_has_entry, Latency));
 
-  // The receiver, live or filtered during entry, queues nothing toward the sender
+  // The receiver, live or filtered during entry, queues nothing toward the sender. A record
+  // of a write to its own registers stays in its queue and is applied back to it.
   a_receiver_queues_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
       latency_valid && rec_wr_valid && $past(entry_receiver_live || posted_filter, Latency) |->
-      rec_wr_kind == `IPN_PREC_SKIP);
+      rec_wr_kind inside {`IPN_PREC_SKIP, `IPN_PREC_REGISTER});
 
   // The receiver reads nothing through the bridge, counts no overflow drop on the sender and
   // writes no scratchpad, and the sender forwards no read (proofs roles_host and roles_secure)
@@ -142,13 +144,21 @@ module ipn_xlate_checker #(
       latency_valid && np_valid && $past(entry_sender_live, Latency) |->
       np_action != `IPN_NP_FORWARD);
 
-  // A record that entered under a live set with one-way mode on, or while either port's
-  // entry filter was up, is never a register write, and a register record is never also
-  // written at once (proofs roles_host and roles_secure)
+  // A record decided while the live set has one-way mode on, or while either port's entry
+  // filter is up and no register record of the port is pending, is never a register write,
+  // and a register record is never also written at once (proofs roles_host and roles_secure)
   a_oneway_no_register :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_wr_valid && $past(oneway_enable[live_epoch] || posted_filter || peer_posted_filter,
-                            Latency) |-> rec_wr_kind != `IPN_PREC_REGISTER);
+      rec_wr_valid && $past(oneway_enable[live_epoch] ||
+                            ((posted_filter || peer_posted_filter) && !registers_pending)) |->
+      rec_wr_kind != `IPN_PREC_REGISTER);
+
+  // Outside these, a register write of the port is queued as a record unless it has no entry
+  a_register_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      latency_valid && reg_wr_valid && $past(!oneway_enable[live_epoch] &&
+                            !((posted_filter || peer_posted_filter) && !registers_pending)) |->
+      (DOORBELL_EN == 0) || $past(req_valid && !req_has_entry, Latency));
 
   a_register_record_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -293,6 +303,7 @@ bind ipn_xlate ipn_xlate_checker #(
     .oneway_dir      (oneway_dir),
     .posted_filter   (posted_filter),
     .peer_posted_filter(peer_posted_filter),
+    .registers_pending(registers_pending),
     .rec_wr_valid    (rec_wr_valid),
     .rec_wr_seq      (rec_wr_seq),
     .rec_wr_kind     (rec_wr_kind),
