@@ -142,7 +142,6 @@ module tb;
   wire  [  `IPN_BAR0_OFFSET_W-3:0] register_offset;
   wire  [                    63:0] register_data;
   wire  [                     7:0] register_be;
-  logic                            register_hold = 1'b0;
   wire                             register_pending;
 
   // Queue to egress
@@ -339,7 +338,6 @@ module tb;
       .register_offset     (register_offset),
       .register_data       (register_data),
       .register_be         (register_be),
-      .register_hold       (register_hold),
       .register_pending    (register_pending)
   );
 
@@ -630,7 +628,9 @@ module tb;
   int mixed_mps_writes = 0;
   int doorbells_seen = 0;
   int registers_seen = 0;
-  int registers_held = 0;
+  int registers_at_once = 0;
+  bit register_now = 1'b0;
+  logic [`IPN_BAR0_OFFSET_W-3+64+8:0] register_now_fields;
   bit stimulus_on = 1'b1;
 
   // Config history, one entry per cycle
@@ -1529,9 +1529,6 @@ module tb;
           (ready_mode == 1) ? $urandom_range(1) : ($urandom_range(4) == 0);
       if (burst_phase != 0) tx_ready = 1'b1;
 
-      // The translator of the ingress port writes registers of its own now and then
-      register_hold = stimulus_on && ($urandom_range(3) == 0);
-
       // Edge phases: completions of both sources, read pieces, then posted and MSI-X
       // writes, each waiting for one credit at a time, so a stale check of the last grant
       // would overdraw
@@ -1697,7 +1694,8 @@ module tb;
         void'(pending_rows.pop_front());
         rows_written++;
       end
-      late_record = 1'b0;
+      late_record  = 1'b0;
+      register_now = 1'b0;
       if (rec_wr_valid) begin
         record = pending_records.pop_front();
         if (record.dropped || !ingress_rst_n || !egress_rst_n || egress_tail) begin
@@ -1718,6 +1716,11 @@ module tb;
                      egress_rst_n && !egress_tail) begin
           expected_registers.push_back({record.offset[`IPN_BAR0_OFFSET_W-3:0], record.addr,
                                         record.last_be[3:0], record.first_be[3:0]});
+        end else if (record.kind == `IPN_PREC_REGISTER && ingress_rst_n) begin
+          // The egress reset left nothing ahead of it, so it takes effect at once
+          register_now = 1'b1;
+          register_now_fields = {record.offset[`IPN_BAR0_OFFSET_W-3:0], record.addr,
+                                 record.last_be[3:0], record.first_be[3:0]};
         end
       end
       if (cpl_valid && cpl_ready) begin
@@ -1772,13 +1775,14 @@ module tb;
         if (expected_doorbells.size() == 0) fail("doorbell without a marker");
         else if (expected_doorbells.pop_front() != doorbell_bits) fail("doorbell bits differ");
       end
-      if (register_hold && u_queue.head_present && (u_queue.head_kind == `IPN_PREC_REGISTER) &&
-          ingress_rst_n && egress_rst_n && !egress_tail) begin
-        registers_held++;
-      end
-      if (register_valid) begin
+      if (register_now) begin
+        registers_at_once++;
+        if (!register_valid) fail("register record of a flushed entry lost");
+        else if (register_now_fields != {register_offset, register_data, register_be}) begin
+          fail("register write at once differs from its record");
+        end
+      end else if (register_valid) begin
         registers_seen++;
-        if (register_hold) fail("register write beside a write of the translator");
         if (expected_registers.size() == 0) fail("register write without a record");
         else if (expected_registers.pop_front() !=
                  {register_offset, register_data, register_be}) begin
@@ -1875,9 +1879,9 @@ module tb;
     if (expected_writes.size() != 0) fail($sformatf("%0d writes never sent", expected_writes.size()));
     if (expected_doorbells.size() != 0) fail("doorbells never rung");
     if (expected_registers.size() != 0) fail("register writes never applied");
-    if (registers_seen == 0 || registers_held == 0) begin
-      fail($sformatf("%0d register writes applied, %0d held back by the translator",
-                     registers_seen, registers_held));
+    if (registers_seen == 0 || registers_at_once == 0) begin
+      fail($sformatf("%0d register writes applied at the head, %0d at once after a flush",
+                     registers_seen, registers_at_once));
     end
     if (expected_cpls.size() != 0) fail("completions never sent");
     if (release_ph_total + unreleased_ph_total != alloc_total) begin
@@ -1935,8 +1939,8 @@ module tb;
              tlps_checked, posted_tlps, cpl_tlps, poisoned_tlps, flush_count, flush_hits);
     $display("bme discards %0d, doorbells %0d, pieces with MPS changed in window %0d, cycles %0d",
              bme_discards, doorbells_seen, mixed_mps_writes, cycle);
-    $display("register writes %0d, held back by the translator in %0d cycles", registers_seen,
-             registers_held);
+    $display("register writes %0d at the head, %0d at once after a flush", registers_seen,
+             registers_at_once);
     $display("egress resets %0d (%0d with traffic), %0d allocations dropped, %0d lumps of %0d",
              egress_resets, egress_hits, egress_drop_allocs, lumps, dropped_records);
     $display("discards %0d, of which %0d came with a record after the flush", discard_total,

@@ -73,6 +73,7 @@ module xlate_harness #(
     logic [1:0]  rec_kind;
     logic [63:0] rec_addr;
     logic        reg_valid;
+    logic        register_choice;
     logic        np_valid;
     logic [2:0]  np_action;
   } outcome_t;
@@ -97,12 +98,17 @@ module xlate_harness #(
     logic [3:0]  last_be;
     logic [2:0]  tc;
     logic [2:0]  attr;
+    logic        choice;
   } record_t;
 
+  // A register write whose choice is set is either a register record or written at once,
+  // as the live mode, the filters and the pending flag decide in the cycle of its decision
   typedef struct packed {
     logic [11:0] offset;
     logic [63:0] data;
     logic [7:0]  be;
+    logic        choice;
+    logic [7:0]  seq;
   } register_write_t;
 
   typedef struct packed {
@@ -325,6 +331,7 @@ module xlate_harness #(
       .containment        (containment),
       .posted_filter      (posted_filter),
       .peer_posted_filter (peer_posted_filter),
+      .registers_pending  (registers_pending),
       .cfg_bar2_base      (bar2_base),
       .cfg_bar4_base      (bar4_base),
       .dest_in_reset      (dest_in_reset),
@@ -440,12 +447,6 @@ module xlate_harness #(
     return 0;
   endfunction
 
-  // Scratchpads and the MSI-X table, whose writes wait in the queue outside one-way mode
-  function automatic bit table_write(request_t r);
-    return (r.addr[13:2] >= 12'h040 && r.addr[13:2] <= 12'h04f) ||
-        (r.addr[13:2] >= 12'h800 && r.addr[13:2] <= 12'h87f);
-  endfunction
-
   function automatic bit window_size_ok(logic [5:0] size);
     return size >= 20 && size <= 36;
   endfunction
@@ -511,20 +512,23 @@ module xlate_harness #(
         o.reason   = `IPN_REASON_BAR0_SIZE;
       end else if (r.posted) begin
         o.reg_valid = 1;
-        if (DOORBELL_EN != 0 && r.has_entry && table_write(r) &&
-            !(b.oneway_enable || filter || peer_filter)) begin
-          o.reg_valid = 0;
-          o.rec_kind  = `IPN_PREC_REGISTER;
-          o.rec_addr  = r.immediate;
+        if (DOORBELL_EN != 0 && r.has_entry) begin
+          o.reg_valid       = 0;
+          o.register_choice = 1;
+          o.rec_kind        = `IPN_PREC_REGISTER;
+          o.rec_addr        = r.immediate;
         end
-        // a ring needs at least one enabled byte of DB_RING
+        // A ring needs at least one enabled byte of DB_RING, and it covers no other register
+        // that takes writes
         if (DOORBELL_EN != 0 && r.addr[13:0] <= 14'h008 && r.addr[13:0] + 4 * r.length > 14'h008)
         begin
           int index = (8 - int'(r.addr[13:0])) / 4;
           logic [3:0] be = (index == 0) ? r.first_be : r.last_be;
           if (be != 4'b0000) begin
-            o.rec_kind = `IPN_PREC_DOORBELL;
-            o.rec_addr = {32'd0, r.immediate[32*index+:32] & byte_mask(be)};
+            o.reg_valid       = 0;
+            o.register_choice = 0;
+            o.rec_kind        = `IPN_PREC_DOORBELL;
+            o.rec_addr        = {32'd0, r.immediate[32*index+:32] & byte_mask(be)};
           end
         end
       end else begin
@@ -895,6 +899,8 @@ module xlate_harness #(
   logic [7:0]      read_stamps[$];
   waiting_read_t   waiting_reads[$];
   int              register_records;
+  int              registers_at_once;
+  logic            registers_now_last;
   int              reads_waited;
 
   // The port's register writes ahead of a read with this stamp have left its posted queue
@@ -917,7 +923,7 @@ module xlate_harness #(
     end
     if (r.sender_full && !sender) overflow_outside_mode++;
     if (r.sender_full) begin
-      if (o.reason == `IPN_REASON_OVERFLOW && o.reg_valid) overflow_ring_drops++;
+      if (o.reason == `IPN_REASON_OVERFLOW && r.bar_hit[0]) overflow_ring_drops++;
       else if (o.reason == `IPN_REASON_OVERFLOW) overflow_forward_drops++;
       else if (o.reg_valid) overflow_register_writes++;
       else if (o.reason == `IPN_REASON_MALFORMED) overflow_malformed++;
@@ -943,6 +949,8 @@ module xlate_harness #(
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    registers_now_last <= bank[live_epoch].oneway_enable ||
+        ((posted_filter || peer_posted_filter) && !registers_pending);
     if (!rst_n) begin
       expected_events.delete();
       expected_records.delete();
@@ -970,15 +978,13 @@ module xlate_harness #(
         if (o.rec_valid) begin
           expected_records.push_back('{req.seq, o.rec_kind, o.rec_addr,
                                        o.rec_kind != `IPN_PREC_SKIP, req.addr[13:2], req.length,
-                                       req.first_be, req.last_be, req.tc, req.attr});
-          if (o.rec_kind == `IPN_PREC_REGISTER) register_records++;
-          if (o.rec_kind == `IPN_PREC_REGISTER && (posted_filter || peer_posted_filter))
-            fail("register write queued while an entry filters");
+                                       req.first_be, req.last_be, req.tc, req.attr,
+                                       o.register_choice});
         end
-        if (o.reg_valid) begin
+        if (o.reg_valid || o.register_choice) begin
           expected_register_writes.push_back('{req.addr[13:2], req.immediate,
                                                req.length == 2 ? {req.last_be, req.first_be} :
-                                               {4'd0, req.first_be}});
+                                               {4'd0, req.first_be}, o.register_choice, req.seq});
         end
         if (o.np_valid) begin
           decision_t d;
@@ -1024,6 +1030,18 @@ module xlate_harness #(
         if (expected_records.size() == 0) fail("unexpected posted record");
         else begin
           r = expected_records.pop_front();
+          if (r.choice && registers_now_last) begin
+            r.kind = `IPN_PREC_SKIP;
+            r.check_addr = 0;
+            registers_at_once++;
+          end else if (r.choice) begin
+            register_records++;
+            // no write at once for it, so its entry leaves the list of register writes
+            if (expected_register_writes.size() == 0 || !expected_register_writes[0].choice ||
+                expected_register_writes[0].seq != r.seq)
+              fail("register record without its entry in the register writes");
+            else void'(expected_register_writes.pop_front());
+          end
           if (rec_wr_seq != r.seq || rec_wr_kind != r.kind || rec_wr_length != r.length ||
               rec_wr_first_be != r.first_be || rec_wr_last_be != r.last_be ||
               rec_wr_tc != r.tc || rec_wr_attr != r.attr || (r.check_addr && rec_wr_addr != r.addr) ||
@@ -1037,7 +1055,8 @@ module xlate_harness #(
         if (expected_register_writes.size() == 0) fail("unexpected register write");
         else begin
           w = expected_register_writes.pop_front();
-          if ({reg_wr_offset, reg_wr_data, reg_wr_be} != w)
+          if (w.choice && !registers_now_last) fail("register write at once that should be queued");
+          if ({reg_wr_offset, reg_wr_data, reg_wr_be} != {w.offset, w.data, w.be})
             fail($sformatf("register write: got %h %h %h, expected %h %h %h", reg_wr_offset,
                            reg_wr_data, reg_wr_be, w.offset, w.data, w.be));
         end
@@ -1363,6 +1382,7 @@ module xlate_harness #(
     posted_arrivals = 0;
     posted_retires = 0;
     register_records = 0;
+    registers_at_once = 0;
     reads_waited = 0;
     bar0_only = 0;
     burst_remaining = 0;
@@ -1453,9 +1473,10 @@ module xlate_harness #(
     if (DOORBELL_EN != 0 && kind_seen[`IPN_PREC_DOORBELL] == 0) fail("no doorbell record");
     if (DOORBELL_EN != 0 && register_records == 0) fail("no register record");
     if (DOORBELL_EN == 0 && register_records != 0) fail("register record without doorbells");
+    if (DOORBELL_EN != 0 && registers_at_once == 0) fail("no register write taken at once");
     if (reads_waited == 0) fail("no BAR0 read waited for register writes");
-    $display("side %0d: %0d register records, %0d BAR0 reads waited for register writes", SIDE,
-             register_records, reads_waited);
+    $display("side %0d: %0d register records, %0d written at once, %0d BAR0 reads waited", SIDE,
+             register_records, registers_at_once, reads_waited);
     if (filter_bar0_drops == 0 || filter_window_drops == 0 || filter_np_decisions == 0)
       fail($sformatf("entry filter: %0d BAR0 drops, %0d window drops, %0d non-posted decisions",
                      filter_bar0_drops, filter_window_drops, filter_np_decisions));
