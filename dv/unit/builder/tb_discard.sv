@@ -149,6 +149,7 @@ module tb_discard;
       .rec_wr_last_be      (4'hF),
       .rec_wr_tc           (3'd0),
       .rec_wr_attr         (3'd0),
+      .rec_wr_offset       ({(`IPN_BAR0_OFFSET_W - 2) {1'b0}}),
       .head_valid          (head_valid),
       .head_seq            (head_seq),
       .head_addr           (head_addr),
