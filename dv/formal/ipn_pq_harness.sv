@@ -34,7 +34,6 @@ module ipn_pq_harness #(
     input wire [     `IPN_ATTR_W-1:0] rec_wr_attr,
     input wire [`IPN_BAR0_OFFSET_W-3:0] rec_wr_offset,
 
-    input wire register_hold_in,
     input wire head_retire_in,
     input wire head_discard_in,
     input wire head_started_in,
@@ -92,7 +91,7 @@ module ipn_pq_harness #(
     end
     assume (alloc_rows != 0);
     if (PROGRESS != 0) begin
-      assume (ingress_rst_n && egress_rst_n && !register_hold_in);
+      assume (ingress_rst_n && egress_rst_n);
     end
   end
 
@@ -171,8 +170,15 @@ module ipn_pq_harness #(
 
   wire retire_fire = dut.retire_fire;
   wire [`IPN_PREC_KIND_W-1:0] head_kind = dut.head_kind_reg;
-  wire [RecW-1:0] head_rec = {register_offset, head_addr, head_length, head_first_be,
-                              head_last_be, head_tc, head_attr};
+  wire [RecW-1:0] head_rec = {dut.head_rec_reg[RecW-1-:OffsetW], head_addr, head_length,
+                              head_first_be, head_last_be, head_tc, head_attr};
+  // The register write's fields in record order, and those of a record
+  wire [OffsetW+64+8-1:0] register_fields = {register_offset, register_data, register_be};
+  function automatic [OffsetW+64+8-1:0] fields_of(input [RecW-1:0] rec);
+    fields_of = {rec[RecW-1-:OffsetW], rec[RecW-OffsetW-1-:64],
+                 rec[`IPN_TC_W+`IPN_ATTR_W+:`IPN_BE_W],
+                 rec[`IPN_BE_W+`IPN_TC_W+`IPN_ATTR_W+:`IPN_BE_W]};
+  endfunction
   wire [RecW-1:0] rec_data = {rec_wr_offset, rec_wr_addr, rec_wr_length, rec_wr_first_be,
                               rec_wr_last_be, rec_wr_tc, rec_wr_attr};
   wire register_kind = (rec_wr_kind == `IPN_PREC_REGISTER);
@@ -401,14 +407,20 @@ module ipn_pq_harness #(
         a_skip_no_doorbell : assert (!doorbell_valid);
       end
 
-      // Register records: applied only as they retire at the head, never beside a write of
-      // the translator, with the fields they were written with, and pending while queued
-      a_register_at_head : assert (register_valid == (retire_fire && (head_kind == `IPN_PREC_REGISTER)));
-      if (register_valid) begin
-        a_register_not_held : assert (!register_hold_in);
-      end
-      if (register_valid && (head_seq == watch_seq)) begin
-        a_register_fields : assert (head_rec == watch_rec_reg);
+      // Register records: applied as they retire at the head, or at once when one comes in
+      // for an entry that an egress reset flushed, with the fields they were written with, and
+      // pending while queued
+      a_register_at_head :
+      assert (register_valid == ((retire_fire && (head_kind == `IPN_PREC_REGISTER)) ||
+                                 (rec_wr_valid && register_kind && ingress_rst_n &&
+                                  (record_late || dropping))));
+      if (retire_fire && (head_kind == `IPN_PREC_REGISTER)) begin
+        a_register_one_source : assert (!(rec_wr_valid && register_kind && record_late));
+        if (head_seq == watch_seq) begin
+          a_register_fields : assert (register_fields == fields_of(watch_rec_reg));
+        end
+      end else if (register_valid) begin
+        a_register_fields_at_once : assert (register_fields == fields_of(rec_data));
       end
       if ((registers_reg != 0) || (rec_wr_valid && register_kind)) begin
         a_register_pending : assert (register_pending);
@@ -482,7 +494,6 @@ module ipn_pq_harness #(
       .register_offset     (register_offset),
       .register_data       (register_data),
       .register_be         (register_be),
-      .register_hold       (register_hold_in),
       .register_pending    (register_pending),
       .send_empty          (send_empty)
   );

@@ -1,5 +1,6 @@
 // Translator's one-way roles on one copy: the receiver queues nothing toward the sender,
-// neither side forwards a read, and no register record is queued in or near the mode
+// neither side forwards a read, and no register record is decided in the mode or while an
+// entry filters with none of the port's records pending
 
 `include "ipn_defs.vh"
 
@@ -58,7 +59,8 @@ module ipn_xlate_role_harness #(
     input wire [                     `IPN_ADDR_W-1:0] cfg_bar2_base,
     input wire [                     `IPN_ADDR_W-1:0] cfg_bar4_base,
     input wire                                        dest_in_reset,
-    input wire                                        dest_bus_master_en
+    input wire                                        dest_bus_master_en,
+    input wire                                        registers_pending
 );
 
   localparam integer ScratchDw = {18'd0, `IPN_BAR0_SCRATCH} >> 2;
@@ -76,23 +78,25 @@ module ipn_xlate_role_harness #(
   wire entry_receiver = (entry_enable && (oneway_dir[live_epoch] != SIDE[0])) ||
       (posted_filter && req_posted);
 
-  // Register writes take effect when decided for a request that entered under a live set with
-  // one-way mode on, or while either side's entry filter was up
-  wire entry_registers_now = entry_enable || posted_filter || peer_posted_filter;
+  // Register writes take effect when decided while the live set has one-way mode on, whatever
+  // epoch the request sampled, or while either side's entry filter is up and no register
+  // record of the port is pending
+  wire decide_registers_now = oneway_enable[live_epoch] ||
+      ((posted_filter || peer_posted_filter) && !registers_pending);
 
   reg [3:0] sender_reg;
   reg [3:0] receiver_reg;
-  reg [3:0] registers_now_reg;
+  reg       registers_now_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sender_reg        <= 4'd0;
       receiver_reg      <= 4'd0;
-      registers_now_reg <= 4'd0;
+      registers_now_reg <= 1'b0;
     end else begin
       sender_reg        <= {sender_reg[2:0], req_valid && entry_sender};
       receiver_reg      <= {receiver_reg[2:0], req_valid && entry_receiver};
-      registers_now_reg <= {registers_now_reg[2:0], req_valid && entry_registers_now};
+      registers_now_reg <= decide_registers_now;
     end
   end
 
@@ -112,7 +116,8 @@ module ipn_xlate_role_harness #(
     if (rst_n) begin
       if (receiver_reg[3]) begin
         a_receiver_quiet :
-        assert ((!rec_wr_valid || (rec_wr_kind == `IPN_PREC_SKIP)) &&
+        assert ((!rec_wr_valid || (rec_wr_kind == `IPN_PREC_SKIP) ||
+                 (rec_wr_kind == `IPN_PREC_REGISTER)) &&
                                    !(np_valid && (np_action == `IPN_NP_FORWARD)) &&
                                    !(ev_valid && (ev_reason == `IPN_REASON_OVERFLOW) &&
                                      (ev_err_type == `IPN_ERR_NONE)) &&
@@ -121,7 +126,7 @@ module ipn_xlate_role_harness #(
       if (sender_reg[3]) begin
         a_sender_no_read : assert (!(np_valid && (np_action == `IPN_NP_FORWARD)));
       end
-      if (registers_now_reg[3]) begin
+      if (registers_now_reg) begin
         a_oneway_no_register : assert (!(rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER)));
       end
     end
@@ -178,6 +183,7 @@ module ipn_xlate_role_harness #(
       .containment        (containment),
       .posted_filter      (posted_filter),
       .peer_posted_filter (peer_posted_filter),
+      .registers_pending  (registers_pending),
       .cfg_bar2_base      (cfg_bar2_base),
       .cfg_bar4_base      (cfg_bar4_base),
       .dest_in_reset      (dest_in_reset),
