@@ -137,9 +137,9 @@ Posted path, stamps and ordering
 parser allocates the entry and rows at the start beat and gets an arrival number, which
 is simply the entry's sequence number. The translator later writes the record into that
 entry: a forward record with the translated header, a doorbell marker, a register record
-for a scratchpad or MSI-X table write (see `Doorbells, scratchpads and MSI-X`_), or a skip
-record for anything dropped or consumed (a refused write, a BAR0 write that took effect
-at once, a malformed TLP). Records retire strictly in order at the head. Markers and
+for a BAR0 register write (see `Doorbells, scratchpads and MSI-X`_), or a skip record for
+anything dropped or consumed (a refused write, a BAR0 write that took effect at once, a
+malformed TLP). Records retire strictly in order at the head. Markers and
 register records retire by themselves in one cycle, and forward records retire when the
 egress builder has sent their last piece.
 The retire counter is therefore exact, and it is what the stamps are compared against.
@@ -511,19 +511,31 @@ by ``rst_n``. A byte that both sides write in one cycle takes the secure side's 
 Register writes in order
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A scratchpad or MSI-X table write must not pass the posted writes its port sent before
-it, so the translator does not apply it. It writes a register record into the queue from
-its own port instead, with the 64 data bits in the address field, the byte enables in the
-first and last BE and the DW offset in a field of its own (the header RAM is 100 bits
-wide, which still fits two 64x64 tiles). When the record retires at the head, the queue
-hands the write back to its port (``ipn_dir`` and ``ipn_port``), and the doorbell unit
-takes it like a write from the translator. ``DB_STATUS`` and ``DB_MASK`` writes still take
-effect when decided, so both sources share the unit's one write port. A register record
-at the head waits in a cycle in which the translator writes, and the two never meet. A
-reset of either port drops the record with the queue. For example, take a host whose
-writes toward S wait for S's posted credits. It writes a 64-byte buffer and then
-``SCRATCH7``. The scratchpad keeps its old value until the buffer has left S, and if H is
-reset meanwhile, both are gone and S reads the old value.
+A BAR0 register write (``DB_STATUS``, ``DB_MASK``, a scratchpad or the MSI-X table) must
+not pass the posted writes its port sent before it, so the translator does not apply it.
+It writes a register record into the queue from its own port instead, with the 64 data
+bits in the address field, the byte enables in the first and last BE and the DW offset in
+a field of its own (the header RAM is 100 bits wide, which still fits two 64x64 tiles).
+When the record retires at the head, the queue hands the write back to its port
+(``ipn_dir`` and ``ipn_port``), and the doorbell unit takes it on the same write port as a
+write from the translator. A ring makes its doorbell marker as before and no register
+write, because the only other DW it can cover is the read-only ``DROP_COUNT``. For
+example, take a host whose writes toward S wait for S's posted credits. It writes a
+64-byte buffer and then ``SCRATCH7``. The scratchpad keeps its old value until the buffer
+has left S, and if H is reset meanwhile, both are gone and S reads the old value. The same
+holds for an MSI-X vector-control write followed by a ``DB_MASK`` unmask: both wait behind
+the data in arrival order, so the unmask can no longer send a message that the vector
+mask should have held in the PBA.
+
+A reset of either port drops the records queued at its first cycle with the queue, and a
+record at the head in that cycle is dropped too, since the queue retires nothing while it
+drops. A register record that reaches the queue while the other port's reset flushes it
+has nothing left ahead of it, so the queue applies it at once from the translator's output
+register instead of losing it. The same goes for a record that arrives after a short
+reset has ended but whose entry was flushed (it sits behind the retire pointer). Without
+this, the secure side could not program its own MSI-X table while the host port was held
+in reset. A record from a port that is itself in reset is dropped with the port's state.
+Register records count nowhere, neither in ``RESET_DISCARD`` nor in a discard record.
 
 A BAR0 read of port X must return X's earlier register writes. The local completer holds
 a read in its execute stage until the queue from X has no register record pending, or the
@@ -531,23 +543,32 @@ queue's retire count has reached the read's stamp (the number of X's posted TLPs
 it, which the translator carries for every non-posted request). The pending flag counts a
 record from the cycle it sits in the translator's output register, and the flag and the
 retire count both take a retirement a cycle after its write reached the registers, so the
-read data includes the write. A read that has passed stays passed, because the 8-bit
-counts could wrap past its stamp while the data stage holds it. The read then takes its
-stamp against the queue toward X as before.
+read data includes the write. A write applied at once after a flush reaches the registers
+at least two cycles before the read behind it can execute. A read that has passed stays
+passed, because the 8-bit counts could wrap past its stamp while the data stage holds it.
+The read then takes its stamp against the queue toward X as before.
 
 In one-way mode the queue from the sender drains at the receiver's pace, so a register
 record there would let the receiver decide when the sender's own registers change. The
-translator therefore applies scratchpad and MSI-X table writes at once when the TLP
-entered under a live set with one-way mode on, or while either port's entry filter was up
-(the sender-to-be reads its peer's filter). It samples this with the epoch as the TLP
-enters. A TLP that saw the old epoch just before the flip is decided a few cycles into the
-mode, but the filter drops only a cycle after the flip, so that TLP saw the filter. The
-flip into the mode waits until the queue toward the new sender is ``send_empty``, which
-includes its register records, and the queue from the new sender has none pending. Both
-flags stay set once reached, because every later TLP of either port sees the filter. Note
-that a record queued before the filter rose may still take effect after a later write of
-its port that was applied at once, because the interface specification applies the
-writes of an entry when they are decided and the queued one when it reaches the head.
+translator therefore applies a register write at once when the live set has one-way mode
+on at the decision, whatever epoch the TLP sampled. A TLP that saw the old epoch just
+before the flip is decided under the new live set and is applied at once, so the sender's
+later BAR0 read never waits on the receiver's credits. While a commit entering the mode
+filters, a port's writes are also applied at once, but only once no register record of
+that port is queued or in the translator's output register (``registers_pending`` of its
+own queue). Until then they keep queueing behind its earlier ones, so two writes of
+``SCRATCH0`` can never be applied out of order. The count cannot rise again while the
+filter is up, because every new write is then applied at once. The flip into the mode
+therefore waits until the queue toward the new sender is ``send_empty`` and neither
+port's queue has a register record pending, and each of these stays true once reached.
+Because the translator writes at once only while its port has no record queued, the two
+sources of the doorbell unit's write port are never valid in the same cycle, and the
+checker asserts it.
+
+One case is left open. A write of the sender that found no queue room has no entry, so it
+is applied at once. If its TLP entered under one-way mode and is decided just after the
+flip of a commit that leaves it, an earlier write of that port decided after the same flip
+may still be queued as a record, and the two are then applied out of order.
 
 Control plane and commit
 ------------------------
@@ -641,8 +662,8 @@ read paths to report empty, which covers orphans and completions still being ret
 Then the receiver-to-be's translator decides its posted writes by the receiver's rules
 (``posted_filter``), a guard of 16 cycles lets writes decided before that reach the queue,
 and the flip waits for the queue toward the sender to report that it holds no write, no
-doorbell marker and no register record (``send_empty``), and for the queue from the
-sender to have no register record pending (`Register writes in order`_). The plan first
+doorbell marker and no register record (``send_empty``), and for neither queue to have a
+register record pending (`Register writes in order`_). The plan first
 held these writes at the translator input instead. Every one of them is dropped by rule 7 after the flip anyway, and a hold
 would have needed a FIFO of up to 96 full requests per port beside the non-posted hold,
 so we decide them at once. The receiver also gets its credits back sooner.

@@ -1024,8 +1024,8 @@ Test                     What it checks
                          count leaves out the head write once a start beat of it was on offer
                          (from its first piece for an egress reset, its last for a flush).
                          Register records come back as register writes in order with their
-                         fields, never in a cycle in which the translator is said to write,
-                         and never count as discards
+                         fields and never count as discards. One whose entry an egress reset
+                         flushed comes back in the cycle it is written, with its own fields
 ``builder_discard``      Returned completions fill the TX stream while writes queue behind
                          them, and an egress reset, a flush or a Bus Master Enable drop comes
                          at every offset in turn. The discards reported must equal the writes
@@ -1046,9 +1046,10 @@ Test                     What it checks
                          A third instance runs a build without the lookup-table window. Two
                          closing phases send writes of a sender without queue room that are
                          forwarded, register writes, rings, malformed and reported window
-                         misses, so every seed sees each of these outcomes. Scratchpad and
-                         MSI-X table writes must leave as register records outside one-way
-                         mode and the entry filters of both ports, and every BAR0 read must
+                         misses, so every seed sees each of these outcomes. A BAR0 register
+                         write with an entry must leave as a register record unless, in its
+                         decision cycle, the live set has one-way mode on or an entry filter
+                         is up with the pending flag clear, and every BAR0 read must
                          wait until the port's queue, modelled by its counts and pending
                          flag, has none pending or has retired the read's stamp
 ``ctrl_unit_regs``,      Register map, segment tables, commit and lock check, counters,
