@@ -286,8 +286,11 @@ Ended reads
 When a read ends early, the requester gets the data that had arrived in order when it ended,
 then one completion without data for the rest. Data that comes in after the end for a piece
 of the read belongs to an orphan and is dropped without a count, record or error request. The
-model also accepts an outcome that returns such data, so the ``read_prefix`` tests check the
-completions on port H themselves.
+reference model refuses such data in every test (see Reads that end early in Reference model
+and scoreboard), except after a fall of Bus Master Enable, which the specification does not
+bound. The ``read_prefix`` tests also check the completions on port H themselves, and the
+model's self-test (``dv/model/test_model_read.c``) plants late data, a late status and a late
+timeout of an orphan.
 
 Each test plays S's completer. H reads one DW (A, tag 00Bh) and, in the next cycle, B (tag
 00Fh), which S's MRRS of 128 bytes cuts into 128-byte pieces. H's MPS is 256. B then ends

@@ -75,29 +75,40 @@ static int intake_ok(const tlp_t *tlp, const piece_t *piece, const char **why) {
   return *why == NULL;
 }
 
+/* The bridge may already have ended the read, and made the piece an orphan, more than the grace
+ * of ORPHAN_RACE_CYCLES before a completion that starts in cycle start: another piece's timeout
+ * window had opened, or Bus Master Enable had fallen */
+static int read_may_have_ended(const read_t *read, const piece_t *piece, long long start) {
+  int tag;
+
+  if (read->bme_fall != NEVER && start > read->bme_fall + ORPHAN_RACE_CYCLES) return 1;
+  for (tag = 0; tag < TAGS; tag++) {
+    const piece_t *other = rp.live[piece->port][tag];
+
+    if (other && other != piece && other->read == read &&
+        start > other->deadline_lo + ORPHAN_RACE_CYCLES)
+      return 1;
+  }
+  return 0;
+}
+
 /* Takes an accepted completion into the piece; returns 1 when the piece is finished */
 static int intake_take(tlp_t *tlp, piece_t *piece, int choice, int alt) {
   read_t *read = piece->read;
   int status = (int)((tlp->header[1] >> 13) & 7);
   int poisoned = tlp->ep || tlp->poison;
-  int keep = !piece->orphan && !read->discarded && !read->finished &&
-             !(read->ended && piece->first_dw >= read->fail_hi);
+  int keep = !piece->orphan && !read->discarded && !read->finished && !read->ended;
   int i;
 
   if (status != CPL_SC) {
-    if (keep && !read->ended) {
-      end_read(read, status, 0, piece->first_dw, piece->first_dw + piece->next, tlp->end);
-    } else if (keep && piece->first_dw < read->fail_hi && !read->alt_status) {
-      read->alt_status = status;
-      read->alt_lo = piece->first_dw;
-      read->alt_hi = piece->first_dw + piece->next;
-    }
+    if (keep) end_read(read, status, 0, piece->first_dw, piece->first_dw + piece->next, tlp->end,
+                       tlp->end);
     return 1;
   }
   /* A poisoned completion that reaches the bridge within a few cycles of the end of its
    * read may still be taken for its piece and reported */
   if (!keep && poisoned && read->ended && !read->discarded &&
-      tlp->start <= read->end_at + ORPHAN_RACE_CYCLES) {
+      tlp->start <= read->end_late + ORPHAN_RACE_CYCLES) {
     long long lo = tlp->start + 1;
     long long hi = tlp->end + EVENT_LATENCY;
 
@@ -120,10 +131,7 @@ static int intake_take(tlp_t *tlp, piece_t *piece, int choice, int alt) {
     if (poisoned) {
       long long lo = tlp->start + 1;
       long long hi = tlp->end + EVENT_LATENCY;
-
-      /* An earlier piece of a read that has already ended may be an orphan for the bridge,
-       * whose data is dropped without a report */
-      int maybe = read->ended;
+      int maybe = read_may_have_ended(read, piece, tlp->start);
 
       count_event(tlp->port, CNT_POISONED, choice, alt, lo, hi, maybe, 0);
       expect_error(tlp, choice, alt, ERR_POISONED)->optional |= maybe;
@@ -280,9 +288,6 @@ static int read_return(read_t *read, int port, long long start, long long end, c
         from >= read->fail_lo && from <= read->fail_hi && from <= reach) {
       bridge = read->end_bridge || (read->late_timeout && status != read->end_status);
       if (!bridge && read->late_timeout) bridge = 2;
-    } else if (read->alt_status && status == read->alt_status && from >= read->fail_lo &&
-               from <= read->alt_hi && from <= reach) {
-      bridge = 0;
     } else if (status == CPL_CA && read->tie_choice >= 0 &&
                alt_state(read->tie_choice, 1) != STATE_DEAD && from >= read->tie_lo &&
                from <= read->tie_hi && from <= reach) {

@@ -76,13 +76,16 @@ struct read_s {
   long long finished_at;
   int window;
 
-  /* Certain end: status, and the DWs that may still be returned before it */
+  /* Certain end: status, the DWs that may still be returned before it, and the earliest and
+   * latest cycle of the end */
   int ended;
   int end_status;
   int end_bridge;
   int fail_lo;
   int fail_hi;
   long long end_at;
+  long long end_late;
+  int end_dw;
 
   /* Uncertain ends */
   int tie_choice;
@@ -93,11 +96,6 @@ struct read_s {
   int loose;
   int late_timeout;
   int end_contained;
-
-  /* A completer status for an earlier piece that came after the read had ended */
-  int alt_status;
-  int alt_lo;
-  int alt_hi;
 };
 
 /* Error requests of the read path, matched in any order against the port's requests */
@@ -300,6 +298,7 @@ static void expect_read(tlp_t *tlp, int choice, int alt, const outcome_t *out) {
     read->end_status = CPL_CA;
     read->end_bridge = 1;
     read->end_at = m.now;
+    read->end_late = m.now + CONTAIN_SLACK;
   }
   if (!cfg_now(read->egress)->bme) {
     read->bme_fall = m.now;
@@ -347,28 +346,31 @@ static void orphan_pieces(read_t *read, int from) {
 
 static void note_drain(const read_t *read, long long at);
 
-/* Ends a read early; a bridge CA counts on the requester's port once the completion shows */
-static void end_read(read_t *read, int status, int bridge, int fail_lo, int fail_hi, long long at) {
+/* Ends a read early, somewhere from cycle at to cycle late. Only the data that has arrived in
+ * order by now may be returned, and every piece still waiting becomes an orphan. A bridge CA
+ * counts on the requester's port once the completion shows. */
+static void end_read(read_t *read, int status, int bridge, int fail_lo, int fail_hi, long long at,
+                     long long late) {
+  int lo;
+  int hi;
+
   if (read->ended || read->finished || read->discarded) return;
   if (read_state(read) == STATE_DEAD) return;
   if (first_incomplete(read) >= read->len && read->issued >= read->len) return;
+  read->end_dw = fail_lo;
+  failing_point(read, &lo, &hi);
+  if (hi < fail_hi) fail_hi = hi;
+  if (lo < fail_lo) fail_lo = lo;
+  if (fail_lo > fail_hi) fail_lo = fail_hi;
   read->ended = 1;
   read->end_status = status;
   read->end_bridge = bridge;
   read->fail_lo = fail_lo;
   read->fail_hi = fail_hi;
   read->end_at = at;
+  read->end_late = late > at ? late : at;
   note_drain(read, at);
-  orphan_pieces(read, fail_hi);
-
-  /* An earlier piece still in flight may either be waited for or given up */
-  {
-    int lo;
-    int hi;
-
-    failing_point(read, &lo, &hi);
-    if (lo < read->fail_lo) read->fail_lo = lo;
-  }
+  orphan_pieces(read, 0);
   if (bridge)
     count_event(read->ingress, CNT_CA, read->item.choice, read->item.alt, at, OPEN_END, 0,
                 read_tag_of(read));
@@ -421,13 +423,17 @@ static void timeout_piece(piece_t *piece, int choice, int alt) {
   if (m.trace)
     printf("IPN_MODEL TRACE: piece tag %d on %s of read %d times out%s\n", piece->tag,
            port_names[port], read->id, choice >= 0 ? " (one alternative)" : "");
-  if (piece->orphan || read->discarded || read->finished) return;
+  if (read->discarded || read->finished) return;
 
-  /* An earlier piece of a read that the completer already ended: the bridge may give it up
-   * or wait for it and answer CA itself */
-  if (read->ended && !read->end_bridge && piece->first_dw < read->fail_hi) read->late_timeout = 1;
+  /* An earlier piece whose timeout window opened before the completer's status came may have
+   * ended the read first */
+  if (read->ended && !read->end_bridge && piece->first_dw < read->end_dw &&
+      piece->deadline_lo <= read->end_late)
+    read->late_timeout = 1;
+  if (piece->orphan || read->ended) return;
   if (choice < 0) {
-    end_read(read, CPL_CA, 1, piece->first_dw, piece->first_dw + piece->next, piece->deadline_lo);
+    end_read(read, CPL_CA, 1, piece->first_dw, piece->first_dw + piece->next, piece->deadline_lo,
+             m.now < piece->deadline_hi ? m.now : piece->deadline_hi);
   } else if (read->tie_choice < 0 && !read->ended) {
     read->tie_choice = choice;
     read->tie_lo = piece->first_dw;
@@ -454,7 +460,7 @@ static void read_timeouts(void) {
         if (alt_state(piece->tie_choice, 0) != STATE_DEAD) timeout_piece(piece, piece->tie_choice, 0);
         if (!piece->orphan)
           end_read(piece->read, CPL_CA, 1, piece->first_dw, piece->first_dw + piece->next,
-                   piece->deadline_lo);
+                   piece->deadline_lo, piece->deadline_hi);
       } else {
         timeout_piece(piece, -1, 0);
       }
@@ -530,7 +536,7 @@ static void read_contain(long long at) {
 
       if (read->finished || read->discarded) continue;
       failing_point(read, &lo, &hi);
-      end_read(read, CPL_CA, 1, lo, hi, at);
+      end_read(read, CPL_CA, 1, lo, hi, at, (at > m.now ? at : m.now) + CONTAIN_SLACK);
       read->end_contained = read->ended;
     }
   }
@@ -593,7 +599,7 @@ static void read_port_reset(int port, long long cycle) {
       continue;
     }
     failing_point(read, &lo, &hi);
-    end_read(read, CPL_CA, 1, lo, hi, cycle);
+    end_read(read, CPL_CA, 1, lo, hi, cycle, cycle);
   }
   end_live_pieces(port, cycle);
 

@@ -235,6 +235,7 @@ int main(void) {
   test_read_stamp();
   test_read_orphan();
   test_read_bme_prefix();
+  test_read_late_data();
   test_read_timeout();
   test_read_emulated();
   test_read_limits();

@@ -218,6 +218,134 @@ static void test_read_bme_prefix(void) {
   check(ipn_model_final_check(now) == before, "Bus Master Enable prefix test ends clean");
 }
 
+/* A read of 256 bytes from H cut in two pieces at MRRS 128, with proxy tags 1 and 2 */
+static void two_piece_read(uint64_t offset, int tag, uint32_t *first_header) {
+  uint32_t in[8];
+  uint32_t out[8];
+  int n;
+  int piece;
+
+  n = build_mrd(in, HOST_BAR2 + offset, 64, 0xF, 0xF, 0x0300, tag);
+  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+  now += 20;
+  for (piece = 0; piece < 2; piece++) {
+    n = piece_mrd(out, 0x50000000ull + offset + 128ull * (uint64_t)piece, 32, 0xF, 0xF, 1 + piece);
+    ipn_model_tx_tlp(SECURE, now, now, out, n, 0);
+    if (piece == 0) {
+      memcpy(first_header, out, 3 * sizeof(uint32_t));
+      first_header[3] = 0;
+    }
+    now += 2;
+  }
+  ipn_model_rx_release(HOST, now, 0, 0, 1, 0);
+  now += 10;
+}
+
+/* The completer's status on the second piece ends the read while the first still waits, so the
+ * first piece's data, status or timeout that comes later has no part in the outcome */
+static void test_read_late_data(void) {
+  uint32_t out[80];
+  uint32_t header[4];
+  int n;
+  int before;
+  int reported;
+  int right;
+
+  /* Data that came after the UR is not returned */
+  start_reads(1, 0);
+  before = ipn_model_error_count();
+  two_piece_read(0x6000, 0x51, header);
+  n = build_cpl(out, 0x0777, 1, 128, SECURE_RID, 2, 0, NULL, 0);
+  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+  now += 100;
+  n = memory_cpl(out, 0x50006000ull, 0, 32, 128, 0, 1);
+  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+  now += 10;
+  n = returned_cpl(out, 0x50006000ull, 0, 32, 256, 0, 0x0300, 0x51);
+  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_MISMATCH,
+        "data that came after the end refused");
+  check(ipn_model_error_count() == before + 1, "one error for the late data");
+
+  /* The UR covers the whole read, and the late poisoned data leaves no report */
+  start_reads(1, 0);
+  before = ipn_model_error_count();
+  two_piece_read(0x6000, 0x52, header);
+  n = build_cpl(out, 0x0777, 1, 128, SECURE_RID, 2, 0, NULL, 0);
+  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+  now += 100;
+  n = memory_cpl(out, 0x50006000ull, 0, 32, 128, 0, 1);
+  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 1);
+  memcpy(header, out, 3 * sizeof(uint32_t));
+  header[3] = 0;
+  now += 10;
+  n = build_cpl(out, HOST_RID, 1, 256, 0x0300, 0x52, 0, NULL, 0);
+  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "UR for the whole read");
+  check(ipn_model_err_req(SECURE, now, 12, header) == IPN_MODEL_MISMATCH,
+        "poison of an orphan after the grace refused");
+  now += 60;
+  check(ipn_model_final_check(now) == before + 1, "one error for the orphan's report");
+
+  /* Poisoned data within 8 cycles of the UR may be reported, or not */
+  for (reported = 0; reported < 2; reported++) {
+    start_reads(1, 0);
+    before = ipn_model_error_count();
+    two_piece_read(0x6000, 0x53, header);
+    n = build_cpl(out, 0x0777, 1, 128, SECURE_RID, 2, 0, NULL, 0);
+    ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+    now += 4;
+    n = memory_cpl(out, 0x50006000ull, 0, 32, 128, 0, 1);
+    ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 1);
+    memcpy(header, out, 3 * sizeof(uint32_t));
+    header[3] = 0;
+    now += 10;
+    if (reported)
+      check(ipn_model_err_req(SECURE, now, 12, header) == IPN_MODEL_OK,
+            "poison in the grace reported");
+    n = build_cpl(out, HOST_RID, 1, 256, 0x0300, 0x53, 0, NULL, 0);
+    check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK,
+          "UR after poison in the grace");
+    now += 60;
+    check(ipn_model_final_check(now) == before, "poison in the grace ends clean");
+  }
+
+  /* The first piece's own UR, after the CA on the second, is not the outcome */
+  for (right = 0; right < 2; right++) {
+    start_reads(1, 0);
+    before = ipn_model_error_count();
+    two_piece_read(0x6000, 0x54, header);
+    n = build_cpl(out, 0x0777, 4, 128, SECURE_RID, 2, 0, NULL, 0);
+    ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+    now += 20;
+    n = build_cpl(out, 0x0777, 1, 128, SECURE_RID, 1, 0, NULL, 0);
+    ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+    now += 10;
+    n = build_cpl(out, HOST_RID, right ? 4 : 1, 256, 0x0300, 0x54, 0, NULL, 0);
+    check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == (right ? IPN_MODEL_OK : IPN_MODEL_MISMATCH),
+          right ? "CA of the second piece passed on" : "later UR of the first piece refused");
+    now += 60;
+    if (right) check(ipn_model_final_check(now) == before, "CA of the second piece ends clean");
+  }
+
+  /* A timeout of the first piece, long after the UR, leaves the UR as the outcome */
+  for (right = 0; right < 2; right++) {
+    start_reads(1, 0);
+    axi_write(0x0024, 4);
+    axi_write(0x0020, 50);
+    before = ipn_model_error_count();
+    two_piece_read(0x6000, 0x55, header);
+    n = build_cpl(out, 0x0777, 1, 128, SECURE_RID, 2, 0, NULL, 0);
+    ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+    now += 1000;
+    check(ipn_model_err_req(SECURE, now, 14, header) == IPN_MODEL_OK, "orphan's timeout reported");
+    n = build_cpl(out, HOST_RID, right ? 1 : 4, 256, 0x0300, 0x55, 0, NULL, 0);
+    out[3] = 0;
+    check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == (right ? IPN_MODEL_OK : IPN_MODEL_MISMATCH),
+          right ? "UR after the orphan's timeout" : "bridge CA after the orphan's timeout refused");
+    now += 60;
+    if (right) check(ipn_model_final_check(now) == before, "orphan's timeout ends clean");
+  }
+}
+
 static void test_read_timeout(void) {
   uint32_t in[8];
   uint32_t out[80];
@@ -476,6 +604,7 @@ typedef struct {
   uint32_t piece_header[32][4];
   int fail;
   int fail_status;
+  int ended;
   unsigned char poison[1024];
 } emu_read_t;
 
@@ -660,8 +789,10 @@ static void emu_round(int reads_per_port, int host_mps, int secure_mrrs, int fau
                         NULL, 0);
           ipn_model_rx_tlp(1 - p, now, now, dw, n, 0, 0);
           now += 2;
-          if (read->fail < 0) {
-            read->fail = k;
+          /* The first status in time ends the read, even behind a silent piece */
+          if (read->fail < 0) read->fail = k;
+          if (!read->ended) {
+            read->ended = 1;
             read->fail_status = fate == FATE_UR ? 1 : 4;
           }
           continue;
@@ -680,7 +811,7 @@ static void emu_round(int reads_per_port, int host_mps, int secure_mrrs, int fau
                         p ? HOST_RID : SECURE_RID, read->piece_tag[k], emu_piece_lower(read, k, from),
                         data, take);
           ipn_model_rx_tlp(1 - p, now, now, dw, n, 0, poisoned);
-          if (poisoned && (read->fail < 0 || k < read->fail || read->piece_fate[read->fail] == FATE_SILENT)) {
+          if (poisoned && !read->ended) {
             memcpy(header, dw, 3 * sizeof(uint32_t));
             header[3] = 0;
             check(ipn_model_err_req(1 - p, now + 3, 12, header) == IPN_MODEL_OK,
@@ -736,7 +867,7 @@ static void emu_round(int reads_per_port, int host_mps, int secure_mrrs, int fau
                       read->tag, emu_lower(read, read->addr, stop), NULL, 0);
         dw[3] = 0;
         check(ipn_model_tx_tlp(p, now, now, dw, n, 0) == IPN_MODEL_OK, "emulated status taken");
-        if (read->piece_fate[read->fail] == FATE_SILENT)
+        if (!read->ended)
           check(ipn_model_err_req(p, now, 15, dw) == IPN_MODEL_OK, "emulated CA reported");
         now++;
       }
