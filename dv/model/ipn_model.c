@@ -161,7 +161,6 @@ typedef struct {
   uint32_t data_mask[2];
   int oneway_drop;
   int no_ring;
-  int prompt;
   int lost;
 } outcome_t;
 
@@ -553,7 +552,7 @@ static void regs_update(void);
 static void regs_reset_all(void);
 static void regs_reset_port(int port, long long cycle);
 static int regs_bar0_mask(int offset, uint32_t *mask);
-static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring, int prompt);
+static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring);
 static void regs_write_left(int ingress, long long start, long long end);
 static int regs_bar0_read_check(int port, long long start, long long sent, int offset, int len,
                                 const uint32_t *data);

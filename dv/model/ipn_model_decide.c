@@ -316,8 +316,6 @@ static void decide_rules(const tlp_t *tlp, const context_t *ctx, outcome_t *out)
       out->cpl_data = 1;
       for (i = 0; i < tlp->len; i++)
         out->data[i] = bar0_read_value(port, offset + 4 * i, &out->data_mask[i]);
-    } else {
-      out->prompt = oneway;
     }
     return;
   }
@@ -668,7 +666,7 @@ static void apply_alt(tlp_t *tlp, int choice, int alt) {
   if (out->kind == OUT_FORWARD && tlp->cls == CLASS_NP) expect_read(tlp, choice, alt, out);
   if (out->kind == OUT_COMPLETE) expect_completion(tlp, choice, alt, out);
   if (out->rule == 3 && tlp->cls == CLASS_POSTED && (out->reason == REASON_NONE || out->no_ring))
-    regs_bar0_write(tlp, choice, alt, out->no_ring, out->prompt);
+    regs_bar0_write(tlp, choice, alt, out->no_ring);
   if (out->contain) {
     int entering = tbool_choices(&m.contained, tlp->start, tlp->end + DECIDE_SLACK) & 1;
 

@@ -6,6 +6,7 @@
 #define REGS_MARKERS 1024
 #define REGS_SETTLE 64
 #define MSIX_VECTORS 32
+#define REGS_CELLS (16 + 4 + 2 * MSIX_VECTORS * 4)
 #define MSIX_HANDOVER_SLACK 64
 #define BAR0_DB_STATUS 0x0000
 #define BAR0_DB_MASK 0x0004
@@ -34,7 +35,8 @@ typedef struct {
 } cell_t;
 
 /* A BAR0 write of a port may wait behind the posted writes of that port that arrived first. A
- * marker is placed (hi known) once none of them is left. */
+ * marker is placed (hi known) once none of them is left. An early one may also have landed at its
+ * decision. A DB_MASK write raises its events when it is placed. */
 typedef struct {
   int used;
   int ingress;
@@ -45,9 +47,14 @@ typedef struct {
   uint32_t ring;
   int is_ring;
   int queued;
+  int early;
   int maybe;
   int waited;
   long long ahead_left;
+  int has_mask;
+  uint32_t mask_value;
+  uint32_t mask_bits;
+  uint32_t vectors;
 } marker_t;
 
 /* A BAR0 read takes its value in one cycle of [lo, hi], and only once every register write of its
@@ -140,12 +147,10 @@ static int own_earlier(const cell_write_t *write, const sample_t *sample) {
   return !write->maybe && write->writer == sample->port && write->start < sample->start;
 }
 
-/* Two writes of one port land in their order when both wait in its posted queue, or when the
- * first took effect at its decision */
+/* The writes of one port land in the order they arrived, whether queued or taken at once */
 static int lands_after(const cell_write_t *later, const cell_write_t *write) {
   if (later->lo > write_hi(write)) return 1;
-  if (later->writer != write->writer || later->start <= write->start) return 0;
-  return write->marker < 0 || later->marker >= 0;
+  return later->writer == write->writer && later->start > write->start;
 }
 
 /* The sample cannot come before an own earlier write could land */
@@ -209,15 +214,47 @@ static int cell_allows(const cell_t *cell, const sample_t *sample, uint32_t seen
   return *bad == 0;
 }
 
-static int cell_certain(const cell_t *cell, long long lo, long long hi, uint32_t bit, int *value) {
-  sample_t sample = window_of(lo, hi);
+static int sample_certain(const cell_t *cell, const sample_t *sample, uint32_t bit, int *value) {
   uint32_t can0;
   uint32_t can1;
 
-  cell_possible(cell, &sample, &can0, &can1);
+  cell_possible(cell, sample, &can0, &can1);
   if ((can0 & bit) && (can1 & bit)) return 0;
   *value = (can1 & bit) ? 1 : 0;
   return 1;
+}
+
+static int cell_certain(const cell_t *cell, long long lo, long long hi, uint32_t bit, int *value) {
+  sample_t sample = window_of(lo, hi);
+
+  return sample_certain(cell, &sample, bit, value);
+}
+
+/* A bit of a cell that only its own port writes, as it is when that port's write of cycle start
+ * lands. The port's writes land in arrival order, so the latest earlier one decides. */
+static int own_value_before(const cell_t *cell, long long start, uint32_t bit, int *value) {
+  long long latest = -NEVER;
+  int known = 1;
+  int i;
+
+  *value = (cell->base & bit) != 0;
+  for (i = 0; i < cell->count; i++) {
+    const cell_write_t *write = &cell->write[i];
+
+    if (!(write->bits & bit) || write->start >= start || write->maybe) continue;
+    if (write->start >= latest) {
+      latest = write->start;
+      *value = (write->value & bit) != 0;
+    }
+  }
+  for (i = 0; i < cell->count; i++) {
+    const cell_write_t *write = &cell->write[i];
+
+    if (!(write->bits & bit) || write->start >= start || !write->maybe || write->start < latest)
+      continue;
+    if (((write->value & bit) != 0) != *value) known = 0;
+  }
+  return known;
 }
 
 /* The earliest start of a write from the other port that explains a seen bit no other write
@@ -307,8 +344,8 @@ static int new_marker(int ingress, long long start, long long end, uint32_t ring
   return i;
 }
 
-/* Every cell that a marker may write: the scratchpads, both doorbell status words and both
- * MSI-X tables */
+/* Every cell that a marker may write: the scratchpads, both doorbell status and mask words and
+ * both MSI-X tables */
 static int marker_cells(cell_t **cells) {
   int count = 0;
   int p;
@@ -317,13 +354,14 @@ static int marker_cells(cell_t **cells) {
   for (i = 0; i < 16; i++) cells[count++] = &r.scratch[i];
   for (p = 0; p < 2; p++) {
     cells[count++] = &r.status[p];
+    cells[count++] = &r.mask[p];
     for (i = 0; i < MSIX_VECTORS * 4; i++) cells[count++] = &r.table[p][i / 4][i % 4];
   }
   return count;
 }
 
 static int marker_referenced(int index) {
-  cell_t *cells[16 + 2 + 2 * MSIX_VECTORS * 4];
+  cell_t *cells[REGS_CELLS];
   int count = marker_cells(cells);
   int c;
   int k;
@@ -336,7 +374,7 @@ static int marker_referenced(int index) {
 
 /* A queued register write that surely never landed is taken out of its cells */
 static void marker_drop(int index) {
-  cell_t *cells[16 + 2 + 2 * MSIX_VECTORS * 4];
+  cell_t *cells[REGS_CELLS];
   int count = marker_cells(cells);
   int c;
   int k;
@@ -353,7 +391,7 @@ static void marker_drop(int index) {
 
 /* The write can only land after the last beat of every write ahead of it */
 static void marker_raise(int index, long long lo) {
-  cell_t *cells[16 + 2 + 2 * MSIX_VECTORS * 4];
+  cell_t *cells[REGS_CELLS];
   int count = marker_cells(cells);
   int c;
   int k;
@@ -427,6 +465,23 @@ static void ring_land(int port, const marker_t *marker) {
   }
 }
 
+static void mask_written(int port, long long lo, long long hi, uint32_t value, uint32_t bits,
+                         int maybe, long long start);
+
+/* Once its landing window is known, a marker decides the events of its ring and mask write */
+static void marker_place(int index, long long hi) {
+  marker_t *marker = &r.marker[index];
+  int n;
+
+  marker->hi = hi;
+  if (marker->ring) ring_land(1 - marker->ingress, marker);
+  if (marker->has_mask)
+    mask_written(marker->ingress, marker->lo, hi, marker->mask_value, marker->mask_bits,
+                 marker->maybe, marker->start);
+  for (n = 0; n < MSIX_VECTORS; n++)
+    if ((marker->vectors >> n) & 1) r.vector[marker->ingress][n].changed_at = hi;
+}
+
 /* A marker that waited is placed when the last write ahead of it has left, so it lands at the
  * head of the queue a little later. The write's record still has to leave the queue, which may take
  * REGS_HEAD_SLACK cycles after its last beat. */
@@ -448,12 +503,12 @@ static void regs_update(void) {
       if (marker->waited) {
         long long head = m.now + REGS_HEAD_SLACK;
 
-        marker->hi = (head > decided ? head : decided) + REGS_SLACK;
-        if (marker->ahead_left + 1 > marker->lo) marker_raise(i, marker->ahead_left + 1);
+        if (!marker->early && marker->ahead_left + 1 > marker->lo)
+          marker_raise(i, marker->ahead_left + 1);
+        marker_place(i, (head > decided ? head : decided) + REGS_SLACK);
       } else {
-        marker->hi = (m.now > decided ? m.now : decided) + REGS_SLACK;
+        marker_place(i, (m.now > decided ? m.now : decided) + REGS_SLACK);
       }
-      if (marker->ring) ring_land(1 - marker->ingress, marker);
     }
     if (marker->hi < m.now - 2048 && !marker_referenced(i)) marker->used = 0;
   }
@@ -603,18 +658,36 @@ static void regs_reset_port(int port, long long cycle) {
    * write that surely has not left, or whose earliest landing is still to come, never landed. */
   for (i = 0; i < REGS_MARKERS; i++) {
     marker_t *marker = &r.marker[i];
+    int other = marker->ingress != port;
 
     if (!marker->used || marker->start > cycle) continue;
     if (!marker->is_ring) {
       if (!marker->queued || marker->hi < cycle) continue;
+
+      /* Events raised by a mask write placed before may not have happened */
+      if (marker->hi != NEVER && marker->has_mask && other)
+        for (n = 0; n < MSIX_VECTORS; n++)
+          if ((marker->mask_bits & ~marker->mask_value) >> n & 1)
+            r.vector[marker->ingress][n].owed_lo = 0;
+
+      /* A write that may still be undecided when the other port's reset flushes its queue lands
+       * at its decision */
+      if (other && cycle <= marker->end + LOST_WINDOW) {
+        marker->maybe = 1;
+        marker->early = 1;
+        if (marker->hi == NEVER) marker_place(i, marker->end + DECIDE_SLACK + REGS_SLACK);
+        continue;
+      }
       if ((marker->hi == NEVER && posted_surely_ahead(marker->ingress, marker->start, NULL)) ||
           marker->lo >= cycle) {
         marker_drop(i);
         marker->queued = 0;
+        marker->hi = cycle - 1;
       } else {
         marker->maybe = 1;
+        if (marker->hi == NEVER && other) marker_place(i, cycle - 1);
+        else marker->hi = cycle - 1;
       }
-      marker->hi = cycle - 1;
       continue;
     }
     if (marker->hi <= cycle) continue;
@@ -628,18 +701,17 @@ static void regs_reset_port(int port, long long cycle) {
       if (r.status[1 - marker->ingress].write[k].marker == i)
         r.status[1 - marker->ingress].write[k].maybe = 1;
   }
-  for (i = 0; i < 16; i++)
-    for (k = 0; k < r.scratch[i].count; k++) {
-      cell_write_t *write = &r.scratch[i].write[k];
+  {
+    cell_t *cells[REGS_CELLS];
+    int count = marker_cells(cells);
+    int c;
 
-      if (write->marker >= 0 && r.marker[write->marker].maybe) write->maybe = 1;
-    }
-  for (n = 0; n < 2 * MSIX_VECTORS * 4; n++) {
-    cell_t *cell = &r.table[n / (MSIX_VECTORS * 4)][n / 4 % MSIX_VECTORS][n % 4];
+    for (c = 0; c < count; c++)
+      for (k = 0; k < cells[c]->count; k++) {
+        cell_write_t *write = &cells[c]->write[k];
 
-    for (k = 0; k < cell->count; k++)
-      if (cell->write[k].marker >= 0 && r.marker[cell->write[k].marker].maybe)
-        cell->write[k].maybe = 1;
+        if (write->marker >= 0 && r.marker[write->marker].maybe) write->maybe = 1;
+      }
   }
 }
 
@@ -678,11 +750,17 @@ static uint32_t bytes_mask(int be) {
   return mask;
 }
 
-/* An unmask of a bit whose status may be set raises an event */
+/* An unmask of a bit whose status may be set raises an event. The port's own earlier writes have
+ * landed by then, and rings from the other side may land anywhere in the window. */
 static void mask_written(int port, long long lo, long long hi, uint32_t value, uint32_t bits,
-                         int maybe) {
+                         int maybe, long long start) {
+  sample_t sample;
   int n;
 
+  sample.port = port;
+  sample.start = start;
+  sample.lo = lo;
+  sample.hi = hi + REGS_SLACK;
   for (n = 0; n < MSIX_VECTORS; n++) {
     uint32_t bit = 1u << n;
     int was;
@@ -691,26 +769,42 @@ static void mask_written(int port, long long lo, long long hi, uint32_t value, u
     int known_set;
 
     if (!(bits & bit) || (value & bit)) continue;
-    known_was = cell_certain(&r.mask[port], lo, hi, bit, &was);
+    known_was = own_value_before(&r.mask[port], start, bit, &was);
     if (known_was && !was) continue;
-    known_set = cell_certain(&r.status[port], lo, hi + REGS_SLACK, bit, &set);
+    known_set = sample_certain(&r.status[port], &sample, bit, &set);
     if (known_set && !set) continue;
     vector_event(port, n, lo, hi, known_was && known_set && !maybe);
   }
 }
 
-/* A register write of the port decided at rule 3. A ring dropped for want of room still
- * writes the other registers it covers. The sender of live one-way mode writes its own
- * registers promptly, because waiting behind its writes toward the receiver would let the
- * receiver decide when they land. Its rings still travel in order with those writes. */
-static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring, int prompt) {
+/* Whether the decision of a write may have seen two-way mode (1) and one-way mode (2) */
+static int regs_oneway_states(const tlp_t *tlp) {
+  int before = oneway_mode(&m.live_before) ? 2 : 1;
+  int after = oneway_mode(&m.live) ? 2 : 1;
+
+  if (tlp->end + DECIDE_SLACK < m.flip_lo) return before;
+  if (tlp->start > m.flip_hi) return after;
+  return before | after;
+}
+
+/* A register write of the port decided at rule 3. A ring dropped for want of room still writes
+ * the other registers it covers. Every register write waits in the writer's posted queue, except
+ * in one-way mode and while the other port's reset flushes that queue. During a commit into or
+ * out of the mode it may do either, and it keeps its order with the port's other writes. */
+static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) {
   int port = tlp->port;
+  int other = 1 - port;
   int maybe = alt_state(choice, alt) != STATE_CERTAIN;
   long long lo = tlp->end;
   long long hi = tlp->end + DECIDE_SLACK + REGS_SLACK;
   uint32_t ring = 0;
   int is_ring = 0;
-  int flushed = m.reset_last[1 - port] >= tlp->start || m.reset_last[port] >= tlp->start;
+  int flushed = m.reset_last[other] >= tlp->start || m.reset_last[port] >= tlp->start;
+  int oneway = regs_oneway_states(tlp);
+  int prompt = oneway == 2;
+  int early = (oneway & 2) != 0;
+  int discarded = 0;
+  long long cut = NEVER;
   int marker;
   int i;
 
@@ -725,10 +819,29 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring, 
     }
   }
 
-  /* A reset of either port that has already started discards the ring at once, like a write, and
-   * so it does a queued scratchpad or MSI-X table write */
+  /* The other port's reset has nothing left ahead of a write decided while it runs. A write
+   * decided before a reset waits and is discarded unless it landed first. */
+  if (m.reset_last[other] >= tlp->start) {
+    if (m.reset_start[other] <= tlp->start) {
+      prompt = 1;
+    } else if (m.reset_start[other] <= tlp->end + LOST_WINDOW) {
+      prompt = 1;
+      maybe = 1;
+    } else {
+      cut = m.reset_start[other];
+    }
+  }
+  if (m.reset_last[port] >= tlp->start && m.reset_start[port] < cut) cut = m.reset_start[port];
+  if (cut != NEVER) {
+    if (cut - 1 < lo || posted_surely_ahead(port, tlp->start, NULL)) discarded = 1;
+    prompt = 1;
+    maybe = 1;
+    hi = cut - 1;
+  }
+
+  /* A reset of either port that has already started discards the ring at once, like a write */
   if (is_ring && flushed) {
-    int reset_port = m.reset_last[1 - port] >= tlp->start ? 1 - port : port;
+    int reset_port = m.reset_last[other] >= tlp->start ? other : port;
 
     tally_add(&m.counter[reset_port][CNT_RESET_DISCARD], choice, alt, m.now,
               m.now + EVENT_LATENCY, 1, 0, 0);
@@ -737,44 +850,65 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring, 
     no_ring = 1;
   }
   marker = new_marker(port, tlp->start, tlp->end, ring, maybe);
-  if (marker >= 0) r.marker[marker].is_ring = is_ring;
+  if (marker >= 0) {
+    r.marker[marker].is_ring = is_ring;
+    r.marker[marker].queued = is_ring;
+    r.marker[marker].early = early;
+  }
   for (i = 0; i < tlp->len; i++) {
     int offset = (int)((tlp->addr & 0x3FFC) + 4u * (unsigned)i);
     int be = i == 0 ? tlp->first_be : tlp->last_be;
     uint32_t data = tlp->dw[tlp->hdr + i];
     uint32_t bits = bytes_mask(be);
+    int queued = !prompt && marker >= 0;
+    int at = queued ? marker : -1;
+    long long until = queued ? NEVER : hi;
+    cell_t *cell = NULL;
+    uint32_t value = data;
 
     if (!bits) continue;
-    if (offset == BAR0_DB_STATUS) {
-      cell_write(&r.status[port], lo, hi, 0, data & bits, maybe, port, tlp->start, -1);
-    } else if (offset == BAR0_DB_MASK) {
-      mask_written(port, lo, hi, data, bits, maybe);
-      cell_write(&r.mask[port], lo, hi, data, bits, maybe, port, tlp->start, -1);
-    } else if (offset == BAR0_DB_RING && (data & bits) && !no_ring) {
-      cell_t *status = &r.status[1 - port];
+    if (offset == BAR0_DB_RING) {
+      if ((data & bits) && !no_ring) {
+        cell_t *status = &r.status[other];
 
-      cell_write(status, tlp->end, NEVER, 0xFFFFFFFFu, data & bits, maybe, port, tlp->start,
-                 marker);
-      status->write[status->count - 1].choice = choice;
-      status->write[status->count - 1].alt = alt;
+        cell_write(status, tlp->end, NEVER, 0xFFFFFFFFu, data & bits, maybe, port, tlp->start,
+                   marker);
+        status->write[status->count - 1].choice = choice;
+        status->write[status->count - 1].alt = alt;
+      }
+      continue;
+    }
+    if (discarded) continue;
+    if (offset == BAR0_DB_STATUS) {
+      cell = &r.status[port];
+      value = 0;
+      bits &= data;
+    } else if (offset == BAR0_DB_MASK) {
+      cell = &r.mask[port];
+      if (queued) {
+        r.marker[marker].has_mask = 1;
+        r.marker[marker].mask_value = data;
+        r.marker[marker].mask_bits = bits;
+      } else {
+        mask_written(port, lo, hi, data, bits, maybe, tlp->start);
+      }
     } else if (offset >= BAR0_SCRATCH && offset < BAR0_SCRATCH + 64) {
-      /* Taken at its decision in one-way mode, otherwise at the head of the writer's queue */
-      if (!prompt && flushed) continue;
-      cell_write(&r.scratch[(offset - BAR0_SCRATCH) / 4], lo, prompt ? hi : NEVER, data, bits,
-                 maybe, port, tlp->start, prompt ? -1 : marker);
-      if (!prompt && marker >= 0) r.marker[marker].queued = 1;
+      cell = &r.scratch[(offset - BAR0_SCRATCH) / 4];
     } else if (offset >= BAR0_MSIX_TABLE && offset < BAR0_MSIX_TABLE + 16 * MSIX_VECTORS) {
       int n = (offset - BAR0_MSIX_TABLE) / 16;
       int word = (offset / 4) & 3;
 
-      if (!prompt && flushed) continue;
+      cell = &r.table[port][n][word];
       if (word == 0) bits &= ~3u;
-      if (word == 3) bits &= 1u;
-      cell_write(&r.table[port][n][word], lo, prompt ? hi : NEVER, data, bits, maybe, port,
-                 tlp->start, prompt ? -1 : marker);
-      if (!prompt && marker >= 0) r.marker[marker].queued = 1;
-      if (word == 3) r.vector[port][n].changed_at = hi;
+      if (word == 3) {
+        bits &= 1u;
+        if (queued) r.marker[marker].vectors |= 1u << n;
+        else r.vector[port][n].changed_at = hi;
+      }
     }
+    if (!cell || !bits) continue;
+    cell_write(cell, lo, until, value, bits, maybe, port, tlp->start, at);
+    if (queued) r.marker[marker].queued = 1;
   }
 }
 
@@ -804,10 +938,15 @@ static uint32_t pba_expect(int port, long long lo, long long hi, uint32_t *known
     int pending_marker = 0;
     int i;
 
-    for (i = 0; i < REGS_MARKERS; i++)
-      if (r.marker[i].used && (r.marker[i].ring >> n & 1) && 1 - r.marker[i].ingress == port &&
-          r.marker[i].end <= hi && (r.marker[i].hi == NEVER || r.marker[i].hi >= lo - REGS_SETTLE))
+    for (i = 0; i < REGS_MARKERS; i++) {
+      const marker_t *marker = &r.marker[i];
+      uint32_t touched = marker->ingress == port ? marker->vectors | marker->mask_bits : 0;
+
+      if (1 - marker->ingress == port) touched |= marker->ring;
+      if (marker->used && (touched >> n & 1) && marker->end <= hi &&
+          (marker->hi == NEVER || marker->hi >= lo - REGS_SETTLE))
         pending_marker = 1;
+    }
     if (pending_marker || vector->changed_at >= lo - REGS_SETTLE) continue;
     if (vector->owed_hi == 0) {
       *known |= 1u << n;
@@ -879,7 +1018,9 @@ static int regs_bar0_read_check(int port, long long start, long long sent, int o
     const marker_t *marker = &r.marker[i];
     long long ahead;
 
-    if (!marker->used || !marker->queued || marker->maybe || marker->ingress != port) continue;
+    if (!marker->used || !marker->queued || marker->maybe || marker->early ||
+        marker->ingress != port)
+      continue;
     if (marker->start >= start || marker->hi != NEVER) continue;
     if (!posted_surely_ahead(port, marker->start, &ahead)) continue;
     model_error("port %s cycle %lld: BAR0 read completion (request from cycle %lld) left before "

@@ -227,6 +227,9 @@ int main(void) {
   test_msix_tags();
   test_register_order();
   test_register_discard();
+  test_mask_order();
+  test_flushed_write();
+  test_entry_order();
   test_one_way();
   test_pacer();
   test_exit();

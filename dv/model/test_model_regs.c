@@ -281,3 +281,174 @@ static void test_register_discard(void) {
     check(ipn_model_final_check(now) == before + 1 + victim, "register discard ends with the planted faults");
   }
 }
+
+/* An MSI-X write of one DW from the port, for a 32-bit entry address */
+static int msix_leaves(int port, uint32_t address, uint32_t data) {
+  uint32_t out[4];
+
+  out[0] = 0x40000001u;
+  out[1] = ((uint32_t)(port == HOST ? HOST_RID : SECURE_RID) << 16) | 0x0F;
+  out[2] = address;
+  out[3] = data;
+  return ipn_model_tx_tlp(port, now, now, out, 4, 0);
+}
+
+/* H masks vector 3 in its table and then unmasks doorbell bit 3, which is set, both behind its
+ * data toward S. The unmask lands after the table write, so no MSI-X write may leave before the
+ * data has left. */
+static void test_mask_order(void) {
+  uint32_t in[32];
+  uint32_t out[32];
+  int n;
+  int before;
+
+  start();
+  ipn_model_set_features(0, 1, 0);
+  open_windows(0x12300000ull, 0x00500000ull, 3);
+  ipn_model_set_cfg(HOST, now, 0x01, 0x01, (long long)HOST_BAR0, (long long)HOST_BAR2, 0, 0, 2, 1,
+                    1, 0);
+  now += 20;
+  bar0_write(HOST, 0x2030, 0xFEE00030u, 80);
+  now += 2;
+  bar0_write(HOST, 0x2038, 0xD0000003u, 81);
+  now += 2;
+  bar0_write(HOST, 0x203C, 0, 82);
+  now += 2;
+  bar0_write(SECURE, 0x0008, 1u << 3, 83);
+  now += 60;
+  release_posted(HOST, 1);
+  release_posted(HOST, 1);
+  release_posted(HOST, 1);
+  release_posted(SECURE, 1);
+  before = ipn_model_error_count();
+
+  n = build_mwr(in, HOST_BAR2 + 0x40, 16, 0xF, 0xF, HOST_RID, 84, 0, 0);
+  ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
+  now += 4;
+  bar0_write(HOST, 0x203C, 1, 85);
+  now += 1;
+  bar0_write(HOST, 0x0004, ~(1u << 3), 86);
+  now += 30;
+  check(msix_leaves(HOST, 0xFEE00030u, 0xD0000003u) == IPN_MODEL_MISMATCH,
+        "MSI-X write of an unmask still queued behind data found");
+
+  now += 100;
+  n = build_piece(out, 0x12300040ull, 16, 0, 16, 0xF, 0xF, SECURE_RID, 84);
+  check(ipn_model_tx_tlp(SECURE, now, now + 1, out, n, 0) == IPN_MODEL_OK, "data leaves S");
+  release_posted(HOST, 16);
+  release_posted(HOST, 1);
+  release_posted(HOST, 1);
+  now += 100;
+
+  /* The event went to the PBA, and the vector's unmask sends it */
+  bar0_write(HOST, 0x203C, 0, 87);
+  now += 30;
+  check(msix_leaves(HOST, 0xFEE00030u, 0xD0000003u) == IPN_MODEL_OK, "owed MSI-X write sent");
+  release_posted(HOST, 1);
+  now += 100;
+  check(ipn_model_final_check(now) == before + 1, "mask order ends with the planted fault");
+}
+
+/* S writes its MSI-X entry while port H is in reset. The reset flushes S's queue, so the writes
+ * take effect when decided and the message of a later ring carries the new entry. */
+static void test_flushed_write(void) {
+  int before;
+  int fault;
+  int i;
+
+  for (fault = 0; fault < 2; fault++) {
+    start();
+    ipn_model_set_features(0, 1, 0);
+    open_windows(0x12300000ull, 0x00500000ull, 3);
+    ipn_model_set_cfg(SECURE, now, 0x02, 0x02, (long long)SECURE_BAR0, (long long)SECURE_BAR2, 0,
+                      0, 2, 1, 1, 0);
+    now += 20;
+    bar0_write(SECURE, 0x0004, 0, 90);
+    now += 2;
+    bar0_write(SECURE, 0x2050, 0xFEE05000u, 91);
+    now += 2;
+    bar0_write(SECURE, 0x2058, 0x01D00005u, 92);
+    now += 2;
+    bar0_write(SECURE, 0x205C, 0, 93);
+    now += 60;
+    for (i = 0; i < 4; i++) release_posted(SECURE, 1);
+    before = ipn_model_error_count();
+
+    for (i = 0; i < 40; i++) {
+      ipn_model_port_reset(HOST, now);
+      if (i == 10) bar0_write(SECURE, 0x2050, 0xFEE09000u, 94);
+      if (i == 12) bar0_write(SECURE, 0x2058, 0xC0DEF00Du, 95);
+      if (i == 30) {
+        release_posted(SECURE, 1);
+        release_posted(SECURE, 1);
+      }
+      now++;
+    }
+    set_port(HOST, 0, 1, now);
+    now += 20;
+    bar0_write(HOST, 0x0008, 1u << 5, 96);
+    now += 40;
+    if (fault)
+      check(msix_leaves(SECURE, 0xFEE05000u, 0x01D00005u) == IPN_MODEL_MISMATCH,
+            "MSI-X write with the entry from before the reset found");
+    else
+      check(msix_leaves(SECURE, 0xFEE09000u, 0xC0DEF00Du) == IPN_MODEL_OK,
+            "MSI-X write with the entry written during the reset");
+    release_posted(HOST, 1);
+    now += 100;
+    check(ipn_model_final_check(now) == before + fault,
+          "write during the other port's reset ends with the planted fault");
+  }
+}
+
+/* H writes SCRATCH0 = 1 behind its data toward S, a commit into one-way mode with H sending
+ * starts, and H writes SCRATCH0 = 2 meanwhile. The writes land in order, so H reads 2 after the
+ * flip. */
+static void test_entry_order(void) {
+  uint32_t in[32];
+  uint32_t out[32];
+  int n;
+  int before;
+  int fault;
+
+  for (fault = 0; fault < 2; fault++) {
+    start();
+    ipn_model_set_features(0, 1, 0);
+    open_windows(0x12300000ull, 0x00500000ull, 3);
+    now = 900;
+    before = ipn_model_error_count();
+    n = build_mwr(in, HOST_BAR2 + 0x40, 16, 0xF, 0xF, HOST_RID, 100, 0, 0);
+    ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
+    now += 4;
+    bar0_write(HOST, 0x0100, 1, 101);
+    now += 10;
+    axi_write(0x0044, 1);
+    axi_write(0x0040, 1);
+    axi_write(0x0480, 1);
+    axi_write(0x0010, 1);
+    now += 60;
+    bar0_write(HOST, 0x0100, 2, 102);
+    now += 60;
+    n = build_piece(out, 0x12300040ull, 16, 0, 16, 0xF, 0xF, SECURE_RID, 100);
+    check(ipn_model_tx_tlp(SECURE, now, now + 1, out, n, 0) == IPN_MODEL_OK, "data leaves S");
+    release_posted(HOST, 16);
+    release_posted(HOST, 1);
+    release_posted(HOST, 1);
+    now += 100;
+    ipn_model_irq(now, 1);
+    now++;
+    axi_write(0x0040, 1);
+    ipn_model_irq(now, 0);
+    now += 20;
+    bar0_read(HOST, 0x0100, 0x7C);
+    now += 10;
+    if (fault)
+      check(bar0_answer(HOST, 0x0100, 0x7C, 1) == IPN_MODEL_MISMATCH,
+            "first of two ordered writes read after the flip found");
+    else
+      check(bar0_answer(HOST, 0x0100, 0x7C, 2) == IPN_MODEL_OK, "second write read after the flip");
+    now += 100;
+    check(ipn_model_final_check(now) == before + fault,
+          "entry order ends with the planted fault");
+  }
+}
