@@ -57,7 +57,9 @@ File                         Tests (``+test=`` names)
 ``ipn_tests_doorbell.sv``    ``bar0``, ``bar0_stamp``, ``doorbell``, ``egress_all``, ``dr6``,
                              ``scratch_race``, ``msix_mask``, ``msix_table``, ``scratch_order``,
                              ``scratch_order_reset``, ``msix_entry_order``,
-                             ``msix_entry_reset``, ``scratch_flag_poll``
+                             ``msix_entry_reset``, ``scratch_flag_poll``,
+                             ``msix_unmask_order``, ``msix_entry_flushed``,
+                             ``scratch_oneway_entry``
 ``ipn_tests_audit.sv``       ``overflow``, ``containment``, ``dr10``, ``audit_pop``,
                              ``audit_errors``, ``contain_causes``, ``audit_timeout_overflow``,
                              ``contain_more_causes``, ``np_overflow``
@@ -796,6 +798,25 @@ Test                           What it drives
                                then a scratchpad flag. The consumer polls the flag every 24
                                cycles through its own BAR0. The first completion that carries the
                                flag must leave after the last data DW left the consumer
+``msix_unmask_order``          The writer masks doorbell bit n, the other port rings it, and the
+                               writer then masks vector n in its MSI-X table and writes
+                               ``DB_MASK`` 0, both behind a 64-byte write that waits for the
+                               destination's credits. No MSI-X write may leave while they wait.
+                               Once credits return the PBA reads bit n (the read leaving after
+                               the 64-byte write), and the vector's unmask sends exactly one
+                               MSI-X write, after the unmask. Both directions
+``msix_entry_flushed``         The writer programs the address and data of an MSI-X entry 60
+                               cycles into a 300-cycle reset of the other port. The writes take
+                               effect, so the entry reads back new and a ring from the other port
+                               after the reset sends one MSI-X write to the new entry and none
+                               to the old one. Both directions
+``scratch_oneway_entry``       The sender writes ``SCRATCH0`` = 1 behind a 64-byte write that
+                               waits for the receiver's credits, then a commit enters one-way
+                               mode. Once a write of the receiver shows up in its
+                               ``DROP_POSTED``, the sender writes ``SCRATCH0`` = 2, and 300
+                               cycles later the commit must still be busy. Credits then return,
+                               and after the flip the sender reads 2, with the completion
+                               leaving after the 64-byte write. The second run has S as sender
 ``egress_all``                 One port's TX stream stalled for 600 cycles while the other port
                                sends writes and reads toward it and rings its doorbells, and the
                                port itself sends BAR0 reads and reads, so that its posted queue,

@@ -4,7 +4,8 @@ class ipn_tests_doorbell extends ipn_env;
   static function bit owns(string name);
     return name inside {"bar0", "bar0_stamp", "doorbell", "egress_all", "dr6", "scratch_race",
                         "msix_mask", "msix_table", "scratch_order", "scratch_order_reset",
-                        "msix_entry_order", "msix_entry_reset", "scratch_flag_poll"};
+                        "msix_entry_order", "msix_entry_reset", "scratch_flag_poll",
+                        "msix_unmask_order", "msix_entry_flushed", "scratch_oneway_entry"};
   endfunction
 
   virtual task automatic run_test(string name);
@@ -22,6 +23,9 @@ class ipn_tests_doorbell extends ipn_env;
       "msix_entry_order": test_msix_entry_order();
       "msix_entry_reset": test_msix_entry_reset();
       "scratch_flag_poll": test_scratch_flag_poll();
+      "msix_unmask_order": test_msix_unmask_order();
+      "msix_entry_flushed": test_msix_entry_flushed();
+      "scratch_oneway_entry": test_scratch_oneway_entry();
       default: super.run_test(name);
     endcase
   endtask
@@ -623,5 +627,210 @@ class ipn_tests_doorbell extends ipn_env;
     end
     log_words(0);
     min_tx = 4 * 48;
+  endtask
+
+  // First beats of the port's MSI-X writes to address, as logged
+  function automatic void msix_sent(int port, bit [31:0] address, ref longint starts[$],
+                                    ref bit [31:0] messages[$]);
+    ipn_port_monitor out = monitor.ports[port];
+    foreach (out.word_head[i]) begin
+      bit [127:0] head = out.word_head[i];
+      if (head[31:24] == 8'h40 && head[9:0] == 1 && head[95:64] == address) begin
+        starts.push_back(out.word_start[i]);
+        messages.push_back(head[127:96]);
+      end
+    end
+  endfunction
+
+  // The writer masks vector n in its table and then unmasks doorbell bit n, which is set, both
+  // behind its 64-byte write toward the other port. The unmask lands after the vector mask, so
+  // the event goes to the PBA, and the message leaves only when the vector is unmasked again.
+  task automatic test_msix_unmask_order();
+    doorbell_bring_up();
+    for (int writer = 0; writer < 2; writer++) begin
+      int dest = 1 - writer;
+      int vector = 10 + 2 * writer;
+      int entry = BAR0_MSIX_TABLE + 16 * vector;
+      bit [31:0] address = 32'(msix_address(writer, vector));
+      string what = $sformatf("doorbell unmask of %s behind its vector mask", port_name(writer));
+      longint starts[$];
+      bit [31:0] messages[$];
+      ipn_tlp block;
+      ipn_tlp pba;
+      longint left;
+      longint unmasked;
+
+      // Doorbell bit set while masked, so no event yet
+      send(writer, bar0_write(writer, BAR0_DB_MASK, 32'h1 << vector));
+      wait_all_idle();
+      cycles(100);
+      send(dest, bar0_write(dest, BAR0_DB_RING, 32'h1 << vector));
+      wait_all_idle();
+      cycles(200);
+
+      log_words(1);
+      use_up_credits(writer);
+      block = block_write(writer);
+      send(writer, block);
+      send(writer, bar0_write(writer, entry + 12, 1));
+      send(writer, bar0_write(writer, BAR0_DB_MASK, 0));
+      wait_rx_idle(writer);
+      cycles(300);
+      msix_sent(writer, address, starts, messages);
+      if (starts.size() != 0)
+        tb_fail($sformatf("%s: MSI-X write in cycle %0d while both writes wait behind data", what,
+                          starts[0]));
+
+      sink[dest].withhold[CLASS_P] = 0;
+      wait_all_idle();
+      cycles(300);
+      left = write_left(dest, direct_target(writer, block.addr));
+      if (left < 0) tb_fail($sformatf("%s: the 64-byte write never left %s", what, port_name(dest)));
+      pba = probe(writer, BAR0_MSIX_PBA);
+      send(writer, pba);
+      wait_all_idle();
+      cycles(200);
+      expect_answer(pba, writer, 32'h1 << vector, left, what);
+
+      unmasked = tb_cycle;
+      send(writer, bar0_write(writer, entry + 12, 0));
+      wait_all_idle();
+      cycles(300);
+      starts.delete();
+      messages.delete();
+      msix_sent(writer, address, starts, messages);
+      if (starts.size() != 1)
+        tb_fail($sformatf("%s: %0d MSI-X writes of vector %0d, expected one after its unmask",
+                          what, starts.size(), vector));
+      else if (starts[0] <= unmasked)
+        tb_fail($sformatf("%s: MSI-X write in cycle %0d, before the vector unmask in cycle %0d",
+                          what, starts[0], unmasked));
+
+      send(writer, bar0_write(writer, BAR0_DB_STATUS, 32'hFFFF_FFFF));
+      wait_all_idle();
+      cycles(100);
+    end
+    log_words(0);
+    min_tx = 2 * 34;
+  endtask
+
+  // The writer programs an MSI-X entry while the other port is held in reset. The reset flushes
+  // the writer's queue, so the writes take effect at once and a ring after the reset sends its
+  // message to the new entry.
+  task automatic test_msix_entry_flushed();
+    doorbell_bring_up();
+    for (int round = 0; round < 2; round++) begin
+      int writer = 1 - round;
+      int other = round;
+      int vector = 12 + 2 * writer;
+      int entry = BAR0_MSIX_TABLE + 16 * vector;
+      bit [31:0] old_address = 32'(msix_address(writer, vector));
+      bit [31:0] address = 32'hFEE0_A000 + 32'(writer << 8);
+      bit [31:0] message = 32'hC0DE_0A00 + 32'(writer);
+      string what = $sformatf("MSI-X entry of %s written in the reset of %s", port_name(writer),
+                              port_name(other));
+      longint starts[$];
+      bit [31:0] messages[$];
+      ipn_tlp read;
+
+      log_words(1);
+      fork
+        port_reset(other, 300);
+        begin
+          cycles(60);
+          send(writer, bar0_write(writer, entry, address));
+          send(writer, bar0_write(writer, entry + 8, message));
+        end
+      join
+      msix_program(other);
+      send(other, bar0_write(other, BAR0_DB_MASK, 0));
+      wait_all_idle();
+      cycles(100);
+
+      send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << vector));
+      wait_all_idle();
+      cycles(300);
+      read = probe(writer, entry + 8);
+      send(writer, read);
+      wait_all_idle();
+      cycles(200);
+      expect_answer(read, writer, message, -1, what);
+      msix_sent(writer, old_address, starts, messages);
+      if (starts.size() != 0)
+        tb_fail($sformatf("%s: MSI-X write to the old entry in cycle %0d", what, starts[0]));
+      starts.delete();
+      messages.delete();
+      msix_sent(writer, address, starts, messages);
+      if (starts.size() != 1)
+        tb_fail($sformatf("%s: %0d MSI-X writes to the new entry, expected one", what,
+                          starts.size()));
+      else if (messages[0] != message)
+        tb_fail($sformatf("%s: MSI-X write carries %08h, expected %08h", what, messages[0],
+                          message));
+
+      send(writer, bar0_write(writer, BAR0_DB_STATUS, 32'hFFFF_FFFF));
+      wait_all_idle();
+      cycles(100);
+    end
+    log_words(0);
+    min_tx = 2;
+  endtask
+
+  // The sender writes SCRATCH0 = 1 behind its 64-byte write, which waits for the receiver's
+  // credits, and writes 2 while a commit into one-way mode runs. The writes take effect in
+  // order, so the sender reads 2 after the flip.
+  task automatic test_scratch_oneway_entry();
+    int x = sender;
+    int y = 1 - sender;
+    string what = $sformatf("SCRATCH0 of %s across the entry", port_name(x));
+    ipn_tlp block;
+    ipn_tlp read;
+    longint left;
+    int status;
+    int dropped;
+    int drops_before;
+    bring_up(layout);
+    log_words(1);
+    use_up_credits(x);
+    block = block_write(x);
+    send(x, block);
+    send(x, bar0_write(x, BAR0_SCRATCH, 1));
+    wait_rx_idle(x);
+    cycles(50);
+
+    axil.write_reg(REG_MODE, int'({x == PORT_SECURE, 1'b1}));
+    read_counter(y, CNT_DROP_POSTED, drops_before);
+    commit_start();
+
+    // A write of the receiver dropped by rule 7 shows that the entry filters it
+    dropped = drops_before;
+    for (int i = 0; i < 20 && dropped == drops_before; i++) begin
+      send(y, window_write(y, 4, 1));
+      wait_rx_idle(y);
+      cycles(100);
+      read_counter(y, CNT_DROP_POSTED, dropped);
+    end
+    if (dropped == drops_before)
+      tb_fail($sformatf("%s: the entry never filtered %s", what, port_name(y)));
+    send(x, bar0_write(x, BAR0_SCRATCH, 2));
+    wait_rx_idle(x);
+    cycles(300);
+    axil.read(REG_COMMIT_STATUS, status);
+    if (!status[0])
+      tb_fail($sformatf("%s: the commit went live while SCRATCH0 = 1 still waited behind data",
+                        what));
+    sink[y].withhold[CLASS_P] = 0;
+    commit_wait(status);
+    if (status[1]) tb_fail($sformatf("%s: the commit was refused", what));
+
+    read = probe(x, BAR0_SCRATCH);
+    send(x, read);
+    wait_rx_idle(x);
+    cycles(300);
+    left = write_left(y, direct_target(x, block.addr));
+    if (left < 0) tb_fail($sformatf("%s: the 64-byte write never left %s", what, port_name(y)));
+    expect_answer(read, x, 2, left, what);
+    log_words(0);
+    min_tx = 34;
   endtask
 endclass
