@@ -305,6 +305,23 @@ static int earlier_posted_open(int ingress, int egress, long long before) {
   return 0;
 }
 
+/* A write ahead of before that must still leave: one that Bus Master Enable may have discarded
+ * at egress is left out */
+static int earlier_posted_due(int ingress, int egress, long long before) {
+  queue_t *queue = &m.posted[egress];
+  int i;
+
+  for (i = queue->head; i < queue->count; i++) {
+    posted_t *record = (posted_t *)queue->slot[i];
+
+    if (record->item.done || record->ingress != ingress || record->start >= before) continue;
+    if (record->reset_hit || record->bme_hit) continue;
+    if (alt_state(record->item.choice, record->item.alt) == STATE_DEAD) continue;
+    return 1;
+  }
+  return 0;
+}
+
 /* A forwarded write of the port, ahead of before, that has surely not left yet */
 static int posted_surely_ahead(int ingress, long long before, long long *start) {
   queue_t *queue = &m.posted[1 - ingress];
@@ -1061,7 +1078,7 @@ static int regs_bar0_read_check(int port, long long start, long long sent, int o
     if (cell && at >= BAR0_SCRATCH && at < BAR0_SCRATCH + 64) {
       long long source = cell_source(cell, &sample, data[i], 1 - port);
 
-      if (source != -NEVER && earlier_posted_open(1 - port, port, source)) {
+      if (source != -NEVER && earlier_posted_due(1 - port, port, source)) {
         model_error("port %s cycle %lld: scratchpad 0x%04x read returns the value written in "
                     "cycle %lld ahead of data the writer sent before it",
                     port_names[port], sent, at, source);
