@@ -8,7 +8,9 @@ R5, and a reading of the first RTL added RF1 to RF4. The one-way engine's design
 isolation runs added RF5 to RF8, and the sign-off work (structure, timing, proofs,
 coverage, mutants, tests and layout) added RF9 to RF19, and its closing work added RF20 to
 RF23. The proof of the entry into one-way mode added RF24, and the isolation runs' reach added
-RF25. A review of the tag rules and of the 512-piece tracker added DR13 to DR17. The parts
+RF25. A review of the tag rules and of the 512-piece tracker added DR13 to DR17, and a review
+of the order of BAR0 register writes, which now travel in the writer's posted queue, added
+DR18 to DR25. The parts
 that concern the bridge as a completer and the Extended Tag Field Enable are built, and
 DR13 and DR14, which concern the 512-piece tracker, are covered so far by its protocol
 model alone. The last column names the test or run that covers each finding, and every one named
@@ -545,3 +547,84 @@ exists.
        return head case (``model_head_commit_cycle.txt``). The top-level test of single reads
        spaced wider than the timeout comes with the 512-piece tracker, which is not built
        yet.
+   * - DR18
+     - A port wrote an MSI-X vector's mask bit while its data toward the other port waited
+       for credits, so the table write queued behind the data, and then unmasked the
+       vector's doorbell in ``DB_MASK`` with its ``DB_STATUS`` bit set. The unmask took
+       effect when decided, ahead of the mask write, and an MSI-X write left that should
+       have set the PBA bit.
+     - high
+     - Every register write of a port (``DB_STATUS``, ``DB_MASK``, scratchpads and MSI-X
+       table) travels as a record in the port's own posted queue and takes effect at the
+       head, so a port's register writes keep their arrival order.
+     - ``top_msix_unmask_order_1`` (both directions: the unmask leaves the event in the PBA,
+       and one MSI-X write follows the vector's unmask).
+   * - DR19
+     - The secure side programmed its own MSI-X table while the host port was held in reset.
+       The queue toward the host is flushed in every cycle of that reset, so every table
+       write was lost and counted nowhere.
+     - high
+     - A register write decided while its queue is flushed by the other port's reset has
+       nothing ahead of it and takes effect when decided. Writes already queued when that
+       reset starts are discarded with the data ahead of them.
+     - ``top_msix_entry_flushed_1`` (both directions: table writes during the other port's
+       reset take effect, and the MSI-X write after it uses the new entry).
+   * - DR20
+     - While a commit entered one-way mode, the new sender wrote ``SCRATCH0`` = 1, queued
+       behind its data, and then ``SCRATCH0`` = 2, which took effect at once because the
+       filter was up. The queued write then reached the head and left 1 in the scratchpad.
+     - high
+     - Before the flip, a port's register write takes effect when decided only once none of
+       that port's register writes is queued. The count then stays at zero, so the flip
+       condition that the queue from the sender holds no register write stays true.
+     - ``top_scratch_oneway_entry_1`` and ``_2`` (each port as the new sender: after the
+       flip it reads 2).
+   * - DR21
+     - A scratchpad write of the sender entered translation two cycles before the flip into
+       one-way mode and was decided after it under the old set. It became a record behind
+       the sender's data, so the sender's next BAR0 read waited for the receiver's credits
+       and the isolation property failed.
+     - high
+     - A register write takes effect when decided if the live set, not the copy the TLP
+       sampled, has one-way mode on. No register record is written into a posted queue or
+       retires from one while one-way mode is live.
+     - The bound checker of the top level (no register record while one-way mode is live),
+       the proofs ``pq_registers`` and ``roles_*`` with their planted faults, the
+       structural check of ``make formal``, and ``make isolation``.
+   * - DR22
+     - The secure side wrote data toward the host and then a scratchpad, and the host's
+       partner withheld its posted credits. Every later BAR0 read of the secure side waited
+       for that data to leave the host port, and the secure side's later local completions
+       waited behind the read.
+     - medium
+     - None. A read does not pass its own port's posted writes (PCI Express Base
+       Specification, section 2.4.1), so a register value must not be returned before the
+       writes ahead of it have left. The wait ends when they leave or are discarded.
+     - ``top_scratch_order_*`` (the read completes only after the data left), and a known
+       issue of the README.
+   * - DR23
+     - A producer's data write was dropped by rule 6 or discarded at egress (the other
+       port's Bus Master Enable clear), and its scratchpad flag then took effect. The
+       ordering rule for BAR0 read completions, read literally, waited for a write that
+       never leaves.
+     - medium
+     - The ordering rule counts only the writes ahead of the flag that were neither dropped
+       nor discarded. In one-way mode the sender's writes take effect when decided, so a
+       flag may stand without its data there, as the specification says.
+     - The reference model's check of every BAR0 read and its completion order, in
+       ``top_scratch_order_reset_1`` and the doorbell and one-way tests.
+   * - DR24
+     - "Executes only once every write of X that arrived before it has taken effect" never
+       holds for a write that was dropped or discarded, so a literal reading hangs the read.
+     - low
+     - The read executes once every earlier register write of its port has taken effect or
+       been discarded.
+     - ``top_scratch_order_reset_1`` (reads after a reset discarded the queued write).
+   * - DR25
+     - A register record reached the head of its queue in the first cycle of a reset of
+       either port, and the specification did not say whether it takes effect.
+     - low
+     - It is discarded, as a ring is: a record takes effect only if it reached the head
+       before the first cycle of the reset.
+     - The posted queue's checker and the proof ``pq_order`` (nothing retires while the
+       queue drops), and ``top_scratch_order_reset_1``.
