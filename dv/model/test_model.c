@@ -227,6 +227,9 @@ int main(void) {
   test_msix_tags();
   test_register_order();
   test_register_discard();
+  test_mask_order();
+  test_flushed_write();
+  test_entry_order();
   test_one_way();
   test_pacer();
   test_exit();
@@ -237,6 +240,7 @@ int main(void) {
   test_read_stamp();
   test_read_orphan();
   test_read_bme_prefix();
+  test_read_late_data();
   test_read_timeout();
   test_read_emulated();
   test_read_limits();
