@@ -63,6 +63,17 @@ module ipn_xlate_checker #(
       (oneway_dir[live_epoch] != SideBit[0]);
   assign entry_sender_live = oneway_enable[live_epoch] && (oneway_dir[live_epoch] == SideBit[0]);
 
+  // One-way mode in the live set, named so that $past samples a plain signal: Verilator 5.052
+  // refuses a variable bit select inside $past of a larger expression
+  logic live_oneway;
+
+  assign live_oneway = oneway_enable[live_epoch];
+
+  // Either port's entry filter is up and no register record of the port is pending
+  logic filter_no_registers;
+
+  assign filter_no_registers = (posted_filter || peer_posted_filter) && !registers_pending;
+
   logic [`IPN_BAR0_OFFSET_W-3:0] scratch_rel;
 
   assign scratch_rel = reg_wr_offset - ScratchDw[`IPN_BAR0_OFFSET_W-3:0];
@@ -149,15 +160,13 @@ module ipn_xlate_checker #(
   // and a register record is never also written at once (proofs roles_host and roles_secure)
   a_oneway_no_register :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_wr_valid && $past(oneway_enable[live_epoch] ||
-                            ((posted_filter || peer_posted_filter) && !registers_pending)) |->
+      rec_wr_valid && $past(live_oneway || filter_no_registers) |->
       rec_wr_kind != `IPN_PREC_REGISTER);
 
   // Outside these, a register write of the port is queued as a record unless it has no entry
   a_register_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      latency_valid && reg_wr_valid && $past(!oneway_enable[live_epoch] &&
-                            !((posted_filter || peer_posted_filter) && !registers_pending)) |->
+      latency_valid && reg_wr_valid && $past(!live_oneway && !filter_no_registers) |->
       (DOORBELL_EN == 0) || $past(req_valid && !req_has_entry, Latency));
 
   a_register_record_waits :
