@@ -136,9 +136,11 @@ module ipn_ctrl_read (
     end
   end
 
-  // Candidate words
+  // Candidate words, loaded in every cycle that could accept a read. The enable comes from
+  // a register, so arvalid stays off the wide word select, and a loaded word is only used
+  // in the cycle after its read is accepted.
   always @(posedge clk) begin
-    if (read_accept) begin
+    if (!read_pending_reg) begin
       read_global_reg         <= global_words[read_global_index*32+:32];
       read_host_counter_reg   <= host_counter_words[read_counter_index*`IPN_CNT_W+:`IPN_CNT_W];
       read_secure_counter_reg <= secure_counter_words[read_counter_index*`IPN_CNT_W+:`IPN_CNT_W];
