@@ -183,8 +183,31 @@ static void test_read_orphan(void) {
   check(ipn_model_final_check(now) == before, "duplicate test ends clean");
 }
 
-static void test_read_bme_prefix(void) {
+/* H's read at window offset, given 20 cycles to reach S */
+static void host_read(uint64_t offset, int len, int first_be, int last_be, int tag) {
   uint32_t in[8];
+  int n = build_mrd(in, HOST_BAR2 + offset, len, first_be, last_be, 0x0300, tag);
+
+  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+  now += 20;
+}
+
+/* Header of a TLP for an error request */
+static void keep_header(uint32_t *header, const uint32_t *tlp) {
+  memcpy(header, tlp, 3 * sizeof(uint32_t));
+  header[3] = 0;
+}
+
+/* The bridge's status to H for a whole 256-byte read, with out left as the header of its error
+ * request. Returns the model's verdict. */
+static int status_to_host(uint32_t *out, int status, int tag) {
+  int n = build_cpl(out, HOST_RID, status, 256, 0x0300, tag, 0, NULL, 0);
+
+  out[3] = 0;
+  return ipn_model_tx_tlp(HOST, now, now, out, n, 0);
+}
+
+static void test_read_bme_prefix(void) {
   uint32_t out[80];
   int n;
   int before;
@@ -193,18 +216,14 @@ static void test_read_bme_prefix(void) {
    * second one due. Its data comes after the end, so the CA covers the whole read. */
   start_reads(1, 0);
   before = ipn_model_error_count();
-  n = build_mrd(in, HOST_BAR2 + 0x5000, 64, 0xF, 0xF, 0x0300, 0x0F);
-  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
-  now += 20;
+  host_read(0x5000, 64, 0xF, 0xF, 0x0F);
   n = piece_mrd(out, 0x50005000ull, 32, 0xF, 0xF, 4);
   check(ipn_model_tx_tlp(SECURE, now, now, out, n, 0) == IPN_MODEL_OK, "first piece issued");
   now += 10;
   ipn_model_set_cfg(SECURE, now, 0x02, 0x02, (long long)SECURE_BAR0, (long long)SECURE_BAR2, 0, 1,
                     0, 0, 0, 0);
   now += 20;
-  n = build_cpl(out, HOST_RID, 4, 256, 0x0300, 0x0F, 0, NULL, 0);
-  out[3] = 0;
-  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "CA for the whole read");
+  check(status_to_host(out, 4, 0x0F) == IPN_MODEL_OK, "CA for the whole read");
   check(ipn_model_err_req(HOST, now, 15, out) == IPN_MODEL_OK, "CA reported on H");
   ipn_model_rx_release(HOST, now, 0, 0, 1, 0);
   now += 100;
@@ -218,26 +237,38 @@ static void test_read_bme_prefix(void) {
   check(ipn_model_final_check(now) == before, "Bus Master Enable prefix test ends clean");
 }
 
-/* A read of 256 bytes from H cut in two pieces at MRRS 128, with proxy tags 1 and 2 */
-static void two_piece_read(uint64_t offset, int tag, uint32_t *first_header) {
-  uint32_t in[8];
+/* A read of 256 bytes from H at window offset 6000h, cut in two pieces at MRRS 128 with proxy
+ * tags 1 and 2, and the completer's status on the second piece. Returns the error count from
+ * before the read. */
+static int ended_read(int tag, int status, uint32_t *first_header) {
   uint32_t out[8];
+  int before = ipn_model_error_count();
   int n;
   int piece;
 
-  n = build_mrd(in, HOST_BAR2 + offset, 64, 0xF, 0xF, 0x0300, tag);
-  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
-  now += 20;
+  host_read(0x6000, 64, 0xF, 0xF, tag);
   for (piece = 0; piece < 2; piece++) {
-    n = piece_mrd(out, 0x50000000ull + offset + 128ull * (uint64_t)piece, 32, 0xF, 0xF, 1 + piece);
+    n = piece_mrd(out, 0x50006000ull + 128ull * (uint64_t)piece, 32, 0xF, 0xF, 1 + piece);
     ipn_model_tx_tlp(SECURE, now, now, out, n, 0);
-    if (piece == 0) {
-      memcpy(first_header, out, 3 * sizeof(uint32_t));
-      first_header[3] = 0;
-    }
+    if (piece == 0) keep_header(first_header, out);
     now += 2;
   }
   ipn_model_rx_release(HOST, now, 0, 0, 1, 0);
+  now += 10;
+  n = build_cpl(out, 0x0777, status, 128, SECURE_RID, 2, 0, NULL, 0);
+  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+  return before;
+}
+
+/* The first piece's data, delay cycles after ended_read, and then its header */
+static void late_first_piece(int delay, int poisoned, uint32_t *header) {
+  uint32_t out[40];
+  int n;
+
+  now += delay;
+  n = memory_cpl(out, 0x50006000ull, 0, 32, 128, 0, 1);
+  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, poisoned);
+  keep_header(header, out);
   now += 10;
 }
 
@@ -253,14 +284,8 @@ static void test_read_late_data(void) {
 
   /* Data that came after the UR is not returned */
   start_reads(1, 0);
-  before = ipn_model_error_count();
-  two_piece_read(0x6000, 0x51, header);
-  n = build_cpl(out, 0x0777, 1, 128, SECURE_RID, 2, 0, NULL, 0);
-  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
-  now += 100;
-  n = memory_cpl(out, 0x50006000ull, 0, 32, 128, 0, 1);
-  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
-  now += 10;
+  before = ended_read(0x51, 1, header);
+  late_first_piece(100, 0, header);
   n = returned_cpl(out, 0x50006000ull, 0, 32, 256, 0, 0x0300, 0x51);
   check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_MISMATCH,
         "data that came after the end refused");
@@ -268,18 +293,9 @@ static void test_read_late_data(void) {
 
   /* The UR covers the whole read, and the late poisoned data leaves no report */
   start_reads(1, 0);
-  before = ipn_model_error_count();
-  two_piece_read(0x6000, 0x52, header);
-  n = build_cpl(out, 0x0777, 1, 128, SECURE_RID, 2, 0, NULL, 0);
-  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
-  now += 100;
-  n = memory_cpl(out, 0x50006000ull, 0, 32, 128, 0, 1);
-  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 1);
-  memcpy(header, out, 3 * sizeof(uint32_t));
-  header[3] = 0;
-  now += 10;
-  n = build_cpl(out, HOST_RID, 1, 256, 0x0300, 0x52, 0, NULL, 0);
-  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "UR for the whole read");
+  before = ended_read(0x52, 1, header);
+  late_first_piece(100, 1, header);
+  check(status_to_host(out, 1, 0x52) == IPN_MODEL_OK, "UR for the whole read");
   check(ipn_model_err_req(SECURE, now, 12, header) == IPN_MODEL_MISMATCH,
         "poison of an orphan after the grace refused");
   now += 60;
@@ -288,22 +304,12 @@ static void test_read_late_data(void) {
   /* Poisoned data within 8 cycles of the UR may be reported, or not */
   for (reported = 0; reported < 2; reported++) {
     start_reads(1, 0);
-    before = ipn_model_error_count();
-    two_piece_read(0x6000, 0x53, header);
-    n = build_cpl(out, 0x0777, 1, 128, SECURE_RID, 2, 0, NULL, 0);
-    ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
-    now += 4;
-    n = memory_cpl(out, 0x50006000ull, 0, 32, 128, 0, 1);
-    ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 1);
-    memcpy(header, out, 3 * sizeof(uint32_t));
-    header[3] = 0;
-    now += 10;
+    before = ended_read(0x53, 1, header);
+    late_first_piece(4, 1, header);
     if (reported)
       check(ipn_model_err_req(SECURE, now, 12, header) == IPN_MODEL_OK,
             "poison in the grace reported");
-    n = build_cpl(out, HOST_RID, 1, 256, 0x0300, 0x53, 0, NULL, 0);
-    check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK,
-          "UR after poison in the grace");
+    check(status_to_host(out, 1, 0x53) == IPN_MODEL_OK, "UR after poison in the grace");
     now += 60;
     check(ipn_model_final_check(now) == before, "poison in the grace ends clean");
   }
@@ -311,16 +317,12 @@ static void test_read_late_data(void) {
   /* The first piece's own UR, after the CA on the second, is not the outcome */
   for (right = 0; right < 2; right++) {
     start_reads(1, 0);
-    before = ipn_model_error_count();
-    two_piece_read(0x6000, 0x54, header);
-    n = build_cpl(out, 0x0777, 4, 128, SECURE_RID, 2, 0, NULL, 0);
-    ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+    before = ended_read(0x54, 4, header);
     now += 20;
     n = build_cpl(out, 0x0777, 1, 128, SECURE_RID, 1, 0, NULL, 0);
     ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
     now += 10;
-    n = build_cpl(out, HOST_RID, right ? 4 : 1, 256, 0x0300, 0x54, 0, NULL, 0);
-    check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == (right ? IPN_MODEL_OK : IPN_MODEL_MISMATCH),
+    check(status_to_host(out, right ? 4 : 1, 0x54) == (right ? IPN_MODEL_OK : IPN_MODEL_MISMATCH),
           right ? "CA of the second piece passed on" : "later UR of the first piece refused");
     now += 60;
     if (right) check(ipn_model_final_check(now) == before, "CA of the second piece ends clean");
@@ -331,15 +333,10 @@ static void test_read_late_data(void) {
     start_reads(1, 0);
     axi_write(0x0024, 4);
     axi_write(0x0020, 50);
-    before = ipn_model_error_count();
-    two_piece_read(0x6000, 0x55, header);
-    n = build_cpl(out, 0x0777, 1, 128, SECURE_RID, 2, 0, NULL, 0);
-    ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+    before = ended_read(0x55, 1, header);
     now += 1000;
     check(ipn_model_err_req(SECURE, now, 14, header) == IPN_MODEL_OK, "orphan's timeout reported");
-    n = build_cpl(out, HOST_RID, right ? 1 : 4, 256, 0x0300, 0x55, 0, NULL, 0);
-    out[3] = 0;
-    check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == (right ? IPN_MODEL_OK : IPN_MODEL_MISMATCH),
+    check(status_to_host(out, right ? 1 : 4, 0x55) == (right ? IPN_MODEL_OK : IPN_MODEL_MISMATCH),
           right ? "UR after the orphan's timeout" : "bridge CA after the orphan's timeout refused");
     now += 60;
     if (right) check(ipn_model_final_check(now) == before, "orphan's timeout ends clean");
