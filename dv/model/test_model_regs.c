@@ -153,75 +153,78 @@ static void bar0_write(int port, int offset, uint32_t value, uint32_t seed) {
   ipn_model_rx_tlp(port, now, now, in, n, 1, 0);
 }
 
-/* A one-DW BAR0 read at offset and, later, its completion returning value */
-static void bar0_read(int port, int offset, int tag) {
+/* A one-DW BAR0 read at offset and, wait cycles later, its completion returning value. Returns
+ * the model's verdict on the completion. */
+static int bar0_read(int port, int offset, int tag, int wait, uint32_t value) {
   uint32_t in[8];
+  uint32_t out[8];
   uint64_t base = port == HOST ? HOST_BAR0 : SECURE_BAR0;
   int n = build_mrd(in, base + (uint64_t)offset, 1, 0xF, 0, 0x0300, tag);
+  int status;
 
   ipn_model_rx_tlp(port, now, now, in, n, 1, 0);
-}
-
-static int bar0_answer(int port, int offset, int tag, uint32_t value) {
-  uint32_t out[8];
-  int n = build_cpl(out, port == HOST ? HOST_RID : SECURE_RID, 0, 4, 0x0300, tag, offset & 0x7F,
-                    &value, 1);
-  int status = ipn_model_tx_tlp(port, now, now, out, n, 0);
-
+  now += wait;
+  n = build_cpl(out, port == HOST ? HOST_RID : SECURE_RID, 0, 4, 0x0300, tag, offset & 0x7F,
+                &value, 1);
+  status = ipn_model_tx_tlp(port, now, now, out, n, 0);
   ipn_model_rx_release(port, now, 0, 0, 1, 0);
   return status;
+}
+
+/* Both ports up with register writes in order behind data */
+static void start_registers(void) {
+  start();
+  ipn_model_set_features(0, 1, 0);
+  open_windows(0x12300000ull, 0x00500000ull, 3);
+}
+
+/* H's 64-byte write toward S, which its later register writes queue behind */
+static void host_data(uint32_t seed) {
+  uint32_t in[32];
+  int n = build_mwr(in, HOST_BAR2 + 0x40, 16, 0xF, 0xF, HOST_RID, seed, 0, 0);
+
+  ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
+  now += 4;
+}
+
+static void host_data_leaves(uint32_t seed) {
+  uint32_t out[32];
+  int n = build_piece(out, 0x12300040ull, 16, 0, 16, 0xF, 0xF, SECURE_RID, seed);
+
+  check(ipn_model_tx_tlp(SECURE, now, now + 1, out, n, 0) == IPN_MODEL_OK, "data leaves S");
+  release_posted(HOST, 16);
 }
 
 /* A scratchpad write queued behind the writer's data lands after it, and the writer's own read
  * waits for it */
 static void test_register_order(void) {
-  uint32_t in[32];
-  uint32_t out[32];
-  int n;
   int before;
 
-  start();
-  ipn_model_set_features(0, 1, 0);
-  open_windows(0x12300000ull, 0x00500000ull, 3);
+  start_registers();
   before = ipn_model_error_count();
 
-  n = build_mwr(in, HOST_BAR2 + 0x40, 16, 0xF, 0xF, HOST_RID, 60, 0, 0);
-  ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
-  now += 4;
+  host_data(60);
   bar0_write(HOST, 0x11C, 0xF1A60010u, 61);
   now += 2;
-  bar0_read(HOST, 0x11C, 0x70);
-  now += 40;
-  check(bar0_answer(HOST, 0x11C, 0x70, 0xF1A60010u) == IPN_MODEL_MISMATCH,
+  check(bar0_read(HOST, 0x11C, 0x70, 40, 0xF1A60010u) == IPN_MODEL_MISMATCH,
         "own read completion ahead of the data found");
 
-  n = build_piece(out, 0x12300040ull, 16, 0, 16, 0xF, 0xF, SECURE_RID, 60);
-  check(ipn_model_tx_tlp(SECURE, now, now + 1, out, n, 0) == IPN_MODEL_OK, "data leaves S");
-  release_posted(HOST, 16);
+  host_data_leaves(60);
   release_posted(HOST, 1);
   now += 100;
-  bar0_read(HOST, 0x11C, 0x73);
-  now += 10;
-  check(bar0_answer(HOST, 0x11C, 0x73, 0) == IPN_MODEL_MISMATCH, "own read of the old value found");
-  bar0_read(HOST, 0x11C, 0x74);
-  now += 10;
-  check(bar0_answer(HOST, 0x11C, 0x74, 0xF1A60010u) == IPN_MODEL_OK, "own read of the new value");
-  bar0_read(SECURE, 0x11C, 0x71);
-  now += 10;
-  check(bar0_answer(SECURE, 0x11C, 0x71, 0xF1A60010u) == IPN_MODEL_OK, "other side reads it");
+  check(bar0_read(HOST, 0x11C, 0x73, 10, 0) == IPN_MODEL_MISMATCH,
+        "own read of the old value found");
+  check(bar0_read(HOST, 0x11C, 0x74, 10, 0xF1A60010u) == IPN_MODEL_OK, "own read of the new value");
+  check(bar0_read(SECURE, 0x11C, 0x71, 10, 0xF1A60010u) == IPN_MODEL_OK, "other side reads it");
 
   /* Two writes of one port land in order, and its read returns the second */
   bar0_write(HOST, 0x104, 0x11111111u, 62);
   now += 1;
   bar0_write(HOST, 0x104, 0x22222222u, 63);
   now += 1;
-  bar0_read(HOST, 0x104, 0x75);
-  now += 6;
-  check(bar0_answer(HOST, 0x104, 0x75, 0x11111111u) == IPN_MODEL_MISMATCH,
+  check(bar0_read(HOST, 0x104, 0x75, 6, 0x11111111u) == IPN_MODEL_MISMATCH,
         "own read of the first of two writes found");
-  bar0_read(HOST, 0x104, 0x76);
-  now += 6;
-  check(bar0_answer(HOST, 0x104, 0x76, 0x22222222u) == IPN_MODEL_OK, "own read of the second");
+  check(bar0_read(HOST, 0x104, 0x76, 6, 0x22222222u) == IPN_MODEL_OK, "own read of the second");
   release_posted(HOST, 1);
   release_posted(HOST, 1);
   now += 100;
@@ -230,15 +233,11 @@ static void test_register_order(void) {
 
 /* A reset of either port discards the scratchpad and MSI-X table writes queued behind data */
 static void test_register_discard(void) {
-  uint32_t in[32];
-  int n;
   int before;
   int victim;
 
   for (victim = 0; victim < 2; victim++) {
-    start();
-    ipn_model_set_features(0, 1, 0);
-    open_windows(0x12300000ull, 0x00500000ull, 3);
+    start_registers();
     bar0_write(HOST, 0x11C, 0x0000AAAAu, 70);
     bar0_write(HOST, 0x2000, 0xFEE00100u, 71);
     now += 60;
@@ -246,9 +245,7 @@ static void test_register_discard(void) {
     release_posted(HOST, 1);
     before = ipn_model_error_count();
 
-    n = build_mwr(in, HOST_BAR2 + 0x40, 16, 0xF, 0xF, HOST_RID, 72, 0, 0);
-    ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
-    now += 4;
+    host_data(72);
     bar0_write(HOST, 0x11C, 0xF1A60010u, 73);
     now += 1;
     bar0_write(HOST, 0x2000, 0xFEE00200u, 74);
@@ -257,25 +254,15 @@ static void test_register_discard(void) {
     set_port(victim == 0 ? HOST : SECURE, 0, 1, now);
     if (victim == 1) ipn_model_rx_release(HOST, now, 3, 6, 0, 0);
     now += 20;
-    bar0_read(SECURE, 0x11C, 0x77);
-    now += 10;
-    check(bar0_answer(SECURE, 0x11C, 0x77, 0xF1A60010u) == IPN_MODEL_MISMATCH,
+    check(bar0_read(SECURE, 0x11C, 0x77, 10, 0xF1A60010u) == IPN_MODEL_MISMATCH,
           "discarded scratchpad write seen");
-    bar0_read(SECURE, 0x11C, 0x78);
-    now += 10;
-    check(bar0_answer(SECURE, 0x11C, 0x78, 0x0000AAAAu) == IPN_MODEL_OK, "old scratchpad value");
-    bar0_read(HOST, 0x11C, 0x79);
-    now += 10;
-    check(bar0_answer(HOST, 0x11C, 0x79, 0x0000AAAAu) == IPN_MODEL_OK,
+    check(bar0_read(SECURE, 0x11C, 0x78, 10, 0x0000AAAAu) == IPN_MODEL_OK, "old scratchpad value");
+    check(bar0_read(HOST, 0x11C, 0x79, 10, 0x0000AAAAu) == IPN_MODEL_OK,
           "the writer reads the old value too");
     if (victim == 1) {
-      bar0_read(HOST, 0x2000, 0x7A);
-      now += 10;
-      check(bar0_answer(HOST, 0x2000, 0x7A, 0xFEE00200u) == IPN_MODEL_MISMATCH,
+      check(bar0_read(HOST, 0x2000, 0x7A, 10, 0xFEE00200u) == IPN_MODEL_MISMATCH,
             "discarded MSI-X table write seen");
-      bar0_read(HOST, 0x2000, 0x7B);
-      now += 10;
-      check(bar0_answer(HOST, 0x2000, 0x7B, 0xFEE00100u) == IPN_MODEL_OK, "old MSI-X entry");
+      check(bar0_read(HOST, 0x2000, 0x7B, 10, 0xFEE00100u) == IPN_MODEL_OK, "old MSI-X entry");
     }
     now += 100;
     check(ipn_model_final_check(now) == before + 1 + victim, "register discard ends with the planted faults");
@@ -297,14 +284,9 @@ static int msix_leaves(int port, uint32_t address, uint32_t data) {
  * data toward S. The unmask lands after the table write, so no MSI-X write may leave before the
  * data has left. */
 static void test_mask_order(void) {
-  uint32_t in[32];
-  uint32_t out[32];
-  int n;
   int before;
 
-  start();
-  ipn_model_set_features(0, 1, 0);
-  open_windows(0x12300000ull, 0x00500000ull, 3);
+  start_registers();
   ipn_model_set_cfg(HOST, now, 0x01, 0x01, (long long)HOST_BAR0, (long long)HOST_BAR2, 0, 0, 2, 1,
                     1, 0);
   now += 20;
@@ -322,9 +304,7 @@ static void test_mask_order(void) {
   release_posted(SECURE, 1);
   before = ipn_model_error_count();
 
-  n = build_mwr(in, HOST_BAR2 + 0x40, 16, 0xF, 0xF, HOST_RID, 84, 0, 0);
-  ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
-  now += 4;
+  host_data(84);
   bar0_write(HOST, 0x203C, 1, 85);
   now += 1;
   bar0_write(HOST, 0x0004, ~(1u << 3), 86);
@@ -333,9 +313,7 @@ static void test_mask_order(void) {
         "MSI-X write of an unmask still queued behind data found");
 
   now += 100;
-  n = build_piece(out, 0x12300040ull, 16, 0, 16, 0xF, 0xF, SECURE_RID, 84);
-  check(ipn_model_tx_tlp(SECURE, now, now + 1, out, n, 0) == IPN_MODEL_OK, "data leaves S");
-  release_posted(HOST, 16);
+  host_data_leaves(84);
   release_posted(HOST, 1);
   release_posted(HOST, 1);
   now += 100;
@@ -357,9 +335,7 @@ static void test_flushed_write(void) {
   int i;
 
   for (fault = 0; fault < 2; fault++) {
-    start();
-    ipn_model_set_features(0, 1, 0);
-    open_windows(0x12300000ull, 0x00500000ull, 3);
+    start_registers();
     ipn_model_set_cfg(SECURE, now, 0x02, 0x02, (long long)SECURE_BAR0, (long long)SECURE_BAR2, 0,
                       0, 2, 1, 1, 0);
     now += 20;
@@ -405,21 +381,14 @@ static void test_flushed_write(void) {
  * starts, and H writes SCRATCH0 = 2 meanwhile. The writes land in order, so H reads 2 after the
  * flip. */
 static void test_entry_order(void) {
-  uint32_t in[32];
-  uint32_t out[32];
-  int n;
   int before;
   int fault;
 
   for (fault = 0; fault < 2; fault++) {
-    start();
-    ipn_model_set_features(0, 1, 0);
-    open_windows(0x12300000ull, 0x00500000ull, 3);
+    start_registers();
     now = 900;
     before = ipn_model_error_count();
-    n = build_mwr(in, HOST_BAR2 + 0x40, 16, 0xF, 0xF, HOST_RID, 100, 0, 0);
-    ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
-    now += 4;
+    host_data(100);
     bar0_write(HOST, 0x0100, 1, 101);
     now += 10;
     axi_write(0x0044, 1);
@@ -429,9 +398,7 @@ static void test_entry_order(void) {
     now += 60;
     bar0_write(HOST, 0x0100, 2, 102);
     now += 60;
-    n = build_piece(out, 0x12300040ull, 16, 0, 16, 0xF, 0xF, SECURE_RID, 100);
-    check(ipn_model_tx_tlp(SECURE, now, now + 1, out, n, 0) == IPN_MODEL_OK, "data leaves S");
-    release_posted(HOST, 16);
+    host_data_leaves(100);
     release_posted(HOST, 1);
     release_posted(HOST, 1);
     now += 100;
@@ -440,13 +407,12 @@ static void test_entry_order(void) {
     axi_write(0x0040, 1);
     ipn_model_irq(now, 0);
     now += 20;
-    bar0_read(HOST, 0x0100, 0x7C);
-    now += 10;
     if (fault)
-      check(bar0_answer(HOST, 0x0100, 0x7C, 1) == IPN_MODEL_MISMATCH,
+      check(bar0_read(HOST, 0x0100, 0x7C, 10, 1) == IPN_MODEL_MISMATCH,
             "first of two ordered writes read after the flip found");
     else
-      check(bar0_answer(HOST, 0x0100, 0x7C, 2) == IPN_MODEL_OK, "second write read after the flip");
+      check(bar0_read(HOST, 0x0100, 0x7C, 10, 2) == IPN_MODEL_OK,
+            "second write read after the flip");
     now += 100;
     check(ipn_model_final_check(now) == before + fault,
           "entry order ends with the planted fault");
