@@ -334,6 +334,27 @@ class ipn_tests_doorbell extends ipn_env;
       tb_fail($sformatf("%s partner still grants posted credits", port_name(dest)));
   endtask
 
+  // Starts the word log and sends the writer's 64-byte write, which waits for the credits its
+  // partner keeps
+  task automatic hold_block(int writer, output ipn_tlp block);
+    log_words(1);
+    use_up_credits(writer);
+    block = block_write(writer);
+    send(writer, block);
+  endtask
+
+  task automatic send_settled(int port, ipn_tlp tlp, int count);
+    send(port, tlp);
+    wait_all_idle();
+    cycles(count);
+  endtask
+
+  // A port reset clears its MSI-X table and doorbell mask, so both are set up again
+  task automatic msix_restore(int port);
+    msix_program(port);
+    send_settled(port, bar0_write(port, BAR0_DB_MASK, 0), 100);
+  endtask
+
   // Cycle of the last beat of the posted write to target on the port's TX, -1 if none left
   function automatic longint write_left(int port, bit [63:0] target);
     ipn_port_monitor out = monitor.ports[port];
@@ -345,6 +366,18 @@ class ipn_tests_doorbell extends ipn_env;
         return out.word_end[i];
     end
     return -1;
+  endfunction
+
+  // Cycle the writer's 64-byte write left the other port, -1 if it never did. A failure is
+  // raised unless that agrees with leaves.
+  function automatic longint block_left(int writer, ipn_tlp block, bit leaves, string what);
+    int dest = 1 - writer;
+    longint left = write_left(dest, direct_target(writer, block.addr));
+    if (leaves && left < 0)
+      tb_fail($sformatf("%s: the 64-byte write never left %s", what, port_name(dest)));
+    else if (!leaves && left >= 0)
+      tb_fail($sformatf("%s: the 64-byte write left %s", what, port_name(dest)));
+    return left;
   endfunction
 
   // Cycle of the first beat of the probe's completion on its port's TX, -1 if none came
@@ -377,6 +410,13 @@ class ipn_tests_doorbell extends ipn_env;
                         what, port_name(port), cycle, after));
   endfunction
 
+  function automatic void expect_waiting(ipn_tlp tlp, int port, string what);
+    bit [31:0] data;
+    if (answered(tlp, port, data) >= 0)
+      tb_fail($sformatf("%s: read answered with %08h while the 64-byte write still waits", what,
+                        data));
+  endfunction
+
   // The writer's read of SCRATCH7 waits until the scratchpad write queued behind its 64-byte
   // write has landed, and returns it
   task automatic test_scratch_order();
@@ -385,29 +425,20 @@ class ipn_tests_doorbell extends ipn_env;
       int dest = 1 - writer;
       bit [31:0] value = 32'hF1A6_0010 + 32'(writer);
       string what = $sformatf("scratchpad write of %s", port_name(writer));
-      bit [31:0] data;
       ipn_tlp block;
       ipn_tlp read;
-      longint left;
-      log_words(1);
-      use_up_credits(writer);
-      block = block_write(writer);
-      send(writer, block);
+      hold_block(writer, block);
       send(writer, bar0_write(writer, SCRATCH7, value));
       read = probe(writer, SCRATCH7);
       send(writer, read);
       wait_rx_idle(writer);
       cycles(300);
-      if (answered(read, writer, data) >= 0)
-        tb_fail($sformatf("%s: read answered with %08h while the 64-byte write still waits",
-                          what, data));
+      expect_waiting(read, writer, what);
 
       sink[dest].withhold[CLASS_P] = 0;
       wait_all_idle();
       cycles(400);
-      left = write_left(dest, direct_target(writer, block.addr));
-      if (left < 0) tb_fail($sformatf("%s: the 64-byte write never left %s", what, port_name(dest)));
-      expect_answer(read, writer, value, left, what);
+      expect_answer(read, writer, value, block_left(writer, block, 1, what), what);
     end
     log_words(0);
     min_tx = 2 * 34;
@@ -426,13 +457,8 @@ class ipn_tests_doorbell extends ipn_env;
                               port_name(victim));
       ipn_tlp block;
       ipn_tlp reads[2];
-      send(writer, bar0_write(writer, SCRATCH7, old));
-      wait_all_idle();
-      cycles(100);
-      log_words(1);
-      use_up_credits(writer);
-      block = block_write(writer);
-      send(writer, block);
+      send_settled(writer, bar0_write(writer, SCRATCH7, old), 100);
+      hold_block(writer, block);
       send(writer, bar0_write(writer, SCRATCH7, 32'hF1A6_0010));
       wait_rx_idle(writer);
       cycles(50);
@@ -446,12 +472,8 @@ class ipn_tests_doorbell extends ipn_env;
       wait_all_idle();
       cycles(300);
       for (int p = 0; p < 2; p++) expect_answer(reads[p], p, old, -1, what);
-      if (write_left(dest, direct_target(writer, block.addr)) >= 0)
-        tb_fail($sformatf("%s: the 64-byte write left %s", what, port_name(dest)));
-      msix_program(victim);
-      send(victim, bar0_write(victim, BAR0_DB_MASK, 0));
-      wait_all_idle();
-      cycles(100);
+      void'(block_left(writer, block, 0, what));
+      msix_restore(victim);
     end
     log_words(0);
     min_tx = 4 * 32;
@@ -467,14 +489,10 @@ class ipn_tests_doorbell extends ipn_env;
       bit [31:0] address = 32'hFEE0_7000 + 32'(writer << 8);
       bit [31:0] message = 32'hC0DE_0000 + 32'(writer);
       string what = $sformatf("MSI-X table write of %s", port_name(writer));
-      bit [31:0] data;
       ipn_tlp block;
       ipn_tlp reads[2];
       longint left;
-      log_words(1);
-      use_up_credits(writer);
-      block = block_write(writer);
-      send(writer, block);
+      hold_block(writer, block);
       send(writer, bar0_write(writer, entry, address));
       send(writer, bar0_write(writer, entry + 8, message));
       reads[0] = probe(writer, entry, 2);
@@ -483,16 +501,12 @@ class ipn_tests_doorbell extends ipn_env;
       send(writer, reads[1]);
       wait_rx_idle(writer);
       cycles(300);
-      foreach (reads[i])
-        if (answered(reads[i], writer, data) >= 0)
-          tb_fail($sformatf("%s: read answered with %08h while the 64-byte write still waits",
-                            what, data));
+      foreach (reads[i]) expect_waiting(reads[i], writer, what);
 
       sink[dest].withhold[CLASS_P] = 0;
       wait_all_idle();
       cycles(400);
-      left = write_left(dest, direct_target(writer, block.addr));
-      if (left < 0) tb_fail($sformatf("%s: the 64-byte write never left %s", what, port_name(dest)));
+      left = block_left(writer, block, 1, what);
       expect_answer(reads[0], writer, address, left, what);
       expect_answer(reads[1], writer, message, left, what);
     end
@@ -517,13 +531,8 @@ class ipn_tests_doorbell extends ipn_env;
       longint sent_old = -1;
       longint sent_new = -1;
       send(writer, bar0_write(writer, entry, old_address));
-      send(writer, bar0_write(writer, entry + 8, old_message));
-      wait_all_idle();
-      cycles(100);
-      log_words(1);
-      use_up_credits(writer);
-      block = block_write(writer);
-      send(writer, block);
+      send_settled(writer, bar0_write(writer, entry + 8, old_message), 100);
+      hold_block(writer, block);
       send(writer, bar0_write(writer, entry, 32'hFEE0_9000));
       send(writer, bar0_write(writer, entry + 8, 32'hC0DE_F00D));
       wait_rx_idle(writer);
@@ -533,13 +542,9 @@ class ipn_tests_doorbell extends ipn_env;
       cycles(200);
 
       // A ring from the other side raises the writer's vector
-      send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << vector));
-      wait_all_idle();
-      cycles(300);
+      send_settled(other, bar0_write(other, BAR0_DB_RING, 32'h1 << vector), 300);
       read = probe(writer, entry + 8);
-      send(writer, read);
-      wait_all_idle();
-      cycles(200);
+      send_settled(writer, read, 200);
       foreach (monitor.ports[writer].word_head[i]) begin
         bit [127:0] head = monitor.ports[writer].word_head[i];
         if (head[31:24] != 8'h40 || head[9:0] != 1) continue;
@@ -552,13 +557,9 @@ class ipn_tests_doorbell extends ipn_env;
         tb_fail($sformatf("%s: MSI-X write with the discarded entry in cycle %0d", what, sent_new));
       if (sent_old < 0) tb_fail($sformatf("%s: no MSI-X write with the old entry", what));
       expect_answer(read, writer, old_message, -1, what);
-      if (write_left(other, direct_target(writer, block.addr)) >= 0)
-        tb_fail($sformatf("%s: the 64-byte write left %s", what, port_name(other)));
+      void'(block_left(writer, block, 0, what));
       send(writer, bar0_write(writer, BAR0_DB_STATUS, 32'hFFFF_FFFF));
-      msix_program(other);
-      send(other, bar0_write(other, BAR0_DB_MASK, 0));
-      wait_all_idle();
-      cycles(100);
+      msix_restore(other);
     end
     log_words(0);
     min_tx = 2 * 33;
@@ -633,6 +634,8 @@ class ipn_tests_doorbell extends ipn_env;
   function automatic void msix_sent(int port, bit [31:0] address, ref longint starts[$],
                                     ref bit [31:0] messages[$]);
     ipn_port_monitor out = monitor.ports[port];
+    starts.delete();
+    messages.delete();
     foreach (out.word_head[i]) begin
       bit [127:0] head = out.word_head[i];
       if (head[31:24] == 8'h40 && head[9:0] == 1 && head[95:64] == address) begin
@@ -661,17 +664,10 @@ class ipn_tests_doorbell extends ipn_env;
       longint unmasked;
 
       // Doorbell bit set while masked, so no event yet
-      send(writer, bar0_write(writer, BAR0_DB_MASK, 32'h1 << vector));
-      wait_all_idle();
-      cycles(100);
-      send(dest, bar0_write(dest, BAR0_DB_RING, 32'h1 << vector));
-      wait_all_idle();
-      cycles(200);
+      send_settled(writer, bar0_write(writer, BAR0_DB_MASK, 32'h1 << vector), 100);
+      send_settled(dest, bar0_write(dest, BAR0_DB_RING, 32'h1 << vector), 200);
 
-      log_words(1);
-      use_up_credits(writer);
-      block = block_write(writer);
-      send(writer, block);
+      hold_block(writer, block);
       send(writer, bar0_write(writer, entry + 12, 1));
       send(writer, bar0_write(writer, BAR0_DB_MASK, 0));
       wait_rx_idle(writer);
@@ -684,20 +680,13 @@ class ipn_tests_doorbell extends ipn_env;
       sink[dest].withhold[CLASS_P] = 0;
       wait_all_idle();
       cycles(300);
-      left = write_left(dest, direct_target(writer, block.addr));
-      if (left < 0) tb_fail($sformatf("%s: the 64-byte write never left %s", what, port_name(dest)));
+      left = block_left(writer, block, 1, what);
       pba = probe(writer, BAR0_MSIX_PBA);
-      send(writer, pba);
-      wait_all_idle();
-      cycles(200);
+      send_settled(writer, pba, 200);
       expect_answer(pba, writer, 32'h1 << vector, left, what);
 
       unmasked = tb_cycle;
-      send(writer, bar0_write(writer, entry + 12, 0));
-      wait_all_idle();
-      cycles(300);
-      starts.delete();
-      messages.delete();
+      send_settled(writer, bar0_write(writer, entry + 12, 0), 300);
       msix_sent(writer, address, starts, messages);
       if (starts.size() != 1)
         tb_fail($sformatf("%s: %0d MSI-X writes of vector %0d, expected one after its unmask",
@@ -706,9 +695,7 @@ class ipn_tests_doorbell extends ipn_env;
         tb_fail($sformatf("%s: MSI-X write in cycle %0d, before the vector unmask in cycle %0d",
                           what, starts[0], unmasked));
 
-      send(writer, bar0_write(writer, BAR0_DB_STATUS, 32'hFFFF_FFFF));
-      wait_all_idle();
-      cycles(100);
+      send_settled(writer, bar0_write(writer, BAR0_DB_STATUS, 32'hFFFF_FFFF), 100);
     end
     log_words(0);
     min_tx = 2 * 34;
@@ -742,24 +729,15 @@ class ipn_tests_doorbell extends ipn_env;
           send(writer, bar0_write(writer, entry + 8, message));
         end
       join
-      msix_program(other);
-      send(other, bar0_write(other, BAR0_DB_MASK, 0));
-      wait_all_idle();
-      cycles(100);
+      msix_restore(other);
 
-      send(other, bar0_write(other, BAR0_DB_RING, 32'h1 << vector));
-      wait_all_idle();
-      cycles(300);
+      send_settled(other, bar0_write(other, BAR0_DB_RING, 32'h1 << vector), 300);
       read = probe(writer, entry + 8);
-      send(writer, read);
-      wait_all_idle();
-      cycles(200);
+      send_settled(writer, read, 200);
       expect_answer(read, writer, message, -1, what);
       msix_sent(writer, old_address, starts, messages);
       if (starts.size() != 0)
         tb_fail($sformatf("%s: MSI-X write to the old entry in cycle %0d", what, starts[0]));
-      starts.delete();
-      messages.delete();
       msix_sent(writer, address, starts, messages);
       if (starts.size() != 1)
         tb_fail($sformatf("%s: %0d MSI-X writes to the new entry, expected one", what,
@@ -768,9 +746,7 @@ class ipn_tests_doorbell extends ipn_env;
         tb_fail($sformatf("%s: MSI-X write carries %08h, expected %08h", what, messages[0],
                           message));
 
-      send(writer, bar0_write(writer, BAR0_DB_STATUS, 32'hFFFF_FFFF));
-      wait_all_idle();
-      cycles(100);
+      send_settled(writer, bar0_write(writer, BAR0_DB_STATUS, 32'hFFFF_FFFF), 100);
     end
     log_words(0);
     min_tx = 2;
@@ -785,15 +761,11 @@ class ipn_tests_doorbell extends ipn_env;
     string what = $sformatf("SCRATCH0 of %s across the entry", port_name(x));
     ipn_tlp block;
     ipn_tlp read;
-    longint left;
     int status;
     int dropped;
     int drops_before;
     bring_up(layout);
-    log_words(1);
-    use_up_credits(x);
-    block = block_write(x);
-    send(x, block);
+    hold_block(x, block);
     send(x, bar0_write(x, BAR0_SCRATCH, 1));
     wait_rx_idle(x);
     cycles(50);
@@ -827,9 +799,7 @@ class ipn_tests_doorbell extends ipn_env;
     send(x, read);
     wait_rx_idle(x);
     cycles(300);
-    left = write_left(y, direct_target(x, block.addr));
-    if (left < 0) tb_fail($sformatf("%s: the 64-byte write never left %s", what, port_name(y)));
-    expect_answer(read, x, 2, left, what);
+    expect_answer(read, x, 2, block_left(x, block, 1, what), what);
     log_words(0);
     min_tx = 34;
   endtask
