@@ -141,7 +141,7 @@ for a BAR0 register write (see `Doorbells, scratchpads and MSI-X`_), or a skip r
 anything dropped or consumed (a refused write, a BAR0 write that took effect at once, a
 malformed TLP). Records retire strictly in order at the head. Markers and
 register records retire by themselves in one cycle, and forward records retire when the
-egress builder has sent their last piece.
+egress builder has started their last piece.
 The retire counter is therefore exact, and it is what the stamps are compared against.
 Written records are read ahead into a four-entry FIFO whose head is held in registers of
 its own, so the egress split of the head write starts from flops.
@@ -518,14 +518,14 @@ bits in the address field, the byte enables in the first and last BE and the DW 
 a field of its own (the header RAM is 100 bits wide, which still fits two 64x64 tiles).
 When the record retires at the head, the queue hands the write back to its port
 (``ipn_dir`` and ``ipn_port``), and the doorbell unit takes it on the same write port as a
-write from the translator. A ring makes its doorbell marker as before and no register
+write from the translator. A ring makes only its doorbell marker and no register
 write, because the only other DW it can cover is the read-only ``DROP_COUNT``. For
 example, take a host whose writes toward S wait for S's posted credits. It writes a
 64-byte buffer and then ``SCRATCH7``. The scratchpad keeps its old value until the buffer
 has left S, and if H is reset meanwhile, both are gone and S reads the old value. The same
 holds for an MSI-X vector-control write followed by a ``DB_MASK`` unmask: both wait behind
-the data in arrival order, so the unmask can no longer send a message that the vector
-mask should have held in the PBA.
+the data in arrival order, so the unmask cannot send a message that the vector mask
+holds in the PBA.
 
 A reset of either port drops the records queued at its first cycle with the queue, and a
 record at the head in that cycle is dropped too, since the queue retires nothing while it
@@ -546,7 +546,7 @@ retire count both take a retirement a cycle after its write reached the register
 read data includes the write. A write applied at once after a flush reaches the registers
 at least two cycles before the read behind it can execute. A read that has passed stays
 passed, because the 8-bit counts could wrap past its stamp while the data stage holds it.
-The read then takes its stamp against the queue toward X as before.
+The read then takes its stamp against the queue toward X.
 
 In one-way mode the queue from the sender drains at the receiver's pace, so a register
 record there would let the receiver decide when the sender's own registers change. The
@@ -658,15 +658,15 @@ before the registers. For the same reason the count the exit release starts from
 a register, loaded with the unqueued count in every cycle of the mode.
 
 Entry runs as extra steps of the commit sequencer. After the usual drain it waits for both
-read paths to report empty, which covers orphans and completions still being returned.
-Then the receiver-to-be's translator decides its posted writes by the receiver's rules
+read paths to report empty, which covers orphans and completions still being returned. Then
+the receiver-to-be's translator decides its posted writes by the receiver's rules
 (``posted_filter``), a guard of 16 cycles lets writes decided before that reach the queue,
 and the flip waits for the queue toward the sender to report that it holds no write, no
 doorbell marker and no register record (``send_empty``), and for neither queue to have a
-register record pending (`Register writes in order`_). The plan first
-held these writes at the translator input instead. Every one of them is dropped by rule 7 after the flip anyway, and a hold
-would have needed a FIFO of up to 96 full requests per port beside the non-posted hold,
-so we decide them at once. The receiver also gets its credits back sooner.
+register record pending (`Register writes in order`_). The plan first held these writes at
+the translator input instead. Every one of them is dropped by rule 7 after the flip anyway,
+and a hold would have needed a FIFO of up to 96 full requests per port beside the non-posted
+hold, so we decide them at once. The receiver also gets its credits back sooner.
 
 The formal proof of the bridge (``make formal-iso``) runs two copies of the design that
 share the sender's inputs, the management port and the global reset, lets the receiving
@@ -739,14 +739,14 @@ cycle as a final select between two sums, so the late grants stay off the adders
 that the egress builder is sending when its ingress port resets can no longer trust its
 payload rows, so it is finished with the poison sideband set.
 
-The discard count of a reset is the queue's count of written writes and rings, less the
-head write if it has started. A reset of the egress port takes the head write as started
-from its first piece on, because its first beat has left or is on offer. A flush takes it as
-started only once its last piece has started, because the flush finishes the piece being
-sent and drops the pieces after it, and such a write still counts. For example, a 256-byte
-write from H, cut in two at S's MPS of 128, whose first piece has gone is not counted when S
-resets, but is counted when H resets. The mark is a register of the builder, so TX ready reaches no counter
-through it.
+The discard count of a reset is the queue's count of written writes and rings, less the head
+write if it has started. A reset of the egress port takes the head write as started from its
+first piece on, because its first beat has left or is on offer. A flush takes it as started
+only once its last piece has started, because the flush finishes the piece being sent and
+drops the pieces after it, and such a write still counts. For example, a 256-byte write from
+H, cut in two at S's MPS of 128, whose first piece has gone is not counted when S resets,
+but is counted when H resets. The mark is a register of the builder, so TX ready reaches no
+counter through it.
 
 RAMs
 ----

@@ -414,19 +414,19 @@ generates is counted in X's ``CA`` and reported as Completer Abort on X with the
 of that completion. A status passed on from the completer is neither counted nor reported
 again.
 
-Once a read has ended, no further piece of it is offered, and its pieces still waiting
-for data become orphans, including pieces issued before the one that failed. No piece of
-an ended read starts on Y's TX stream after 32 cycles in which ``m_*_tx_ready`` was high
-and Y's partner had a non-posted header credit, counted from the start beat of the
-completion, or the error request, that ended it. A piece that was already offered to Y's
-egress may still be issued once and is an orphan too. An orphan keeps its tag and
-granules until its own completions arrive or it times out, and its data is discarded
-without any record or error request, poisoned or not. A completion
-whose start beat arrives within 8 cycles after its read ended may still be taken for its
-piece, and then reported as usual if it is poisoned, but its data is never returned. A completion with UR or CA status
-ends its piece and frees its tag at once. A tag whose piece timed out or was ended by
-containment or a reset waits in a quarantine for one timeout period before reuse, and a
-completion carrying it is unexpected.
+Once a read has ended, no further piece of it is offered, and its pieces still waiting for
+data become orphans, including pieces issued before the one that failed. No piece of an
+ended read starts on Y's TX stream after 32 cycles in which ``m_*_tx_ready`` was high and
+Y's partner had a non-posted header credit, counted from the start beat of the completion,
+or the error request, that ended it. A piece that was already offered to Y's egress may
+still be issued once and is an orphan too. An orphan keeps its tag and granules until its
+own completions arrive or it times out, and its data is discarded without any record or
+error request, poisoned or not. A completion whose start beat arrives within 8 cycles after
+its read ended may still be taken for its piece, and then reported as usual if it is
+poisoned, but its data is never returned. A completion with UR or CA status ends its piece
+and frees its tag at once. A tag whose piece timed out or was ended by containment or a
+reset waits in a quarantine for one timeout period before reuse, and a completion carrying
+it is unexpected.
 
 Timeout. A piece's timer starts when it is issued. The timeout is programmed in
 microseconds from 50 to 50,000 (``CPL_TIMEOUT``) and counted with ``TIME_US``, so a piece
@@ -529,14 +529,14 @@ data credits of a TLP are its payload bytes divided by 16, rounded up.
 Ordering
 --------
 
-Each posted TLP that obtains a queue entry gets an arrival number. Each forwarded
-non-posted request and forwarded completion carries a stamp, the number of posted TLPs
-of the same ingress port that arrived before it, and leaves its egress port only after
-every one of them has left the posted queue. A BAR0 read of port X executes only once every
-register write of X that arrived before it has taken effect or been discarded, so it
-returns them, and it takes its stamp when it executes, against the posted queue toward X.
-UR and CA completions carry no stamp, and neither does any local completion on the
-sender's port in one-way mode. Completions with Relaxed Ordering set ignore their stamp. Posted writes pass non-posted
+Each posted TLP that obtains a queue entry gets an arrival number. Each forwarded non-posted
+request and forwarded completion carries a stamp, the number of posted TLPs of the same
+ingress port that arrived before it, and leaves its egress port only after every one of them
+has left the posted queue. A BAR0 read of port X executes only once every register write of
+X that arrived before it has taken effect or been discarded, so it returns them, and it
+takes its stamp when it executes, against the posted queue toward X. UR and CA completions
+carry no stamp, and neither does any local completion on the sender's port in one-way mode.
+Completions with Relaxed Ordering set ignore their stamp. Posted writes pass non-posted
 requests and completions freely.
 
 The scoreboard must accept exactly these orders:
@@ -769,9 +769,15 @@ In one-way mode the register writes of both ports take effect when they are deci
 the cycle in which a commit entering the mode starts to decide the receiver's requests as
 the receiver's (see `Entering and leaving`_) until the flip of a commit that leaves it. In
 the first phase, before the flip, a port's write takes effect when decided only once no
-register write of that port is queued, so its writes keep their order. The sender must see
-the same results whatever the receiver does, and the receiver's writes toward the sender
-are all dropped, so neither has anything to wait behind.
+register write of that port is queued, so its writes keep their order among themselves.
+Posted data of that port written before it may still wait in its queue, and a reset of the
+port then discards the data while the register write stands. Writes take effect at once in
+this phase so that they cannot hold the flip, which waits for the register writes already
+queued. Once the mode is live, the sender must see the same results whatever the receiver
+does, and the receiver's writes toward the sender are all dropped. A sender's write that
+found no room in its queue has no record and takes effect when decided, so one decided just
+after the flip of a commit leaving the mode can take effect ahead of an earlier write of the
+same port that is still queued.
 
 Doorbell bit n belongs to MSI-X vector n. The vector gets an event when a ring carries
 bit n as 1 while ``DB_MASK`` bit n is clear, also when ``DB_STATUS`` bit n is already
@@ -893,12 +899,12 @@ read has ended with its one outcome, every completion has been sent and every or
 retired. Next, Y's posted requests are decided as those of the one-way receiver (rules 2
 and 7) although the mode is not yet live, so Y's writes toward X are dropped and logged
 and Y's BAR0 writes to its own registers still take effect. From then on the register
-writes of both ports take effect when they are decided (see `BAR0 map`_). The flip waits until the posted
-queue toward X holds no write, no doorbell ring and no register write, the posted queue
-from X holds no register write, and the last beat of every write from Y has left X's TX
-stream. After the flip nothing that came from Y is queued
-toward X. A BAR0 read completion of X that was stamped before the flip no longer waits
-for its stamp after it.
+writes of both ports take effect when they are decided, once no earlier one of the same
+port is queued (see `BAR0 map`_). The flip waits until the posted queue toward X holds no
+write, no doorbell ring and no register write, the posted queue from X holds no register
+write, and the last beat of every write from Y has left X's TX stream. After the flip
+nothing that came from Y is queued toward X. A BAR0 read completion of X that was stamped
+before the flip no longer waits for its stamp after it.
 
 A commit leaves the mode when the live ``MODE`` enables it and the shadow does not, or
 names the other direction (a change of direction both leaves and enters). The pacer stops
@@ -1066,8 +1072,6 @@ that port's reset, and for the AXI4-Lite slave it is ``rst_n``.
   the port end with CA toward their requesters. Reads the port itself issued stay in the
   tracker until their completions arrive or time out, and their data is discarded.
 * While a port is in reset, requests from the other port toward it are refused by rule 6.
-* Register writes still queued in a discarded posted queue are discarded with it and
-  never take effect (see `BAR0 map`_).
 * Scratchpads, the control registers and the audit log keep their state across a port
   reset.
 
