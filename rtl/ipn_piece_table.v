@@ -322,8 +322,8 @@ module ipn_piece_table (
 
   // Snapshot of the return engine's piece
   // A piece with late data shows nothing arrived, so the engine sends the request's status
-  // from where it stands. Data that came before the end goes too, as one flag is kept
-  // rather than a second byte count.
+  // from where it stands. The piece's data that came before the end is held back as well,
+  // because one flag is kept rather than a second byte count.
   reg [`IPN_GRANULE_W-1:0] head_granule_reg;
   reg [`IPN_GRANULE_DW_W-1:0] head_addr_dw_reg;
   reg [1:0] head_first_byte_reg;
