@@ -242,6 +242,16 @@ module ipn_posted_queue_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(register_head && register_arrives && record_flushed));
 
+  // Nothing at the head takes effect while the queue drops, the first cycle of a reset
+  // included. A register write then comes only from a record on its way in.
+  a_drop_no_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) dropping |-> !retire_fire);
+  a_drop_no_head_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dropping && register_valid |-> register_arrives && !flush);
+  a_drop_no_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) dropping |=> !doorbell_valid);
+
   // A write the egress has started is the written forward record at the head
   a_started_head :
   assert property (@(posedge clk) disable iff (!rst_n)

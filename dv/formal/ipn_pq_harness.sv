@@ -264,6 +264,12 @@ module ipn_pq_harness #(
     end
   end
 
+  // A cycle that drops, for the ring it would have rung in the next
+  reg dropped_reg;
+  always @(posedge clk) begin
+    dropped_reg <= rst_n && dropping;
+  end
+
   // Progress: cycles the oldest record has waited since it was written
   reg [3:0] head_wait_reg;
   wire oldest_written = (retire_expect_reg != arrived_reg) &&
@@ -396,6 +402,16 @@ module ipn_pq_harness #(
       a_flush_discard_count :
       assert (!discard_valid || (discard_count == {{(6 - EntryW) {1'b0}}, discard_expect_reg}));
       a_flush_send_empty : assert (send_empty == (sendable_reg == 0));
+
+      // Reset: nothing at the head takes effect in a cycle that drops, the first one
+      // included. A register write then comes only from a record on its way in.
+      if (dropping) begin
+        a_drop_no_retire : assert (!retire_fire);
+        a_drop_no_head_register : assert (!register_valid || (rec_wr_valid && register_kind));
+      end
+      if (dropped_reg) begin
+        a_drop_no_ring : assert (!doorbell_valid);
+      end
 
       // Skip markers only: no head, no ring and no register write reach the egress
       if ((SKIP_ONLY != 0) && live) begin
