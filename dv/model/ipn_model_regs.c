@@ -695,7 +695,10 @@ static void regs_reset_port(int port, long long cycle) {
         if (marker->hi == NEVER) marker_place(i, marker->end + DECIDE_SLACK + REGS_SLACK);
         continue;
       }
-      if ((marker->hi == NEVER && posted_surely_ahead(marker->ingress, marker->start, NULL)) ||
+      /* A write decided while a commit entering or leaving one-way mode ran may have taken
+       * effect at its decision, before the data ahead of it, so the reset leaves it open */
+      if ((marker->hi == NEVER && !marker->early &&
+           posted_surely_ahead(marker->ingress, marker->start, NULL)) ||
           marker->lo >= cycle) {
         marker_drop(i);
         marker->queued = 0;

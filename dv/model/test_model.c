@@ -230,6 +230,7 @@ int main(void) {
   test_mask_order();
   test_flushed_write();
   test_entry_order();
+  test_entry_reset();
   test_one_way();
   test_pacer();
   test_exit();

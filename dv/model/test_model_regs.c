@@ -452,3 +452,69 @@ static void test_entry_order(void) {
           "entry order ends with the planted fault");
   }
 }
+
+/* H's data toward S waits, a commit into one-way mode with H sending starts, and H writes
+ * SCRATCH0 = 2 with no register write of its own queued. The write may have taken effect at its
+ * decision, so a reset of H before the flip must leave 2 readable. Without the commit the same
+ * write waits behind the data and the reset discards it. */
+static void test_entry_reset(void) {
+  uint32_t in[32];
+  int n;
+  int before;
+  int entering;
+
+  for (entering = 0; entering < 2; entering++) {
+    start();
+    ipn_model_set_features(0, 1, 0);
+    open_windows(0x12300000ull, 0x00500000ull, 3);
+    now = 900;
+    bar0_write(HOST, 0x0100, 0x0000AAAAu, 110);
+    now += 60;
+    release_posted(HOST, 1);
+    before = ipn_model_error_count();
+
+    n = build_mwr(in, HOST_BAR2 + 0x40, 16, 0xF, 0xF, HOST_RID, 111, 0, 0);
+    ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
+    now += 4;
+    if (entering) {
+      axi_write(0x0044, 1);
+      axi_write(0x0040, 1);
+      axi_write(0x0480, 1);
+      axi_write(0x0010, 1);
+    }
+    now += 60;
+    bar0_write(HOST, 0x0100, 2, 112);
+    now += 50;
+    reset_port(HOST, 4);
+    set_port(HOST, 0, 1, now);
+    now += 20;
+    if (entering) {
+      ipn_model_irq(now, 1);
+      now++;
+      axi_write(0x0040, 1);
+      ipn_model_irq(now, 0);
+      now += 20;
+    }
+
+    bar0_read(SECURE, 0x0100, 0x7D);
+    now += 10;
+    if (entering) {
+      check(bar0_answer(SECURE, 0x0100, 0x7D, 2) == IPN_MODEL_OK,
+            "write during the entry read after a reset of the writer");
+      bar0_read(HOST, 0x0100, 0x7E);
+      now += 10;
+      check(bar0_answer(HOST, 0x0100, 0x7E, 2) == IPN_MODEL_OK,
+            "the writer reads its write during the entry after its reset");
+    } else {
+      check(bar0_answer(SECURE, 0x0100, 0x7D, 2) == IPN_MODEL_MISMATCH,
+            "write discarded behind data seen");
+      bar0_read(HOST, 0x0100, 0x7E);
+      now += 10;
+      check(bar0_answer(HOST, 0x0100, 0x7E, 0x0000AAAAu) == IPN_MODEL_OK,
+            "old value after the reset of the writer");
+    }
+    now += 100;
+    check(ipn_model_final_check(now) == before + !entering,
+          "entry reset ends with the planted fault");
+  }
+}
