@@ -6,7 +6,7 @@ class ipn_tests_oneway extends ipn_env;
                         "oneway_exit", "oneway_dr3", "oneway_dr5", "oneway_pacer",
                         "oneway_overflow", "oneway_toggle", "oneway_after_overflow",
                         "oneway_overflow_drained", "model_oneway_weak_drain",
-                        "oneway_entry_reads_open"};
+                        "oneway_entry_reads_open", "scratch_oneway_entry_reset"};
   endfunction
 
   virtual task automatic run_test(string name);
@@ -24,6 +24,7 @@ class ipn_tests_oneway extends ipn_env;
       "oneway_overflow_drained": test_oneway_after_overflow(1);
       "model_oneway_weak_drain": test_model_oneway_weak_drain();
       "oneway_entry_reads_open": test_oneway_entry_reads_open();
+      "scratch_oneway_entry_reset": test_scratch_oneway_entry_reset();
       default: super.run_test(name);
     endcase
   endtask
@@ -662,5 +663,189 @@ class ipn_tests_oneway extends ipn_env;
     end
     $display("COVER oneway_entry_reads_open %0d", ipn_cov_pkg::oneway_entry_reads_open);
     min_tx = 2 * 16;
+  endtask
+
+  // Register writes around a port reset
+
+  int probe_tag;
+
+  function automatic void log_tx_words(bit on);
+    for (int p = 0; p < 2; p++) begin
+      monitor.ports[p].log_words = on;
+      monitor.ports[p].word_start.delete();
+      monitor.ports[p].word_end.delete();
+      monitor.ports[p].word_head.delete();
+    end
+  endfunction
+
+  // The partner of dest keeps its posted credits, and one-DW writes of the other port use up
+  // exactly what is left of them, so none stays queued
+  task automatic exhaust_partner(int dest);
+    int writer = 1 - dest;
+    int room;
+    int waited = 0;
+    sink[dest].withhold[CLASS_P] = 1;
+    room = (sink[dest].limit[CRED_PH] - sink[dest].consumed[CRED_PH]) & 'hFFF;
+    for (int i = 0; i < room; i++) send(writer, window_write(writer, 4, 1));
+    wait_rx_idle(writer);
+    while (credit_fits(sink[dest].limit[CRED_PH], sink[dest].consumed[CRED_PH], 1, 12) &&
+           waited < 4000) begin
+      @(negedge mgmt.clk);
+      waited++;
+    end
+    if (credit_fits(sink[dest].limit[CRED_PH], sink[dest].consumed[CRED_PH], 1, 12))
+      tb_fail($sformatf("%s partner still grants posted credits", port_name(dest)));
+    cycles(50);
+  endtask
+
+  // 64 bytes through the direct window, sent as one piece
+  function automatic ipn_tlp block_of(int port);
+    bit [63:0] addr = bar2_base[port] + (window_offset(port) & ~64'hFF);
+    return mem_write(port, addr, 16, 4'hF, 4'hF);
+  endfunction
+
+  function automatic bit [63:0] block_target(int port, ipn_tlp tlp);
+    bit [63:0] low = (64'd1 << win_exp[port]) - 1;
+    return (win_target[port] & ~low) | (tlp.addr & low);
+  endfunction
+
+  // Whether a posted write to target left on the port's TX since the log was cleared
+  function automatic bit block_left(int port, bit [63:0] target);
+    ipn_port_monitor out = monitor.ports[port];
+    foreach (out.word_head[i]) begin
+      bit [127:0] head = out.word_head[i];
+      bit [31:0] dw0 = head[31:0];
+      bit [63:0] addr = dw0[29] ? {head[95:64], head[127:96]} : {32'h0, head[95:64]};
+      if (dw0[31:30] == 2'b01 && dw0[28:24] == 5'b00000 && (addr & ~64'h3) == target) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic ipn_tlp scratch_probe(int port, int offset);
+    ipn_tlp tlp = bar0_read(port, offset, 1);
+    tlp.rid = 16'hC0DE;
+    tlp.tag = 10'(probe_tag++);
+    return tlp;
+  endfunction
+
+  function automatic void expect_scratch(ipn_tlp tlp, int port, bit [31:0] value, string what);
+    ipn_port_monitor out = monitor.ports[port];
+    foreach (out.word_head[i]) begin
+      bit [127:0] head = out.word_head[i];
+      if (head[28:24] == 5'b01010 && head[95:80] == tlp.rid &&
+          header_tag(head[31:0], head[95:64]) == tlp.tag) begin
+        if (head[127:96] != value)
+          tb_fail($sformatf("%s: %s read %08h, expected %08h", what, port_name(port),
+                            head[127:96], value));
+        return;
+      end
+    end
+    tb_fail($sformatf("%s: the read from %s was never answered", what, port_name(port)));
+  endfunction
+
+  // The sender X writes SCRATCH0 while its 64-byte write waits for Y's partner, then X's port
+  // is reset. Y's own write waits for X's partner, so a commit into one-way mode from X stays
+  // between its filter and its flip until the reset discards that write.
+  task automatic entry_reset_round(bit entering);
+    int x = sender;
+    int y = 1 - sender;
+    bit [31:0] old = 32'h0D1D_0040 + 32'(entering);
+    bit [31:0] value = 32'hF1A6_0040 + 32'(entering);
+    string what = $sformatf("SCRATCH0 of %s, reset of %s %s", port_name(x), port_name(x),
+                            entering ? "while the entry filters" : "without a commit");
+    ipn_tlp block;
+    ipn_tlp held;
+    ipn_tlp reads[2];
+    int forwarded_before;
+    int forwarded_after;
+    int discards_before;
+    int discards_after;
+    int expected;
+    int status;
+
+    send(x, bar0_write(x, BAR0_SCRATCH, old));
+    wait_all_idle();
+    cycles(100);
+
+    exhaust_partner(x);
+    exhaust_partner(y);
+    log_tx_words(1);
+    held = block_of(y);
+    send(y, held);
+    block = block_of(x);
+    send(x, block);
+    wait_all_idle();
+    cycles(50);
+    read_counter(y, CNT_FWD_POSTED, forwarded_before);
+    forwarded_after = forwarded_before;
+
+    if (entering) begin
+      int drops_before;
+      int dropped;
+      axil.write_reg(REG_MODE, int'({x == PORT_SECURE, 1'b1}));
+      read_counter(y, CNT_DROP_POSTED, drops_before);
+      commit_start();
+
+      // Until the entry filters Y, its writes queue behind the held one
+      dropped = drops_before;
+      for (int i = 0; i < 20 && dropped == drops_before; i++) begin
+        send(y, window_write(y, 4, 1));
+        wait_rx_idle(y);
+        cycles(100);
+        read_counter(y, CNT_DROP_POSTED, dropped);
+      end
+      if (dropped == drops_before)
+        tb_fail($sformatf("%s: the entry never filtered %s", what, port_name(y)));
+      read_counter(y, CNT_FWD_POSTED, forwarded_after);
+    end
+
+    send(x, bar0_write(x, BAR0_SCRATCH, value));
+    wait_rx_idle(x);
+    cycles(100);
+    if (entering) begin
+      axil.read(REG_COMMIT_STATUS, status);
+      if (!status[0])
+        tb_fail($sformatf("%s: the commit went live before the reset", what));
+    end
+    read_counter(x, CNT_RESET_DISCARD, discards_before);
+    port_reset(x, 4);
+    cycles(50);
+    sink[x].withhold[CLASS_P] = 0;
+    sink[y].withhold[CLASS_P] = 0;
+    if (entering) begin
+      commit_wait(status);
+      if (status[1]) tb_fail($sformatf("%s: the commit was refused", what));
+    end
+    cycles(300);
+
+    for (int p = 0; p < 2; p++) begin
+      reads[p] = scratch_probe(p, BAR0_SCRATCH);
+      send(p, reads[p]);
+    end
+    wait_all_idle();
+    cycles(300);
+    for (int p = 0; p < 2; p++) expect_scratch(reads[p], p, entering ? value : old, what);
+    if (block_left(y, block_target(x, block)))
+      tb_fail($sformatf("%s: the 64-byte write of %s left %s", what, port_name(x), port_name(y)));
+    if (block_left(x, block_target(y, held)))
+      tb_fail($sformatf("%s: the held write of %s left %s", what, port_name(y), port_name(x)));
+
+    // The reset discards X's block, Y's held write and Y's writes forwarded before the filter
+    read_counter(x, CNT_RESET_DISCARD, discards_after);
+    expected = 2 + (forwarded_after - forwarded_before);
+    if (discards_after - discards_before != expected)
+      tb_fail($sformatf("%s: RESET_DISCARD of %s rose by %0d, expected %0d", what, port_name(x),
+                        discards_after - discards_before, expected));
+    log_tx_words(0);
+  endtask
+
+  // Case scratch_oneway_entry_reset: a register write of the sender decided while the entry
+  // filters takes effect at once, so it stands across a reset that discards the data queued
+  // ahead of it. Without a commit the reset discards the write with the data.
+  task automatic test_scratch_oneway_entry_reset();
+    bring_up(layout);
+    entry_reset_round(0);
+    entry_reset_round(1);
+    min_tx = 2 * 66;
   endtask
 endclass
