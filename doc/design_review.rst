@@ -10,7 +10,7 @@ coverage, mutants, tests and layout) added RF9 to RF19, and its closing work add
 RF23. The proof of the entry into one-way mode added RF24, and the isolation runs' reach added
 RF25. A review of the tag rules and of the 512-piece tracker added DR13 to DR17, and a review
 of the order of BAR0 register writes, which now travel in the writer's posted queue, added
-DR18 to DR25. The parts
+DR18 to DR26. The parts
 that concern the bridge as a completer and the Extended Tag Field Enable are built, and
 DR13 and DR14, which concern the 512-piece tracker, are covered so far by its protocol
 model alone. The last column names the test or run that covers each finding, and every one named
@@ -595,13 +595,16 @@ exists.
      - The secure side wrote data toward the host and then a scratchpad, and the host's
        partner withheld its posted credits. Every later BAR0 read of the secure side waited
        for that data to leave the host port, and the secure side's later local completions
-       waited behind the read.
+       waited behind the read. A read also waits for the data ahead of it when the port's
+       only queued register write came after it, because the local completer looks at the
+       queue's pending flag and not at the writes before the read's stamp.
      - medium
      - None. A read does not pass its own port's posted writes (PCI Express Base
        Specification, section 2.4.1), so a register value must not be returned before the
-       writes ahead of it have left. The wait ends when they leave or are discarded.
-     - ``top_scratch_order_*`` (the read completes only after the data left), and a known
-       issue of the README.
+       writes ahead of it have left. The wait ends when they leave or are discarded, and a
+       longer wait never returns an older value.
+     - ``top_scratch_order_*`` (the read completes only after the data left), the proof
+       ``bar0_read_wait``, and a known issue of the README.
    * - DR23
      - A producer's data write was dropped by rule 6 or discarded at egress (the other
        port's Bus Master Enable clear), and its scratchpad flag then took effect. The
@@ -626,5 +629,19 @@ exists.
      - low
      - It is discarded, as a ring is: a record takes effect only if it reached the head
        before the first cycle of the reset.
-     - The posted queue's checker and the proof ``pq_order`` (nothing retires while the
-       queue drops), and ``top_scratch_order_reset_1``.
+     - The proof ``pq_order`` (``a_drop_no_retire``, ``a_drop_no_head_register`` and
+       ``a_drop_no_ring``: nothing retires, no register write leaves the head and no ring
+       sets bits while the queue drops) and the same assertions in the posted queue's
+       checker, which ``top_doorbell_reset_host_1`` and ``top_doorbell_reset_secure_1``
+       trip when a retirement during the drop is planted.
+   * - DR26
+     - During the first phase of a commit entering one-way mode, the host wrote 64 bytes
+       toward the secure side, which waited for credits, and then ``SCRATCH7``. The write
+       took effect when decided, the host port was reset, and the data was discarded while
+       the scratchpad kept the new value.
+     - medium
+     - Accepted and listed as a known issue of the README. A register write in that phase
+       takes effect when decided once no register write of its port is queued, so that new
+       writes cannot hold the flip. The specification states it.
+     - ``top_scratch_oneway_entry_reset_1`` and ``_2`` (the new value with the entry, the
+       old one without).
