@@ -50,7 +50,8 @@ File                         Tests (``+test=`` names)
                              ``oneway_withheld``, ``oneway_exit``, ``oneway_dr3``, ``oneway_dr5``,
                              ``oneway_pacer``, ``oneway_overflow``, ``oneway_toggle``,
                              ``oneway_after_overflow``, ``oneway_overflow_drained``,
-                             ``model_oneway_weak_drain``, ``oneway_entry_reads_open``
+                             ``model_oneway_weak_drain``, ``oneway_entry_reads_open``,
+                             ``scratch_oneway_entry_reset``
 ``ipn_tests_lut.sv``         ``lut_segments``, ``lut_sizes``, ``lut_invalid``, ``lut_boundary``,
                              ``lut_remap``, ``lut_traffic``, ``lut_direct``, ``lut_lock``,
                              ``lut_regs``
@@ -848,6 +849,12 @@ Test                           What it drives
                                flip must come after they are answered, every read must end with
                                its data, and each round fails unless ``oneway_entry_reads_open``
                                counted
+``scratch_oneway_entry_reset`` The sender's 64-byte write waits for the receiver's credits, and a
+                               receiver write waiting toward the sender holds the flip. During
+                               the entry the sender writes a scratchpad, then its port is reset
+                               for 4 cycles. Both ports read the new value, neither 64-byte write
+                               leaves and the sender's ``RESET_DISCARD`` counts both. The same
+                               sequence without a commit gives the old value (DR26)
 ``oneway_withheld``            The receiver's credits withheld; the sender's writes beyond the
                                room are dropped, its BAR0 writes take effect and its errors are
                                reported (R2)
