@@ -853,8 +853,9 @@ Test                           What it drives
                                receiver write waiting toward the sender holds the flip. During
                                the entry the sender writes a scratchpad, then its port is reset
                                for 4 cycles. Both ports read the new value, neither 64-byte write
-                               leaves and the sender's ``RESET_DISCARD`` counts both. The same
-                               sequence without a commit gives the old value (DR26)
+                               leaves, and the sender's ``RESET_DISCARD`` counts both and the
+                               receiver's writes forwarded before the filter. The same sequence
+                               without a commit gives the old value (DR26)
 ``oneway_withheld``            The receiver's credits withheld; the sender's writes beyond the
                                room are dropped, its BAR0 writes take effect and its errors are
                                reported (R2)
