@@ -227,6 +227,7 @@ typedef struct {
   long long last_start;
   long long left_at;
   long long offered_after;
+  long long last_offer;
 } posted_t;
 
 /* What became of a forwarded write that a Bus Master Enable fall or a reset could discard */
@@ -504,6 +505,7 @@ static int data_credits(const tlp_t *tlp);
 static void np_credit_reset(int port);
 static void decide_all(tlp_t *tlp);
 static int skip_posted(posted_t *record, int dry_run);
+static void posted_offer(int port, long long cycle, const uint32_t *header);
 static int tx_posted(int port, long long start, long long end, const uint32_t *dws, int ndw,
                      int poison);
 static int tx_completion(int port, long long start, long long end, const uint32_t *dws, int ndw,

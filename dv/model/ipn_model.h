@@ -63,6 +63,10 @@ void ipn_model_rx_cut(int port, long long start_cycle, long long cycle);
 int ipn_model_tx_tlp(int port, long long start_cycle, long long cycle,
                      const uint32_t *dws, int ndw, int poison);
 
+/* The start beat of a TLP is on offer on a port's TX stream (valid and sop high, whatever
+ * ready does), called in the first cycle of the offer with the first four DWs of the beat. */
+void ipn_model_tx_offer(int port, long long cycle, const uint32_t *header);
+
 /* An error request accepted on a port (header as on m_err_header, DW0 first). */
 int ipn_model_err_req(int port, long long cycle, int type, const uint32_t *header);
 

@@ -542,6 +542,7 @@ static void expect_posted(tlp_t *tlp, int choice, int alt, const outcome_t *out)
   record->stalled_from = NEVER;
   record->last_start = NEVER;
   record->left_at = NEVER;
+  record->last_offer = NEVER;
 
   /* A reset that has already started discards the record at once */
   if (m.reset_last[out->egress] >= tlp->start || m.reset_last[tlp->port] >= tlp->start) {

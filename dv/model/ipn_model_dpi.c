@@ -175,6 +175,11 @@ int ipn_model_tx_tlp(int port, long long start_cycle, long long cycle, const uin
   return IPN_MODEL_MISMATCH;
 }
 
+void ipn_model_tx_offer(int port, long long cycle, const uint32_t *header) {
+  advance(cycle);
+  posted_offer(port, cycle, header);
+}
+
 /* ------------------------------------------------------------------------------------ */
 /* Error requests */
 

@@ -142,7 +142,8 @@ static int tx_posted(int port, long long start, long long end, const uint32_t *d
         if (record->fate >= 0) choice_keep(record->fate, FATE_SENT);
         record->left_at = end;
         finish_posted(record);
-        regs_write_left(record->ingress, record->start, end);
+        regs_write_left(record->ingress, record->start,
+                        record->last_offer != NEVER ? record->last_offer - 1 : end);
       }
       queue_trim(queue);
       return IPN_MODEL_OK;
@@ -215,6 +216,31 @@ static int tx_posted(int port, long long start, long long end, const uint32_t *d
     break;
   }
   return IPN_MODEL_MISMATCH;
+}
+
+/* A record leaves the posted queue once the egress has started its last piece, which may still
+ * wait for TX ready, so the register writes behind it may land from the first cycle that piece
+ * is on offer. Only the piece that ends a write counts. */
+static void posted_offer(int port, long long cycle, const uint32_t *header) {
+  queue_t *queue = &m.posted[port];
+  int four = (header[0] >> 29) & 1;
+  uint64_t addr = four ? ((uint64_t)header[2] << 32) | (header[3] & ~3u) : header[2] & ~3u;
+  int len = (int)(header[0] & 0x3FF);
+  int i;
+
+  if (((header[0] >> 24) & 0xDF) != 0x40) return;
+  for (i = queue->head; i < queue->count; i++) {
+    posted_t *record = (posted_t *)queue->slot[i];
+
+    if (record->item.done || alt_state(record->item.choice, record->item.alt) == STATE_DEAD)
+      continue;
+    if (record->addr + (uint64_t)record->sent * 4 != addr) continue;
+    if (record->len - record->sent == len && record->last_offer == NEVER) {
+      record->last_offer = cycle;
+      regs_write_left(record->ingress, record->start, cycle - 1);
+    }
+    return;
+  }
 }
 
 /* A BAR0 read completion must not pass writes toward its port that arrived before it */

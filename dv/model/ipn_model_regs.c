@@ -289,7 +289,8 @@ static long long cell_source(const cell_t *cell, const sample_t *sample, uint32_
 /* ------------------------------------------------------------------------------------ */
 /* Posted order behind a marker */
 
-/* A write that a reset took away has left the queue, whatever became of its last piece */
+/* A write that a reset took away has left the queue, whatever became of its last piece, and so
+ * has one whose last piece is on offer */
 static int earlier_posted_open(int ingress, int egress, long long before) {
   queue_t *queue = &m.posted[egress];
   int i;
@@ -298,7 +299,7 @@ static int earlier_posted_open(int ingress, int egress, long long before) {
     posted_t *record = (posted_t *)queue->slot[i];
 
     if (record->item.done || record->ingress != ingress || record->start >= before) continue;
-    if (record->reset_hit) continue;
+    if (record->reset_hit || record->last_offer != NEVER) continue;
     if (alt_state(record->item.choice, record->item.alt) == STATE_DEAD) continue;
     return 1;
   }
@@ -332,6 +333,7 @@ static int posted_surely_ahead(int ingress, long long before, long long *start) 
 
     if (record->item.done || record->ingress != ingress || record->start >= before) continue;
     if (record->reset_hit || record->bme_hit || record->fate >= 0) continue;
+    if (record->last_offer != NEVER) continue;
     if (alt_state(record->item.choice, record->item.alt) != STATE_CERTAIN) continue;
     if (start) *start = record->start;
     return 1;

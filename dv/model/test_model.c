@@ -227,6 +227,7 @@ int main(void) {
   test_msix_tags();
   test_register_order();
   test_register_discard();
+  test_register_offer();
   test_mask_order();
   test_flushed_write();
   test_entry_order();

@@ -282,6 +282,47 @@ static void test_register_discard(void) {
   }
 }
 
+/* The data ahead of a scratchpad write leaves the queue once its last piece is on offer, so the
+ * writer's read may return the new value before that piece has left. A read answered before the
+ * offer is still found. */
+static void test_register_offer(void) {
+  uint32_t in[32];
+  uint32_t out[32];
+  int n;
+  int before;
+
+  start();
+  ipn_model_set_features(0, 1, 0);
+  open_windows(0x12300000ull, 0x00500000ull, 3);
+  before = ipn_model_error_count();
+
+  n = build_mwr(in, HOST_BAR2 + 0x40, 16, 0xF, 0xF, HOST_RID, 80, 0, 0);
+  ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
+  now += 4;
+  bar0_write(HOST, 0x11C, 0xF1A60020u, 81);
+  now += 2;
+  bar0_read(HOST, 0x11C, 0x80);
+  now += 1;
+  bar0_read(HOST, 0x11C, 0x81);
+  now += 20;
+  check(bar0_answer(HOST, 0x11C, 0x80, 0xF1A60020u) == IPN_MODEL_MISMATCH,
+        "own read completion ahead of the data's offer found");
+
+  /* S's TX holds ready low, so the piece waits on offer */
+  n = build_piece(out, 0x12300040ull, 16, 0, 16, 0xF, 0xF, SECURE_RID, 80);
+  now += 1;
+  ipn_model_tx_offer(SECURE, now, out);
+  now += 6;
+  check(bar0_answer(HOST, 0x11C, 0x81, 0xF1A60020u) == IPN_MODEL_OK,
+        "own read after the data's offer returns the new value");
+  now += 4;
+  check(ipn_model_tx_tlp(SECURE, now - 1, now, out, n, 0) == IPN_MODEL_OK, "data leaves S");
+  release_posted(HOST, 16);
+  release_posted(HOST, 1);
+  now += 100;
+  check(ipn_model_final_check(now) == before + 1, "register offer ends with the planted fault");
+}
+
 /* An MSI-X write of one DW from the port, for a 32-bit entry address */
 static int msix_leaves(int port, uint32_t address, uint32_t data) {
   uint32_t out[4];

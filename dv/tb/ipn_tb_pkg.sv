@@ -89,6 +89,11 @@ package ipn_tb_pkg;
     input int ndw,
     input int poison
   );
+  import "DPI-C" function void ipn_model_tx_offer(
+    input int port,
+    input longint cycle,
+    input int unsigned header[4]
+  );
   import "DPI-C" function int ipn_model_err_req(
     input int port,
     input longint cycle,
@@ -622,6 +627,7 @@ package ipn_tb_pkg;
     bit rx_poisoned;
     int unsigned tx_words[$];
     bit tx_open;
+    bit tx_offered;
     longint tx_start;
     bit tx_poisoned;
     bit have_cfg;
@@ -738,6 +744,7 @@ package ipn_tb_pkg;
         rx_open = 0;
         rx_words.delete();
         tx_open = 0;
+        tx_offered = 0;
         tx_words.delete();
         reader_open.delete();
       end
@@ -810,7 +817,20 @@ package ipn_tb_pkg;
     function automatic void sample_tx(longint cycle);
       int unsigned words[MAX_DW];
       int count;
-      if (!vif.glob_rst_n || !vif.rst_n || !vif.tx_valid || !vif.tx_ready) return;
+      if (!vif.glob_rst_n || !vif.rst_n) return;
+      if (!vif.tx_valid) begin
+        tx_offered = 0;
+        return;
+      end
+
+      // The model hears of a start beat in the first cycle it is on offer
+      if (vif.tx_sop && !tx_offered) begin
+        int unsigned header[4];
+        for (int i = 0; i < 4; i++) header[i] = vif.tx_data[32*i+:32];
+        ipn_model_tx_offer(port, cycle, header);
+      end
+      tx_offered = vif.tx_sop && !vif.tx_ready;
+      if (!vif.tx_ready) return;
       if (vif.tx_sop) begin
         tx_open = 1;
         tx_start = cycle;
