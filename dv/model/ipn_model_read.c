@@ -827,9 +827,10 @@ static int tx_read_piece(int port, long long start, long long end, const uint32_
   for (i = queue->head; i < queue->count && queue->slot[i] != &found->item; i++) {
     read_t *earlier = (read_t *)queue->slot[i];
 
-    /* A read discarded or ended by a reset was decided all the same */
+    /* A read discarded or ended by a reset was decided all the same, and so may be one decided
+     * just before a reset of Y, which ends it before its first piece */
     if (read_state(earlier) == STATE_POSSIBLE && earlier->issued == 0 && !earlier->discarded &&
-        !earlier->ended && earlier->item.choice != found->item.choice)
+        !earlier->ended && !earlier->loose && earlier->item.choice != found->item.choice)
       choice_drop(earlier->item.choice, earlier->item.alt);
   }
   choice_keep(found->item.choice, found->item.alt);

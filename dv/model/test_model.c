@@ -239,6 +239,7 @@ int main(void) {
   test_poisoned_request();
   test_read_forward();
   test_read_stamp();
+  test_read_reset_edge();
   test_read_orphan();
   test_read_bme_prefix();
   test_read_late_data();
