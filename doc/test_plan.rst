@@ -72,7 +72,7 @@ File                         Tests (``+test=`` names)
                              ``reset_discard_sweep``, ``reset_discard_pieces``,
                              ``axil_reset_ready``, ``reset_one_cycle_global``,
                              ``reset_one_cycle_host``, ``reset_one_cycle_secure``,
-                             ``reset_one_cycle_commit``
+                             ``reset_one_cycle_commit``, ``reset_one_cycle_random``
 ``ipn_tests_perf.sv``        ``perf_throughput``, ``perf_latency``, ``perf_throughput_lut``,
                              ``perf_read``
 ``ipn_tests_tags.sv``        ``tag_reads``, ``tag_local``, ``tag_read_status``, ``tag_alias``
@@ -124,6 +124,19 @@ Test                          What it drives
                               reset. ``COMMIT_STATUS`` reads 0 in the first cycle after it and
                               20 cycles later. Once the windows are committed again it reads
                               0x00010004, and writes and reads pass
+``reset_one_cycle_random``    ``host_rst_n``, ``secure_rst_n`` and ``rst_n`` each go low at
+                              random times for one cycle (the first time and about half of the
+                              rest) or for 2 to 4 cycles, so they also overlap, under window
+                              writes and reads, BAR0 scratchpad, ``DB_MASK`` and MSI-X table
+                              writes and scratchpad reads from both ports, partner credit stalls
+                              and TX ready at 10 to 60%. The management port keeps reading
+                              registers and clearing counters through the resets and commits the
+                              windows again after each global reset. The model checks every
+                              output. The test itself checks that every AXI access taken was
+                              answered within 16 cycles unless a global reset came first, that
+                              each input had a one-cycle reset, and that after the last reset a
+                              scratchpad written by each port reads back from both and a window
+                              write from each port leaves the other
 ``axil_reset_ready``          A write and a read of ``CPL_TIMEOUT`` offered in every cycle of
                               a global reset of 2 to 5 cycles. ``awready``, ``wready`` and
                               ``arready`` must be low in every reset cycle, and both transfers

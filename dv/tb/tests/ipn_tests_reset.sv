@@ -10,7 +10,8 @@ class ipn_tests_reset extends ipn_env;
                         "reset_discard_pieces",
                         "axil_reset_ready",
                         "reset_one_cycle_global", "reset_one_cycle_host",
-                        "reset_one_cycle_secure", "reset_one_cycle_commit"};
+                        "reset_one_cycle_secure", "reset_one_cycle_commit",
+                        "reset_one_cycle_random"};
   endfunction
 
   virtual task automatic run_test(string name);
@@ -38,6 +39,7 @@ class ipn_tests_reset extends ipn_env;
       "reset_one_cycle_host": test_reset_one_cycle(PORT_HOST);
       "reset_one_cycle_secure": test_reset_one_cycle(PORT_SECURE);
       "reset_one_cycle_commit": test_reset_one_cycle_commit();
+      "reset_one_cycle_random": test_reset_one_cycle_random();
       default: super.run_test(name);
     endcase
   endtask
@@ -883,5 +885,344 @@ class ipn_tests_reset extends ipn_env;
     wait_reads(20000);
     expect_no_failed_reads("after the reset");
     min_tx = 200;
+  endtask
+
+  // State of the random reset test, shared by its processes
+  longint random_end;
+  bit windows_lost;
+  int global_resets;
+  int resets_done[3];
+  int one_cycle_resets[3];
+  int mgmt_taken;
+  int mgmt_answered;
+  int mgmt_lost;
+
+  // Offers one management access until it is taken, through any reset, and waits for its
+  // response. A global reset between the two loses the response, and answered is then 0.
+  // Called and left on a falling edge.
+  task automatic mgmt_access(bit write, int addr, int value, output int data,
+                             output bit answered);
+    int scrap;
+    int waited = 0;
+    data = 0;
+    answered = 0;
+    if (write) begin
+      mgmt.awaddr <= 16'(addr);
+      mgmt.awprot <= 3'($urandom_range(7));
+      mgmt.wdata <= value;
+      mgmt.wstrb <= 4'hF;
+      mgmt.awvalid <= 1'b1;
+      mgmt.wvalid <= 1'b1;
+      do @(posedge mgmt.clk); while (!(mgmt.rst_n && mgmt.awready && mgmt.wready));
+    end else begin
+      mgmt.araddr <= 16'(addr);
+      mgmt.arprot <= 3'($urandom_range(7));
+      mgmt.arvalid <= 1'b1;
+      do @(posedge mgmt.clk); while (!(mgmt.rst_n && mgmt.arready));
+    end
+    mgmt_taken++;
+    @(negedge mgmt.clk);
+    mgmt.awvalid <= 1'b0;
+    mgmt.wvalid <= 1'b0;
+    mgmt.arvalid <= 1'b0;
+
+    forever begin
+      @(posedge mgmt.clk);
+      if (!mgmt.rst_n) begin
+        mgmt_lost++;
+        break;
+      end
+      if (write ? mgmt.bvalid && mgmt.bready : mgmt.rvalid && mgmt.rready) begin
+        data = mgmt.rdata;
+        answered = 1;
+        mgmt_answered++;
+        break;
+      end
+      waited++;
+      if (waited == 16) begin
+        tb_fail($sformatf("management %s of %04h taken but not answered after 16 cycles",
+                          write ? "write" : "read", addr));
+        break;
+      end
+    end
+    @(negedge mgmt.clk);
+
+    // The monitor has passed the response on as well, and nobody else waits for it
+    while (monitor.write_responses.try_get(scrap)) ;
+    while (monitor.read_responses.try_get(scrap)) ;
+  endtask
+
+  // Waits until no commit runs. Returns 0 if a global reset came meanwhile.
+  task automatic mgmt_commit_idle(int start, output bit ok);
+    int data;
+    bit answered;
+    int polls = 0;
+    do begin
+      mgmt_access(0, REG_COMMIT_STATUS, 0, data, answered);
+      polls++;
+    end while (global_resets == start && (!answered || data[0]) && polls < 5000);
+    if (polls == 5000) tb_fail("commit still busy after 5000 polls");
+    ok = global_resets == start;
+  endtask
+
+  // Opens both windows again after a global reset. Another global reset meanwhile starts it
+  // over, after any commit that a write taken past that reset may have started.
+  task automatic recommit_windows();
+    int data;
+    bit answered;
+    bit ok;
+    int start;
+    int writes[$];
+    while (windows_lost) begin
+      windows_lost = 0;
+      start = global_resets;
+      mgmt_commit_idle(start, ok);
+      if (!ok) continue;
+      writes.delete();
+      for (int side = 0; side < 2; side++) begin
+        writes.push_back(shadow_base(side) + 'h08);
+        writes.push_back(int'(win_target[side][31:0]));
+        writes.push_back(shadow_base(side) + 'h0C);
+        writes.push_back(int'(win_target[side][63:32]));
+        writes.push_back(shadow_base(side));
+        writes.push_back((win_enable[side] ? 1 : 0) | (win_posted[side] ? 2 : 0) |
+                         (win_np[side] ? 4 : 0) | (win_exp[side] << 8));
+      end
+      writes.push_back(REG_IRQ_ENABLE);
+      writes.push_back(1);
+      writes.push_back(REG_IRQ_STATUS);
+      writes.push_back(1);
+      writes.push_back(REG_COMMIT);
+      writes.push_back(1);
+      for (int i = 0; i < writes.size() && global_resets == start; i += 2)
+        mgmt_access(1, writes[i], writes[i+1], data, answered);
+      if (global_resets != start) continue;
+      mgmt_commit_idle(start, ok);
+      if (!ok) continue;
+      mgmt_access(0, REG_COMMIT_STATUS, 0, data, answered);
+      if (answered && global_resets == start && data[1])
+        tb_fail($sformatf("the commit after a global reset was refused, COMMIT_STATUS %08h", data));
+    end
+  endtask
+
+  // Reads of registers whose value the model knows or bounds, counter clears and writes of
+  // registers that change nothing the traffic relies on
+  task automatic random_mgmt_access();
+    int data;
+    bit answered;
+    int roll = $urandom_range(99);
+    int counter = REG_COUNTERS + 'h80 * $urandom_range(1) + 4 * $urandom_range(COUNTER_COUNT - 1);
+    int plain[14] = '{REG_ID, REG_BUILD, REG_COMMIT_STATUS, REG_LOCK, REG_CPL_TIMEOUT,
+                      REG_TICK_DIV, REG_PACER_CREDITS, REG_PACER_INTERVAL, REG_CONTAIN_STATUS,
+                      REG_CONTAIN_MASK, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_LOG_STATUS,
+                      REG_TIME_US};
+    if (roll < 45) mgmt_access(0, counter, 0, data, answered);
+    else if (roll < 75) mgmt_access(0, plain[$urandom_range(13)], 0, data, answered);
+    else if (roll < 85)
+      mgmt_access(0, REG_SHADOW + 'h400 * $urandom_range(1) + 4 * $urandom_range(31), 0, data,
+                  answered);
+    else if (roll < 92) mgmt_access(1, counter, $urandom(), data, answered);
+    else if (roll < 96) mgmt_access(1, REG_PACER_INTERVAL, $urandom_range(1000), data, answered);
+    else mgmt_access(1, REG_CPL_TIMEOUT, $urandom_range(50000, 2000), data, answered);
+  endtask
+
+  task automatic random_mgmt();
+    while (!traffic_done || windows_lost) begin
+      if (windows_lost) recommit_windows();
+      else random_mgmt_access();
+      cycles($urandom_range(24));
+    end
+  endtask
+
+  // One input (a port, or 2 for rst_n) low at random times until the end of the random phase.
+  // The first reset lasts one cycle, and later ones one cycle or 2 to 4 cycles.
+  task automatic reset_input(int which, int gap_min, int gap_max);
+    bit first = 1;
+    forever begin
+      int length = first || $urandom_range(1) ? 1 : $urandom_range(4, 2);
+      cycles($urandom_range(gap_max, gap_min));
+      if (tb_cycle + length >= random_end) break;
+      if (which == 2) begin
+        mgmt.rst_n <= 1'b0;
+        windows_lost = 1;
+        global_resets++;
+      end else begin
+        vif[which].rst_n <= 1'b0;
+      end
+      cycles(length);
+      if (which == 2) mgmt.rst_n <= 1'b1;
+      else vif[which].rst_n <= 1'b1;
+      resets_done[which]++;
+      if (length == 1) one_cycle_resets[which]++;
+      first = 0;
+    end
+  endtask
+
+  // Window writes and reads and BAR0 register accesses from one port, with short gaps and
+  // now and then a pause
+  task automatic random_requests(int p);
+    while (!traffic_done) begin
+      int roll = $urandom_range(99);
+      int scratch = $urandom_range(15);
+      int entry = BAR0_MSIX_TABLE + 16 * $urandom_range(31);
+      bit [3:0] first_be = 4'($urandom_range(15, 1));
+      while (rx[p].pending.size() > 16 && !traffic_done) @(negedge mgmt.clk);
+      if (roll < 30) begin
+        send(p, window_write(p));
+      end else if (roll < 42) begin
+        send(p, window_read(p));
+      end else if (roll < 55) begin
+        if (scratch % 2 == 0 && $urandom_range(1))
+          send(p, bar0_write2(p, BAR0_SCRATCH + 4 * scratch, $urandom(), $urandom(), first_be,
+                              4'($urandom_range(15, 1))));
+        else send(p, bar0_write(p, BAR0_SCRATCH + 4 * scratch, $urandom(), first_be));
+      end else if (roll < 61) begin
+        send(p, bar0_write(p, BAR0_DB_MASK, $urandom(), first_be));
+      end else if (roll < 70) begin
+        send(p, bar0_write(p, entry + 4 * $urandom_range(3), $urandom(), first_be));
+      end else if (roll < 88) begin
+        if (scratch % 2 == 0 && $urandom_range(1))
+          send(p, bar0_read(p, BAR0_SCRATCH + 4 * scratch, 2));
+        else send(p, bar0_read(p, BAR0_SCRATCH + 4 * scratch, 1));
+      end else if (roll < 93) begin
+        send(p, bar0_read(p, BAR0_DB_STATUS, 2));
+      end else if (roll < 97) begin
+        send(p, bar0_read(p, entry + 8 * $urandom_range(1), 2));
+      end else begin
+        send(p, bar0_read(p, BAR0_MSIX_PBA, 2));
+      end
+      if ($urandom_range(49) == 0) cycles($urandom_range(300, 50));
+      else cycles($urandom_range(12));
+    end
+  endtask
+
+  // The partner of one port withholds posted or non-posted credits, or takes TX beats slowly,
+  // for a while
+  task automatic random_stalls(int p);
+    while (!traffic_done) begin
+      cycles($urandom_range(1500, 100));
+      case ($urandom_range(3))
+        0: sink[p].withhold[CLASS_P] = 1;
+        1: sink[p].withhold[CLASS_NP] = 1;
+        2: sink[p].withhold = '{1, 1, 0};
+        default: sink[p].ready_percent = $urandom_range(60, 10);
+      endcase
+      cycles($urandom_range(1200, 50));
+      sink[p].withhold = '{0, 0, 0};
+      sink[p].ready_percent = 100;
+    end
+  endtask
+
+  // Whether a write starting at addr left port p, as logged
+  function automatic bit write_seen(int p, bit [63:0] addr);
+    ipn_port_monitor out = monitor.ports[p];
+    foreach (out.word_head[i]) begin
+      bit [127:0] head = out.word_head[i];
+      bit [63:0] start = head[29] ? {head[95:64], head[127:98], 2'b00} : {32'h0, head[95:66], 2'b00};
+      if (is_write(head[31:0]) && start == addr) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The first DW of the completion that port p sent for a request, or -1 cycles if none was
+  // sent. The requester ID and tag pick the completion.
+  function automatic longint answer_of(int p, ipn_tlp request, output bit [31:0] data);
+    ipn_port_monitor out = monitor.ports[p];
+    data = 0;
+    foreach (out.word_head[i]) begin
+      bit [127:0] head = out.word_head[i];
+      if (head[31:24] == 8'h4A && head[95:80] == request.rid &&
+          header_tag(head[31:0], head[95:64]) == request.tag && head[47:45] == 3'd0) begin
+        data = head[127:96];
+        return out.word_start[i];
+      end
+    end
+    return -1;
+  endfunction
+
+  // Host, secure and global resets of one to four cycles at random times under traffic from
+  // both ports, credit stalls and management accesses, which go on through the resets. The
+  // windows are committed again after each global reset.
+  task automatic test_reset_one_cycle_random();
+    int span = 40000;
+    ipn_tlp probes[2][2];
+    ipn_tlp writes[2];
+    bit [31:0] values[2];
+    void'($value$plusargs("cycles=%d", span));
+    bring_up(layout);
+    wait_all_idle();
+    random_end = tb_cycle + span;
+    watchdog_cycles = random_end + 150000;
+    traffic_done = 0;
+    fork
+      begin
+        fork
+          reset_input(PORT_HOST, 200, 2500);
+          reset_input(PORT_SECURE, 200, 2500);
+          reset_input(2, 2000, 9000);
+        join
+        traffic_done = 1;
+      end
+      random_requests(PORT_HOST);
+      random_requests(PORT_SECURE);
+      random_stalls(PORT_HOST);
+      random_stalls(PORT_SECURE);
+      random_mgmt();
+    join
+    $display("RESETS host %0d (%0d of one cycle), secure %0d (%0d), global %0d (%0d); management accesses taken %0d, answered %0d, lost to a global reset %0d",
+             resets_done[0], one_cycle_resets[0], resets_done[1], one_cycle_resets[1],
+             resets_done[2], one_cycle_resets[2], mgmt_taken, mgmt_answered, mgmt_lost);
+
+    // Every reset input was low for one cycle at least once
+    for (int which = 0; which < 3; which++)
+      if (one_cycle_resets[which] == 0)
+        tb_fail($sformatf("no one-cycle reset of %s in %0d cycles",
+                          which == 2 ? "rst_n" : port_name(which), span));
+
+    // Every access taken was answered, unless a global reset came first
+    if (mgmt_taken != mgmt_answered + mgmt_lost || mgmt_lost > global_resets)
+      tb_fail($sformatf("management accesses: %0d taken, %0d answered, %0d lost to %0d global resets",
+                        mgmt_taken, mgmt_answered, mgmt_lost, global_resets));
+
+    // Both ports still pass traffic, and a value written by each after the last reset reads back
+    // from both
+    wait_both_idle(40000, "after the last reset");
+    wait_reads(20000);
+    cycles(200);
+    for (int p = 0; p < 2; p++) begin
+      monitor.ports[p].log_words = 1;
+      values[p] = {8'hA5, 8'(p), 16'($urandom())};
+      send(p, bar0_write(p, BAR0_SCRATCH + 4 * (14 + p), values[p]));
+      writes[p] = window_write(p);
+      send(p, writes[p]);
+    end
+    wait_both_idle(20000, "final writes");
+    cycles(100);
+    for (int p = 0; p < 2; p++)
+      for (int q = 0; q < 2; q++) begin
+        probes[p][q] = bar0_read(p, BAR0_SCRATCH + 4 * (14 + q), 1);
+        probes[p][q].rid = 16'hC0D0 + 16'(p);
+        probes[p][q].tag = 10'(q);
+        send(p, probes[p][q]);
+      end
+    wait_both_idle(20000, "final reads");
+    cycles(300);
+    for (int p = 0; p < 2; p++)
+      for (int q = 0; q < 2; q++) begin
+        bit [31:0] data;
+        if (answer_of(p, probes[p][q], data) < 0)
+          tb_fail($sformatf("the final read of SCRATCH%0d from %s was never answered", 14 + q,
+                            port_name(p)));
+        else if (data != values[q])
+          tb_fail($sformatf("the final read of SCRATCH%0d from %s returned %08h, expected %08h",
+                            14 + q, port_name(p), data, values[q]));
+      end
+    for (int p = 0; p < 2; p++)
+      if (!write_seen(1 - p, translated(p, writes[p].addr)))
+        tb_fail($sformatf("the final window write from %s never left %s", port_name(p),
+                          port_name(1 - p)));
+    for (int p = 0; p < 2; p++) monitor.ports[p].log_words = 0;
+    min_tx = 400;
+    min_rx = 800;
   endtask
 endclass
