@@ -227,6 +227,7 @@ int main(void) {
   test_msix_tags();
   test_register_order();
   test_register_discard();
+  test_register_offer();
   test_mask_order();
   test_flushed_write();
   test_entry_order();
@@ -239,6 +240,7 @@ int main(void) {
   test_poisoned_request();
   test_read_forward();
   test_read_stamp();
+  test_read_reset_edge();
   test_read_orphan();
   test_read_bme_prefix();
   test_read_late_data();
