@@ -153,22 +153,31 @@ static void bar0_write(int port, int offset, uint32_t value, uint32_t seed) {
   ipn_model_rx_tlp(port, now, now, in, n, 1, 0);
 }
 
-/* A one-DW BAR0 read at offset and, wait cycles later, its completion returning value. Returns
- * the model's verdict on the completion. */
-static int bar0_read(int port, int offset, int tag, int wait, uint32_t value) {
+/* A one-DW BAR0 read at offset */
+static void bar0_request(int port, int offset, int tag) {
   uint32_t in[8];
-  uint32_t out[8];
   uint64_t base = port == HOST ? HOST_BAR0 : SECURE_BAR0;
   int n = build_mrd(in, base + (uint64_t)offset, 1, 0xF, 0, 0x0300, tag);
-  int status;
 
   ipn_model_rx_tlp(port, now, now, in, n, 1, 0);
-  now += wait;
-  n = build_cpl(out, port == HOST ? HOST_RID : SECURE_RID, 0, 4, 0x0300, tag, offset & 0x7F,
-                &value, 1);
-  status = ipn_model_tx_tlp(port, now, now, out, n, 0);
+}
+
+/* The completion of that read returning value, and the model's verdict on it */
+static int bar0_answer(int port, int offset, int tag, uint32_t value) {
+  uint32_t out[8];
+  int n = build_cpl(out, port == HOST ? HOST_RID : SECURE_RID, 0, 4, 0x0300, tag, offset & 0x7F,
+                    &value, 1);
+  int status = ipn_model_tx_tlp(port, now, now, out, n, 0);
+
   ipn_model_rx_release(port, now, 0, 0, 1, 0);
   return status;
+}
+
+/* A read and, wait cycles later, its completion */
+static int bar0_read(int port, int offset, int tag, int wait, uint32_t value) {
+  bar0_request(port, offset, tag);
+  now += wait;
+  return bar0_answer(port, offset, tag, value);
 }
 
 /* Both ports up with register writes in order behind data */
@@ -288,9 +297,9 @@ static void test_register_offer(void) {
   now += 4;
   bar0_write(HOST, 0x11C, 0xF1A60020u, 81);
   now += 2;
-  bar0_read(HOST, 0x11C, 0x80);
+  bar0_request(HOST, 0x11C, 0x80);
   now += 1;
-  bar0_read(HOST, 0x11C, 0x81);
+  bar0_request(HOST, 0x11C, 0x81);
   now += 20;
   check(bar0_answer(HOST, 0x11C, 0x80, 0xF1A60020u) == IPN_MODEL_MISMATCH,
         "own read completion ahead of the data's offer found");
@@ -503,19 +512,19 @@ static void test_entry_reset(void) {
       now += 20;
     }
 
-    bar0_read(SECURE, 0x0100, 0x7D);
+    bar0_request(SECURE, 0x0100, 0x7D);
     now += 10;
     if (entering) {
       check(bar0_answer(SECURE, 0x0100, 0x7D, 2) == IPN_MODEL_OK,
             "write during the entry read after a reset of the writer");
-      bar0_read(HOST, 0x0100, 0x7E);
+      bar0_request(HOST, 0x0100, 0x7E);
       now += 10;
       check(bar0_answer(HOST, 0x0100, 0x7E, 2) == IPN_MODEL_OK,
             "the writer reads its write during the entry after its reset");
     } else {
       check(bar0_answer(SECURE, 0x0100, 0x7D, 2) == IPN_MODEL_MISMATCH,
             "write discarded behind data seen");
-      bar0_read(HOST, 0x0100, 0x7E);
+      bar0_request(HOST, 0x0100, 0x7E);
       now += 10;
       check(bar0_answer(HOST, 0x0100, 0x7E, 0x0000AAAAu) == IPN_MODEL_OK,
             "old value after the reset of the writer");
