@@ -601,8 +601,8 @@ exists.
      - medium
      - None. A read does not pass its own port's posted writes (PCI Express Base
        Specification, section 2.4.1), so a register value must not be returned before the
-       writes ahead of it have left. The wait ends when they leave or are discarded, and a
-       longer wait never returns an older value.
+       egress has started the last piece of every write ahead of it. The wait ends then or
+       when they are discarded, and a longer wait never returns an older value.
      - ``top_scratch_order_*`` (the read completes only after the data left), the proof
        ``bar0_read_wait``, and a known issue of the README.
    * - DR23

@@ -758,7 +758,8 @@ the other side as a marker in the posted queue and sets the bits when it reaches
 head, so the MSI-X write it causes never passes data written before the ring. Every
 other register write (``DB_STATUS``, ``DB_MASK``, the scratchpads and the MSI-X table)
 travels the same way, as a record in the posted queue from its own port, and takes effect
-when it reaches the head, after every earlier posted TLP from that port has left. A port's
+when it reaches the head, once the egress has started the last piece of every earlier
+posted TLP from that port (see `Flow control`_). A port's
 register writes therefore take effect in the order they arrived. A reset of either port
 discards the records queued at its first cycle, and a record that reaches the head in that
 cycle is discarded too. A discarded register write other than a ring counts nowhere. A
