@@ -557,6 +557,66 @@ class ipn_env extends ipn_env_base;
     if (reads_open(p) != 0) tb_fail($sformatf("%s read without its outcome", port_name(p)));
   endtask
 
+  // Posted writes and BAR0 reads told apart in the TX word log
+
+  int probe_count;
+
+  function automatic bit [63:0] direct_target(int port, bit [63:0] addr);
+    bit [63:0] low = (64'd1 << win_exp[port]) - 1;
+    return (win_target[port] & ~low) | (addr & low);
+  endfunction
+
+  // A 64-byte write through the direct window that leaves as one piece
+  function automatic ipn_tlp block_write(int port);
+    bit [63:0] addr = bar2_base[port] + (window_offset(port) & ~64'hFF);
+    return mem_write(port, addr, 16, 4'hF, 4'hF);
+  endfunction
+
+  // A BAR0 read whose completion can be told apart from every other one of the test
+  function automatic ipn_tlp probe(int port, int offset, int length = 1);
+    ipn_tlp tlp = bar0_read(port, offset, length);
+    tlp.rid = 16'hC0DE;
+    tlp.tag = 10'(probe_count++);
+    return tlp;
+  endfunction
+
+  function automatic void log_words(bit on);
+    for (int p = 0; p < 2; p++) begin
+      monitor.ports[p].log_words = on;
+      monitor.ports[p].word_start.delete();
+      monitor.ports[p].word_end.delete();
+      monitor.ports[p].word_head.delete();
+    end
+  endfunction
+
+  // Cycle of the last beat of the posted write to target on the port's TX, -1 if none left
+  function automatic longint write_left(int port, bit [63:0] target);
+    ipn_port_monitor out = monitor.ports[port];
+    foreach (out.word_head[i]) begin
+      bit [127:0] head = out.word_head[i];
+      bit [31:0] dw0 = head[31:0];
+      bit [63:0] addr = dw0[29] ? {head[95:64], head[127:96]} : {32'h0, head[95:64]};
+      if (dw0[31:30] == 2'b01 && dw0[28:24] == 5'b00000 && (addr & ~64'h3) == target)
+        return out.word_end[i];
+    end
+    return -1;
+  endfunction
+
+  // Cycle of the first beat of the probe's completion on its port's TX, -1 if none came
+  function automatic longint answered(ipn_tlp tlp, int port, output bit [31:0] data);
+    ipn_port_monitor out = monitor.ports[port];
+    data = 0;
+    foreach (out.word_head[i]) begin
+      bit [127:0] head = out.word_head[i];
+      if (head[28:24] == 5'b01010 && head[95:80] == tlp.rid &&
+          header_tag(head[31:0], head[95:64]) == tlp.tag) begin
+        data = head[127:96];
+        return out.word_start[i];
+      end
+    end
+    return -1;
+  endfunction
+
   function automatic void answer_pieces_self(bit on);
     for (int p = 0; p < 2; p++) begin
       memory[p].silent_percent = on ? 100 : 0;

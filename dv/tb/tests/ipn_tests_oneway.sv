@@ -667,17 +667,6 @@ class ipn_tests_oneway extends ipn_env;
 
   // Register writes around a port reset
 
-  int probe_tag;
-
-  function automatic void log_tx_words(bit on);
-    for (int p = 0; p < 2; p++) begin
-      monitor.ports[p].log_words = on;
-      monitor.ports[p].word_start.delete();
-      monitor.ports[p].word_end.delete();
-      monitor.ports[p].word_head.delete();
-    end
-  endfunction
-
   // The partner of dest keeps its posted credits, and one-DW writes of the other port use up
   // exactly what is left of them, so none stays queued
   task automatic exhaust_partner(int dest);
@@ -698,49 +687,12 @@ class ipn_tests_oneway extends ipn_env;
     cycles(50);
   endtask
 
-  // 64 bytes through the direct window, sent as one piece
-  function automatic ipn_tlp block_of(int port);
-    bit [63:0] addr = bar2_base[port] + (window_offset(port) & ~64'hFF);
-    return mem_write(port, addr, 16, 4'hF, 4'hF);
-  endfunction
-
-  function automatic bit [63:0] block_target(int port, ipn_tlp tlp);
-    bit [63:0] low = (64'd1 << win_exp[port]) - 1;
-    return (win_target[port] & ~low) | (tlp.addr & low);
-  endfunction
-
-  // Whether a posted write to target left on the port's TX since the log was cleared
-  function automatic bit block_left(int port, bit [63:0] target);
-    ipn_port_monitor out = monitor.ports[port];
-    foreach (out.word_head[i]) begin
-      bit [127:0] head = out.word_head[i];
-      bit [31:0] dw0 = head[31:0];
-      bit [63:0] addr = dw0[29] ? {head[95:64], head[127:96]} : {32'h0, head[95:64]};
-      if (dw0[31:30] == 2'b01 && dw0[28:24] == 5'b00000 && (addr & ~64'h3) == target) return 1;
-    end
-    return 0;
-  endfunction
-
-  function automatic ipn_tlp scratch_probe(int port, int offset);
-    ipn_tlp tlp = bar0_read(port, offset, 1);
-    tlp.rid = 16'hC0DE;
-    tlp.tag = 10'(probe_tag++);
-    return tlp;
-  endfunction
-
   function automatic void expect_scratch(ipn_tlp tlp, int port, bit [31:0] value, string what);
-    ipn_port_monitor out = monitor.ports[port];
-    foreach (out.word_head[i]) begin
-      bit [127:0] head = out.word_head[i];
-      if (head[28:24] == 5'b01010 && head[95:80] == tlp.rid &&
-          header_tag(head[31:0], head[95:64]) == tlp.tag) begin
-        if (head[127:96] != value)
-          tb_fail($sformatf("%s: %s read %08h, expected %08h", what, port_name(port),
-                            head[127:96], value));
-        return;
-      end
-    end
-    tb_fail($sformatf("%s: the read from %s was never answered", what, port_name(port)));
+    bit [31:0] data;
+    if (answered(tlp, port, data) < 0)
+      tb_fail($sformatf("%s: the read from %s was never answered", what, port_name(port)));
+    else if (data != value)
+      tb_fail($sformatf("%s: %s read %08h, expected %08h", what, port_name(port), data, value));
   endfunction
 
   // The sender X writes SCRATCH0 while its 64-byte write waits for Y's partner, then X's port
@@ -769,10 +721,10 @@ class ipn_tests_oneway extends ipn_env;
 
     exhaust_partner(x);
     exhaust_partner(y);
-    log_tx_words(1);
-    held = block_of(y);
+    log_words(1);
+    held = block_write(y);
     send(y, held);
-    block = block_of(x);
+    block = block_write(x);
     send(x, block);
     wait_all_idle();
     cycles(50);
@@ -819,15 +771,15 @@ class ipn_tests_oneway extends ipn_env;
     cycles(300);
 
     for (int p = 0; p < 2; p++) begin
-      reads[p] = scratch_probe(p, BAR0_SCRATCH);
+      reads[p] = probe(p, BAR0_SCRATCH);
       send(p, reads[p]);
     end
     wait_all_idle();
     cycles(300);
     for (int p = 0; p < 2; p++) expect_scratch(reads[p], p, entering ? value : old, what);
-    if (block_left(y, block_target(x, block)))
+    if (write_left(y, direct_target(x, block.addr)) >= 0)
       tb_fail($sformatf("%s: the 64-byte write of %s left %s", what, port_name(x), port_name(y)));
-    if (block_left(x, block_target(y, held)))
+    if (write_left(x, direct_target(y, held.addr)) >= 0)
       tb_fail($sformatf("%s: the held write of %s left %s", what, port_name(y), port_name(x)));
 
     // The reset discards X's block, Y's held write and Y's writes forwarded before the filter
@@ -836,7 +788,7 @@ class ipn_tests_oneway extends ipn_env;
     if (discards_after - discards_before != expected)
       tb_fail($sformatf("%s: RESET_DISCARD of %s rose by %0d, expected %0d", what, port_name(x),
                         discards_after - discards_before, expected));
-    log_tx_words(0);
+    log_words(0);
   endtask
 
   // Case scratch_oneway_entry_reset: a register write of the sender decided while the entry

@@ -1113,17 +1113,6 @@ class ipn_tests_reset extends ipn_env;
     end
   endtask
 
-  // Whether a write starting at addr left port p, as logged
-  function automatic bit write_seen(int p, bit [63:0] addr);
-    ipn_port_monitor out = monitor.ports[p];
-    foreach (out.word_head[i]) begin
-      bit [127:0] head = out.word_head[i];
-      bit [63:0] start = head[29] ? {head[95:64], head[127:98], 2'b00} : {32'h0, head[95:66], 2'b00};
-      if (is_write(head[31:0]) && start == addr) return 1;
-    end
-    return 0;
-  endfunction
-
   // The first DW of the completion that port p sent for a request, or -1 cycles if none was
   // sent. The requester ID and tag pick the completion.
   function automatic longint answer_of(int p, ipn_tlp request, output bit [31:0] data);
@@ -1189,8 +1178,8 @@ class ipn_tests_reset extends ipn_env;
     wait_both_idle(40000, "after the last reset");
     wait_reads(20000);
     cycles(200);
+    log_words(1);
     for (int p = 0; p < 2; p++) begin
-      monitor.ports[p].log_words = 1;
       values[p] = {8'hA5, 8'(p), 16'($urandom())};
       send(p, bar0_write(p, BAR0_SCRATCH + 4 * (14 + p), values[p]));
       writes[p] = window_write(p);
@@ -1218,10 +1207,10 @@ class ipn_tests_reset extends ipn_env;
                             14 + q, port_name(p), data, values[q]));
       end
     for (int p = 0; p < 2; p++)
-      if (!write_seen(1 - p, translated(p, writes[p].addr)))
+      if (write_left(1 - p, translated(p, writes[p].addr)) < 0)
         tb_fail($sformatf("the final window write from %s never left %s", port_name(p),
                           port_name(1 - p)));
-    for (int p = 0; p < 2; p++) monitor.ports[p].log_words = 0;
+    log_words(0);
     min_tx = 400;
     min_rx = 800;
   endtask
