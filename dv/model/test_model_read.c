@@ -126,46 +126,6 @@ static void test_read_stamp(void) {
   check(ipn_model_error_count() > before, "stamp error counted");
 }
 
-/* A read decided just before a one-cycle reset of S ends with CA before its first piece, so a
- * later read's piece passing it does not show that it was refused */
-static void test_read_reset_edge(void) {
-  uint32_t in[8];
-  uint32_t out[80];
-  uint32_t header[4];
-  int n;
-  int before;
-
-  start_reads(1, 2);
-  before = ipn_model_error_count();
-  n = build_mrd(in, HOST_BAR2 + 0x400, 4, 0xF, 0xF, 0x0300, 0x31);
-  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
-  now += 6;
-  reset_port(SECURE, 1);
-  now += 20;
-  n = build_mrd(in, HOST_BAR2 + 0x800, 1, 0xF, 0, 0x0300, 0x32);
-  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
-  now += 20;
-  n = piece_mrd(out, 0x50000800ull, 1, 0xF, 0, 3);
-  check(ipn_model_tx_tlp(SECURE, now, now, out, n, 0) == IPN_MODEL_OK,
-        "a later read's piece passes the read the reset ended");
-  now += 5;
-  n = build_cpl(out, HOST_RID, 4, 16, 0x0300, 0x31, 0, NULL, 0);
-  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "CA of the read the reset ended");
-  memcpy(header, out, 3 * sizeof(uint32_t));
-  header[3] = 0;
-  now += 2;
-  check(ipn_model_err_req(HOST, now, 15, header) == IPN_MODEL_OK, "its Completer Abort reported");
-  now += 5;
-  n = memory_cpl(out, 0x50000800ull, 0, 1, 4, 0, 3);
-  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
-  now += 10;
-  n = returned_cpl(out, 0x50000800ull, 0, 1, 4, 0, 0x0300, 0x32);
-  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "the later read's data");
-  ipn_model_rx_release(HOST, now, 0, 0, 2, 0);
-  now += 100;
-  check(ipn_model_final_check(now) == before, "read at a reset edge ends clean");
-}
-
 static void test_read_orphan(void) {
   uint32_t in[8];
   uint32_t out[80];
@@ -245,6 +205,43 @@ static int status_to_host(uint32_t *out, int status, int tag) {
 
   out[3] = 0;
   return ipn_model_tx_tlp(HOST, now, now, out, n, 0);
+}
+
+/* A read decided just before a one-cycle reset of S ends with CA before its first piece, so a
+ * later read's piece passing it does not show that it was refused */
+static void test_read_reset_edge(void) {
+  uint32_t in[8];
+  uint32_t out[80];
+  uint32_t header[4];
+  int n;
+  int before;
+
+  start_reads(1, 2);
+  before = ipn_model_error_count();
+  n = build_mrd(in, HOST_BAR2 + 0x400, 4, 0xF, 0xF, 0x0300, 0x31);
+  ipn_model_rx_tlp(HOST, now, now, in, n, 2, 0);
+  now += 6;
+  reset_port(SECURE, 1);
+  now += 20;
+  host_read(0x800, 1, 0xF, 0, 0x32);
+  n = piece_mrd(out, 0x50000800ull, 1, 0xF, 0, 3);
+  check(ipn_model_tx_tlp(SECURE, now, now, out, n, 0) == IPN_MODEL_OK,
+        "a later read's piece passes the read the reset ended");
+  now += 5;
+  n = build_cpl(out, HOST_RID, 4, 16, 0x0300, 0x31, 0, NULL, 0);
+  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "CA of the read the reset ended");
+  keep_header(header, out);
+  now += 2;
+  check(ipn_model_err_req(HOST, now, 15, header) == IPN_MODEL_OK, "its Completer Abort reported");
+  now += 5;
+  n = memory_cpl(out, 0x50000800ull, 0, 1, 4, 0, 3);
+  ipn_model_rx_tlp(SECURE, now, now, out, n, 0, 0);
+  now += 10;
+  n = returned_cpl(out, 0x50000800ull, 0, 1, 4, 0, 0x0300, 0x32);
+  check(ipn_model_tx_tlp(HOST, now, now, out, n, 0) == IPN_MODEL_OK, "the later read's data");
+  ipn_model_rx_release(HOST, now, 0, 0, 2, 0);
+  now += 100;
+  check(ipn_model_final_check(now) == before, "read at a reset edge ends clean");
 }
 
 static void test_read_bme_prefix(void) {
