@@ -760,25 +760,35 @@ other register write (``DB_STATUS``, ``DB_MASK``, the scratchpads and the MSI-X 
 travels the same way, as a record in the posted queue from its own port, and takes effect
 when it reaches the head, once the egress has started the last piece of every earlier
 posted TLP from that port (see `Flow control`_). A port's
-register writes therefore take effect in the order they arrived. A reset of either port
-discards the records queued at its first cycle, and a record that reaches the head in that
-cycle is discarded too. A discarded register write other than a ring counts nowhere. A
-register write decided while its queue is flushed by the other port's reset has nothing
-ahead of it and takes effect when it is decided.
+register writes therefore take effect in the order they arrived.
+
+A reset of the writer's own port discards the records queued at its first cycle, and a
+record that reaches the head in that cycle is discarded too. The port's own doorbell
+registers and MSI-X table return to their reset values anyway. A reset of the other port
+discards the data and rings queued toward it, but not the writer's writes to its own
+``DB_STATUS``, ``DB_MASK`` and MSI-X table: those queued at the reset's first cycle, and
+those whose queue entry the reset flushes before they are decided, still take effect. They
+take effect in arrival order, before any later register write of that port and before a
+BAR0 read of that port that arrived after them executes. The queue goes through the
+flushed entries at one per cycle from the first cycle of the reset, so each takes effect
+no later than 72 cycles after that cycle or 8 cycles after its own decision, whichever is
+later, unless writes from an earlier reset of that port are still waiting. A scratchpad
+write whose queue entry a reset of either port flushes is discarded, because the data
+written ahead of it went toward the reset port. A discarded register write counts nowhere.
 
 In one-way mode the register writes of both ports take effect when they are decided, from
-the cycle in which a commit entering the mode starts to decide the receiver's requests as
-the receiver's (see `Entering and leaving`_) until the flip of a commit that leaves it. In
-the first phase, before the flip, a port's write takes effect when decided only once no
-register write of that port is queued, so its writes keep their order among themselves.
-Posted data of that port written before it may still wait in its queue, and a reset of the
-port then discards the data while the register write stands. Writes take effect at once in
-this phase so that they cannot hold the flip, which waits for the register writes already
-queued. Once the mode is live, the sender must see the same results whatever the receiver
-does, and the receiver's writes toward the sender are all dropped. A sender's write that
-found no room in its queue has no record and takes effect when decided, so one decided just
-after the flip of a commit leaving the mode can take effect ahead of an earlier write of the
-same port that is still queued.
+the flip of a commit entering the mode until the flip of a commit leaving it, because the
+sender must see the same results whatever the receiver does. A write of the sender whose
+start beat arrived while the mode was live also takes effect when it is decided after a
+commit leaving the mode has flipped, whether or not it found room in the queue. The
+writes of that port decided before and after the flip therefore keep their arrival order,
+and the first write that waits in the queue again is one whose start beat came after the
+flip. While a commit entering the mode decides the receiver's requests as the receiver's
+(see `Entering and leaving`_), a register write of either port waits in its queue as
+usual, but takes effect when decided if the queue from its port holds no write, no ring
+and no register write and none is on its way there, which is the point at which it would
+reach the head anyway. The receiver's writes toward the sender are dropped in that phase,
+so once its queue holds none of these, the receiver's register writes no longer wait.
 
 Doorbell bit n belongs to MSI-X vector n. The vector gets an event when a ring carries
 bit n as 1 while ``DB_MASK`` bit n is clear, also when ``DB_STATUS`` bit n is already
@@ -899,12 +909,15 @@ requests to windows wait. The drain then waits until both read paths are empty: 
 read has ended with its one outcome, every completion has been sent and every orphan has
 retired. Next, Y's posted requests are decided as those of the one-way receiver (rules 2
 and 7) although the mode is not yet live, so Y's writes toward X are dropped and logged
-and Y's BAR0 writes to its own registers still take effect. From then on the register
-writes of both ports take effect when they are decided, once no earlier one of the same
-port is queued (see `BAR0 map`_). The flip waits until the posted queue toward X holds no
-write, no doorbell ring and no register write, the posted queue from X holds no register
-write, and the last beat of every write from Y has left X's TX stream. After the flip
-nothing that came from Y is queued toward X. A BAR0 read completion of X that was stamped
+and Y's BAR0 writes to its own registers still take effect. The register writes of both
+ports keep their order with their ports' posted writes in this phase (see `BAR0 map`_).
+The flip waits until the posted queue toward X holds no write, no doorbell ring and no
+register write, the posted queue from X holds no register write and none is on its way
+there, no posted BAR0 write of X is in the last three cycles before its decision, and the
+last beat of every write from Y has left X's TX stream. After the flip nothing that came
+from Y is queued toward X. X can therefore hold the flip of a commit that makes it the
+sender, by keeping register writes queued behind its own data that Y's credits hold back,
+or by sending a BAR0 write in every third cycle. A BAR0 read completion of X that was stamped
 before the flip no longer waits for its stamp after it.
 
 A commit leaves the mode when the live ``MODE`` enables it and the shadow does not, or
@@ -1051,6 +1064,8 @@ that port's reset, and for the AXI4-Lite slave it is ``rst_n``.
   posted TLP of either direction through Y whose start beat was received in that cycle or
   earlier, and whose first beat has not yet left on the egress port, is discarded,
   whatever stage it has reached. The same holds in every further cycle of the reset. The
+  other port's register writes to its own ``DB_STATUS``, ``DB_MASK`` and MSI-X table
+  among them still take effect (see `BAR0 map`_). The
   forwarded writes and doorbell rings among them are counted in Y's ``RESET_DISCARD`` and
   logged. A TLP that was not yet decided is counted when its decision makes it one of
   them (see `AXI register map`_). A ring has left once it reaches the head of its queue
@@ -1103,6 +1118,9 @@ Mask turned off with vectors owed             once, lowest first, when all condi
 Scratchpad write of port H queued behind      Discarded with the write. A BAR0 read of the
 H's data when H's or S's reset starts         scratchpad from either port returns the old
                                               value
+Write of port H to its own ``DB_STATUS``,     Discarded with the write when H resets. When
+``DB_MASK`` or MSI-X table queued behind H's  S resets it takes effect, after every earlier
+data when a reset starts                      register write of H and before H's later ones
 MSI-X table write to the entry of a message   The message carries the entry as it was
 being handed to the egress in that cycle
 Port reset with doorbells set or MSI-X        Status, mask, table and PBA return to their
