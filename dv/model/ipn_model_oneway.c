@@ -27,13 +27,15 @@ enum { FAULT_BETWEEN, FAULT_SILENT, FAULT_CAP, FAULT_OWED, FAULT_SLOW, FAULT_ABO
        FAULT_KINDS };
 enum { HOLD_NONE, HOLD_RECORD, HOLD_REGISTER, HOLD_DROP };
 
-/* A posted TLP of a port. Its outcomes say how long it keeps its queue entry. */
+/* A posted TLP of a port. Its outcomes say how long it keeps its queue entry. A TLP of the
+ * sender that may have found no room (roomless) may have no entry at all. */
 typedef struct {
   long long seq;
   long long start;
   long long end;
   int ph;
   int pd;
+  int roomless;
   int choice;
   posted_t *record[MAX_ALTS];
 } ow_entry_t;
@@ -232,7 +234,8 @@ static long long alt_hold_hi(const ow_entry_t *entry, int alt, long long ahead_h
  * record's last piece, and free its entry, as soon as the TLP before it has started on TX. An
  * entry behind one that is surely held is surely held too (ahead_held). A reset of the egress
  * port discards every entry whose start beat came by its last cycle (flushed), so a drop or a
- * register write may leave its entry before its end beat. */
+ * register write may leave its entry before its end beat. A drop or register write of the
+ * sender that found no room never had one. */
 static int alt_holds(const ow_entry_t *entry, int alt, long long at, int ahead_held, int flushed) {
   const outcome_t *out = &m.choice[entry->choice].alt[alt];
   const posted_t *record = entry->record[alt];
@@ -241,7 +244,7 @@ static int alt_holds(const ow_entry_t *entry, int alt, long long at, int ahead_h
   switch (hold_kind(out)) {
   case HOLD_DROP:
   case HOLD_REGISTER:
-    if (flushed) return 0;
+    if (flushed || entry->roomless) return 0;
     return ahead_held || at < entry->end;
   case HOLD_RECORD:
     if (!record || record->fate >= 0 || record->reset_hit || record->bme_hit) return 0;
@@ -387,6 +390,7 @@ static void ow_rx_posted(tlp_t *tlp) {
   entry->end = tlp->end;
   entry->ph = 1;
   entry->pd = data_credits(tlp);
+  entry->roomless = tlp->overflow_oneway;
   entry->choice = -1;
   ow.entry[port][ow.entries[port]++] = entry;
 }

@@ -234,16 +234,7 @@ static void ow_entry_checks(int sender, long long flip, int exact) {
                 port_names[receiver], record->start, record->sent, record->len);
   }
   queue_trim(queue);
-
-  /* Rings of the receiver still on their way have landed by the flip, or never will */
-  if (r.on)
-    for (i = 0; i < REGS_MARKERS; i++) {
-      marker_t *marker = &r.marker[i];
-
-      if (!marker->used || marker->ingress != receiver || marker->hi != NEVER) continue;
-      marker->hi = flip;
-      if (marker->ring) ring_land(sender, marker);
-    }
+  regs_entry_flip(sender, flip);
 }
 
 /* ------------------------------------------------------------------------------------ */

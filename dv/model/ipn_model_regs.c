@@ -1,10 +1,11 @@
 /* Doorbells, scratchpads and MSI-X of the BAR0 map. Compiled as part of ipn_model.c. */
 
-#define REGS_EVENTS 32
+#define REGS_EVENTS 64
 #define REGS_SLACK 8
 #define REGS_HEAD_SLACK 32
 #define REGS_MARKERS 1024
 #define REGS_SETTLE 64
+#define REGS_FLUSH_WALK 72
 #define MSIX_VECTORS 32
 #define REGS_CELLS (16 + 4 + 2 * MSIX_VECTORS * 4)
 #define MSIX_HANDOVER_SLACK 64
@@ -28,15 +29,21 @@ typedef struct {
   int alt;
 } cell_write_t;
 
+/* A write folded into the base while a read may still see it leaves its bits open to reads
+ * whose window starts by folded_hi */
 typedef struct {
   uint32_t base;
   cell_write_t write[REGS_EVENTS];
   int count;
+  long long folded_hi;
+  uint32_t folded0;
+  uint32_t folded1;
 } cell_t;
 
 /* A BAR0 write of a port may wait behind the posted writes of that port that arrived first. A
  * marker is placed (hi known) once none of them is left. An early one may also have landed at its
- * decision. A DB_MASK write raises its events when it is placed. */
+ * decision, because the flip of the commit it was decided under is not yet known closely enough.
+ * A DB_MASK write raises its events when it is placed. */
 typedef struct {
   int used;
   int ingress;
@@ -46,8 +53,10 @@ typedef struct {
   long long hi;
   uint32_t ring;
   int is_ring;
+  int scratch;
   int queued;
   int early;
+  int commit;
   int maybe;
   int waited;
   long long ahead_left;
@@ -85,6 +94,7 @@ static struct {
   vector_t vector[2][MSIX_VECTORS];
   marker_t marker[REGS_MARKERS];
   long long reset_at[2];
+  long long flush_bound[2];
   long long messages;
   long long words_checked;
 } r;
@@ -92,6 +102,9 @@ static struct {
 static void cell_init(cell_t *cell, uint32_t value) {
   cell->base = value;
   cell->count = 0;
+  cell->folded_hi = -NEVER;
+  cell->folded0 = 0;
+  cell->folded1 = 0;
 }
 
 static long long marker_hi(int index) {
@@ -108,6 +121,12 @@ static void cell_fold(cell_t *cell) {
          (cell->count > 0 && !cell->write[0].maybe && write_hi(&cell->write[0]) < m.now - 8192)) {
     cell_write_t *oldest = &cell->write[0];
 
+    if (cell->count == REGS_EVENTS && write_hi(oldest) >= m.now - 8192) {
+      if (cell->folded_hi < m.now - 8192) cell->folded0 = cell->folded1 = 0;
+      cell->folded1 |= cell->base | (oldest->value & oldest->bits);
+      cell->folded0 |= ~cell->base | (~oldest->value & oldest->bits);
+      if (write_hi(oldest) > cell->folded_hi) cell->folded_hi = write_hi(oldest);
+    }
     if (!oldest->maybe) cell->base = (cell->base & ~oldest->bits) | (oldest->value & oldest->bits);
     memmove(&cell->write[0], &cell->write[1], (size_t)(cell->count - 1) * sizeof(cell_write_t));
     cell->count--;
@@ -202,6 +221,10 @@ static void cell_possible(const cell_t *cell, const sample_t *sample, uint32_t *
   }
   *can1 |= ~base_hidden & cell->base;
   *can0 |= ~base_hidden & ~cell->base;
+  if (lo <= cell->folded_hi) {
+    *can1 |= cell->folded1;
+    *can0 |= cell->folded0;
+  }
 }
 
 /* Every bit read as seen could have been there */
@@ -281,6 +304,7 @@ static long long cell_source(const cell_t *cell, const sample_t *sample, uint32_
       else if (write->start < earliest) earliest = write->start;
     }
     if (!(hidden & bit) && !((cell->base ^ seen) & bit)) own = 1;
+    if (lo <= cell->folded_hi && ((seen & bit) ? cell->folded1 : cell->folded0) & bit) own = 1;
     if (!own && earliest != NEVER && earliest > needed) needed = earliest;
   }
   return needed;
@@ -501,6 +525,54 @@ static void marker_place(int index, long long hi) {
     if ((marker->vectors >> n) & 1) r.vector[marker->ingress][n].changed_at = hi;
 }
 
+/* Whether a register write of the port may wait in its queue (1) and may take effect when it is
+ * decided (2). One-way mode takes the writes of both ports when they are decided. Around the flip
+ * of a commit that makes the port the sender or stops it being one, its start beat decides
+ * instead: a sender's write that arrived while its mode was live is taken when decided, and the
+ * entry's flip waits for every write of the new sender that arrived before it. */
+static int regs_prompt_states(int port, long long start, long long end) {
+  int sender_before = oneway_mode(&m.live_before) ? oneway_sender(&m.live_before) : -1;
+  int sender_after = oneway_mode(&m.live) ? oneway_sender(&m.live) : -1;
+  int by_start = (port == sender_before) != (port == sender_after);
+  int prompt_before = port == sender_before || oneway_mode(&m.live_before);
+  int prompt_after = port == sender_after || oneway_mode(&m.live);
+  long long last = by_start ? start : end + DECIDE_SLACK;
+  long long flip_lo = m.flip_lo;
+  int states = 0;
+
+  /* With only the commit-done interrupt enabled, a flip that irq has not shown is still to come */
+  if (m.commit_pending && !m.commit_refused && !m.flip_known && m.irq_watched &&
+      m.irq_enable == 1 && m.now - 2 > flip_lo)
+    flip_lo = m.now - 2;
+  if (start <= m.flip_hi) states |= prompt_before ? 2 : 1;
+  if (last >= flip_lo) states |= prompt_after ? 2 : 1;
+  return states;
+}
+
+/* An early write is settled once the flip is known closely enough: it either waits in the
+ * queue like any other, or it took effect when it was decided */
+static void regs_resolve(void) {
+  int i;
+
+  for (i = 0; i < REGS_MARKERS; i++) {
+    marker_t *marker = &r.marker[i];
+    long long decided = marker->end + DECIDE_SLACK + REGS_SLACK;
+    int states;
+
+    if (!marker->used || !marker->early || marker->commit != m.commit_tag) continue;
+    states = regs_prompt_states(marker->ingress, marker->start, marker->end);
+    if (states == 3) continue;
+    marker->early = 0;
+    if (states == 1) {
+      if (marker->ahead_left + 1 > marker->lo) marker_raise(i, marker->ahead_left + 1);
+      continue;
+    }
+    marker->queued = 0;
+    if (marker->hi == NEVER) marker_place(i, decided);
+    else if (marker->hi > decided) marker->hi = decided;
+  }
+}
+
 /* A marker that waited is placed when the last write ahead of it has left, so it lands at the
  * head of the queue a little later. The write's record still has to leave the queue, which may take
  * REGS_HEAD_SLACK cycles after its last beat. */
@@ -508,6 +580,7 @@ static void regs_update(void) {
   int i;
 
   if (!r.on) return;
+  regs_resolve();
   for (i = 0; i < REGS_MARKERS; i++) {
     marker_t *marker = &r.marker[i];
 
@@ -530,6 +603,34 @@ static void regs_update(void) {
       }
     }
     if (marker->hi < m.now - 2048 && !marker_referenced(i)) marker->used = 0;
+  }
+}
+
+/* The flip into one-way mode waits until neither port has a register write queued, and the
+ * receiver's rings still on their way have landed by then or never will. The sender's rings
+ * stay in order with its data. */
+static void regs_entry_flip(int sender, long long flip) {
+  int i;
+
+  if (!r.on) return;
+  regs_resolve();
+  for (i = 0; i < REGS_MARKERS; i++) {
+    marker_t *marker = &r.marker[i];
+    long long ahead;
+
+    if (!marker->used || marker->hi != NEVER || marker->start >= flip) continue;
+    if (marker->ingress == sender && marker->is_ring) continue;
+    if (marker->early) {
+      long long decided = marker->end + DECIDE_SLACK + REGS_SLACK;
+
+      marker_place(i, decided > flip ? decided : flip);
+      continue;
+    }
+    if (!marker->maybe && posted_surely_ahead(marker->ingress, marker->start, &ahead))
+      model_error("port %s cycle %lld: flip into one-way mode while the register write of cycle "
+                  "%lld still waited behind the write of cycle %lld",
+                  port_names[marker->ingress], flip, marker->start, ahead);
+    marker_place(i, flip);
   }
 }
 
@@ -648,6 +749,33 @@ static void regs_final_check(void) {
 /* ------------------------------------------------------------------------------------ */
 /* BAR0 accesses */
 
+/* A reset of the other port flushes the queue of a write to the writer's own doorbell or MSI-X
+ * registers, which still takes effect. The queue goes through the flushed entries one per cycle,
+ * from the first cycle of the reset, unless those of an earlier reset still wait. */
+static long long flushed_bound(int reset_port, long long end) {
+  long long decided = end + DECIDE_SLACK + REGS_SLACK;
+
+  return decided > r.flush_bound[reset_port] ? decided : r.flush_bound[reset_port];
+}
+
+static void flushed_own(int index, int reset_port) {
+  marker_t *marker = &r.marker[index];
+  long long bound = flushed_bound(reset_port, marker->end);
+  int n;
+
+  marker->queued = 0;
+  marker->early = 0;
+  if (marker->hi == NEVER) {
+    marker_place(index, bound);
+    return;
+  }
+  if (marker->hi >= bound) return;
+  marker->hi = bound;
+  for (n = 0; n < MSIX_VECTORS; n++)
+    if (((marker->vectors | marker->mask_bits) >> n) & 1)
+      r.vector[marker->ingress][n].changed_at = bound;
+}
+
 static void regs_reset_port(int port, long long cycle) {
   int n;
   int k;
@@ -660,6 +788,8 @@ static void regs_reset_port(int port, long long cycle) {
     return;
   }
   r.reset_at[port] = cycle;
+  if (r.flush_bound[port] < cycle) r.flush_bound[port] = cycle;
+  r.flush_bound[port] += REGS_FLUSH_WALK;
   cell_write(&r.status[port], cycle, cycle + 1, 0, 0xFFFFFFFFu, 0, port, cycle, -1);
   cell_write(&r.mask[port], cycle, cycle + 1, 0xFFFFFFFFu, 0xFFFFFFFFu, 0, port, cycle, -1);
   for (n = 0; n < MSIX_VECTORS; n++) {
@@ -674,7 +804,8 @@ static void regs_reset_port(int port, long long cycle) {
 
   /* Rings and queued register writes through the port that may still wait are discarded with
    * the queues, but may have landed first. Only a discarded ring counts. A register write behind a
-   * write that surely has not left, or whose earliest landing is still to come, never landed. */
+   * write that surely has not left, or whose earliest landing is still to come, never landed. The
+   * other port's writes to its own doorbell and MSI-X registers are kept. */
   for (i = 0; i < REGS_MARKERS; i++) {
     marker_t *marker = &r.marker[i];
     int other = marker->ingress != port;
@@ -682,23 +813,10 @@ static void regs_reset_port(int port, long long cycle) {
     if (!marker->used || marker->start > cycle) continue;
     if (!marker->is_ring) {
       if (!marker->queued || marker->hi < cycle) continue;
-
-      /* Events raised by a mask write placed before may not have happened */
-      if (marker->hi != NEVER && marker->has_mask && other)
-        for (n = 0; n < MSIX_VECTORS; n++)
-          if ((marker->mask_bits & ~marker->mask_value) >> n & 1)
-            r.vector[marker->ingress][n].owed_lo = 0;
-
-      /* A write that may still be undecided when the other port's reset flushes its queue lands
-       * at its decision */
-      if (other && cycle <= marker->end + LOST_WINDOW) {
-        marker->maybe = 1;
-        marker->early = 1;
-        if (marker->hi == NEVER) marker_place(i, marker->end + DECIDE_SLACK + REGS_SLACK);
+      if (other && !marker->scratch) {
+        flushed_own(i, port);
         continue;
       }
-      /* A write decided while a commit entering or leaving one-way mode ran may have taken
-       * effect at its decision, before the data ahead of it, so the reset leaves it open */
       if ((marker->hi == NEVER && !marker->early &&
            posted_surely_ahead(marker->ingress, marker->start, NULL)) ||
           marker->lo >= cycle) {
@@ -755,6 +873,7 @@ static void regs_reset_all(void) {
       r.vector[p][n].changed_at = -NEVER;
     }
     r.reset_at[p] = -NEVER;
+    r.flush_bound[p] = -NEVER;
   }
 }
 
@@ -799,20 +918,10 @@ static void mask_written(int port, long long lo, long long hi, uint32_t value, u
   }
 }
 
-/* Whether the decision of a write may have seen two-way mode (1) and one-way mode (2) */
-static int regs_oneway_states(const tlp_t *tlp) {
-  int before = oneway_mode(&m.live_before) ? 2 : 1;
-  int after = oneway_mode(&m.live) ? 2 : 1;
-
-  if (tlp->end + DECIDE_SLACK < m.flip_lo) return before;
-  if (tlp->start > m.flip_hi) return after;
-  return before | after;
-}
-
 /* A register write of the port decided at rule 3. A ring dropped for want of room still writes
  * the other registers it covers. Every register write waits in the writer's posted queue, except
- * in one-way mode and while the other port's reset flushes that queue. During a commit into or
- * out of the mode it may do either, and it keeps its order with the port's other writes. */
+ * in one-way mode (see regs_prompt_states) and when a reset of the other port flushes that queue,
+ * and it keeps its order with the port's other register writes. */
 static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) {
   int port = tlp->port;
   int other = 1 - port;
@@ -821,10 +930,11 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
   long long hi = tlp->end + DECIDE_SLACK + REGS_SLACK;
   uint32_t ring = 0;
   int is_ring = 0;
+  int scratch = 0;
   int flushed = m.reset_last[other] >= tlp->start || m.reset_last[port] >= tlp->start;
-  int oneway = regs_oneway_states(tlp);
-  int prompt = oneway == 2;
-  int early = (oneway & 2) != 0;
+  int states = regs_prompt_states(port, tlp->start, tlp->end);
+  int prompt = states == 2;
+  int early = states == 3;
   int discarded = 0;
   long long cut = NEVER;
   int marker;
@@ -839,27 +949,25 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
       ring = tlp->dw[tlp->hdr + i] & bytes_mask(i == 0 ? tlp->first_be : tlp->last_be);
       is_ring = (i == 0 ? tlp->first_be : tlp->last_be) != 0;
     }
+    if (offset >= BAR0_SCRATCH && offset < BAR0_SCRATCH + 64) scratch = 1;
   }
 
-  /* The other port's reset has nothing left ahead of a write decided while it runs. A write
-   * decided before a reset waits and is discarded unless it landed first. */
-  if (m.reset_last[other] >= tlp->start) {
-    if (m.reset_start[other] <= tlp->start) {
-      prompt = 1;
-    } else if (m.reset_start[other] <= tlp->end + LOST_WINDOW) {
-      prompt = 1;
-      maybe = 1;
-    } else {
-      cut = m.reset_start[other];
-    }
-  }
-  if (m.reset_last[port] >= tlp->start && m.reset_start[port] < cut) cut = m.reset_start[port];
+  /* A reset of the writer's port, and for a scratchpad write a reset of either port, discards a
+   * write that had not landed by its first cycle. The other port's reset flushes the queue of a
+   * write to the writer's own registers, which then lands in the reset's walk. */
+  if (m.reset_last[port] >= tlp->start) cut = m.reset_start[port];
+  if (m.reset_last[other] >= tlp->start && scratch && m.reset_start[other] < cut)
+    cut = m.reset_start[other];
   if (cut != NEVER) {
     if (cut - 1 < lo || posted_surely_ahead(port, tlp->start, NULL)) discarded = 1;
     prompt = 1;
     maybe = 1;
     hi = cut - 1;
+  } else if (m.reset_last[other] >= tlp->start) {
+    prompt = 1;
+    hi = flushed_bound(other, tlp->end);
   }
+  if (prompt) early = 0;
 
   /* A reset of either port that has already started discards the ring at once, like a write */
   if (is_ring && flushed) {
@@ -874,8 +982,10 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
   marker = new_marker(port, tlp->start, tlp->end, ring, maybe);
   if (marker >= 0) {
     r.marker[marker].is_ring = is_ring;
+    r.marker[marker].scratch = scratch;
     r.marker[marker].queued = is_ring;
-    r.marker[marker].early = early;
+    r.marker[marker].early = early && !is_ring;
+    r.marker[marker].commit = m.commit_tag;
   }
   for (i = 0; i < tlp->len; i++) {
     int offset = (int)((tlp->addr & 0x3FFC) + 4u * (unsigned)i);

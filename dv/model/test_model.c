@@ -232,6 +232,8 @@ int main(void) {
   test_flushed_write();
   test_entry_order();
   test_entry_reset();
+  test_entry_held();
+  test_exit_order();
   test_one_way();
   test_pacer();
   test_exit();

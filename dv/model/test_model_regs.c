@@ -240,7 +240,8 @@ static void test_register_order(void) {
   check(ipn_model_final_check(now) == before + 3, "register order ends with the planted faults");
 }
 
-/* A reset of either port discards the scratchpad and MSI-X table writes queued behind data */
+/* A reset of either port discards the scratchpad write queued behind data. H's MSI-X table write
+ * is discarded by H's reset and kept by S's. */
 static void test_register_discard(void) {
   int before;
   int victim;
@@ -269,9 +270,10 @@ static void test_register_discard(void) {
     check(bar0_read(HOST, 0x11C, 0x79, 10, 0x0000AAAAu) == IPN_MODEL_OK,
           "the writer reads the old value too");
     if (victim == 1) {
-      check(bar0_read(HOST, 0x2000, 0x7A, 10, 0xFEE00200u) == IPN_MODEL_MISMATCH,
-            "discarded MSI-X table write seen");
-      check(bar0_read(HOST, 0x2000, 0x7B, 10, 0xFEE00100u) == IPN_MODEL_OK, "old MSI-X entry");
+      check(bar0_read(HOST, 0x2000, 0x7A, 10, 0xFEE00100u) == IPN_MODEL_MISMATCH,
+            "MSI-X entry from before the write kept by S's reset found");
+      check(bar0_read(HOST, 0x2000, 0x7B, 10, 0xFEE00200u) == IPN_MODEL_OK,
+            "MSI-X table write kept by S's reset");
     }
     now += 100;
     check(ipn_model_final_check(now) == before + 1 + victim, "register discard ends with the planted faults");
@@ -377,8 +379,9 @@ static void test_mask_order(void) {
   check(ipn_model_final_check(now) == before + 1, "mask order ends with the planted fault");
 }
 
-/* S writes its MSI-X entry while port H is in reset. The reset flushes S's queue, so the writes
- * take effect when decided and the message of a later ring carries the new entry. */
+/* S writes its MSI-X entry and SCRATCH3 while port H is in reset. The reset flushes S's queue,
+ * so the entry writes take effect within 72 cycles of the reset's first cycle and the message of
+ * a later ring carries the new entry, while the scratchpad write is discarded. */
 static void test_flushed_write(void) {
   int before;
   int fault;
@@ -404,14 +407,16 @@ static void test_flushed_write(void) {
       ipn_model_port_reset(HOST, now);
       if (i == 10) bar0_write(SECURE, 0x2050, 0xFEE09000u, 94);
       if (i == 12) bar0_write(SECURE, 0x2058, 0xC0DEF00Du, 95);
+      if (i == 14) bar0_write(SECURE, 0x010C, 0x5C3A7C40u, 97);
       if (i == 30) {
+        release_posted(SECURE, 1);
         release_posted(SECURE, 1);
         release_posted(SECURE, 1);
       }
       now++;
     }
     set_port(HOST, 0, 1, now);
-    now += 20;
+    now += 50;
     bar0_write(HOST, 0x0008, 1u << 5, 96);
     now += 40;
     if (fault)
@@ -421,9 +426,16 @@ static void test_flushed_write(void) {
       check(msix_leaves(SECURE, 0xFEE09000u, 0xC0DEF00Du) == IPN_MODEL_OK,
             "MSI-X write with the entry written during the reset");
     release_posted(HOST, 1);
+    now += 20;
+    check(bar0_read(HOST, 0x010C, 0x7D, 10, 0) == IPN_MODEL_OK,
+          "scratchpad write flushed by the other port's reset is discarded");
+    check(bar0_read(SECURE, 0x010C, 0x7E, 10, 0x5C3A7C40u) == IPN_MODEL_MISMATCH,
+          "scratchpad write flushed by the other port's reset seen");
     now += 100;
-    check(ipn_model_final_check(now) == before + fault,
-          "write during the other port's reset ends with the planted fault");
+
+    /* The message with the old entry is refused, so the vector's message is still owed */
+    check(ipn_model_final_check(now) == before + 2 * fault + 1,
+          "write during the other port's reset ends with the planted faults");
   }
 }
 
@@ -469,10 +481,9 @@ static void test_entry_order(void) {
   }
 }
 
-/* H's data toward S waits, a commit into one-way mode with H sending starts, and H writes
- * SCRATCH0 = 2 with no register write of its own queued. The write may have taken effect at its
- * decision, so a reset of H before the flip must leave 2 readable. Without the commit the same
- * write waits behind the data and the reset discards it. */
+/* H's data toward S waits and H writes SCRATCH0 = 2 behind it, with or without a commit into
+ * one-way mode with H sending running. The write waits behind the data either way, and the
+ * commit's flip waits for it, so a reset of H discards both and the old value stays. */
 static void test_entry_reset(void) {
   uint32_t in[32];
   int n;
@@ -512,25 +523,113 @@ static void test_entry_reset(void) {
       now += 20;
     }
 
-    bar0_request(SECURE, 0x0100, 0x7D);
-    now += 10;
-    if (entering) {
-      check(bar0_answer(SECURE, 0x0100, 0x7D, 2) == IPN_MODEL_OK,
-            "write during the entry read after a reset of the writer");
-      bar0_request(HOST, 0x0100, 0x7E);
-      now += 10;
-      check(bar0_answer(HOST, 0x0100, 0x7E, 2) == IPN_MODEL_OK,
-            "the writer reads its write during the entry after its reset");
-    } else {
-      check(bar0_answer(SECURE, 0x0100, 0x7D, 2) == IPN_MODEL_MISMATCH,
-            "write discarded behind data seen");
-      bar0_request(HOST, 0x0100, 0x7E);
-      now += 10;
-      check(bar0_answer(HOST, 0x0100, 0x7E, 0x0000AAAAu) == IPN_MODEL_OK,
-            "old value after the reset of the writer");
-    }
+    check(bar0_read(SECURE, 0x0100, 0x7D, 10, 2) == IPN_MODEL_MISMATCH,
+          entering ? "write behind data during the entry seen after a reset of the writer"
+                   : "write discarded behind data seen");
+    check(bar0_read(HOST, 0x0100, 0x7E, 10, 0x0000AAAAu) == IPN_MODEL_OK,
+          entering ? "old value after the writer's reset during the entry"
+                   : "old value after the reset of the writer");
+    check(bar0_read(SECURE, 0x0100, 0x7F, 10, 0x0000AAAAu) == IPN_MODEL_OK,
+          "the other side reads the old value");
     now += 100;
-    check(ipn_model_final_check(now) == before + !entering,
-          "entry reset ends with the planted fault");
+    check(ipn_model_final_check(now) == before + 1, "entry reset ends with the planted fault");
   }
+}
+
+/* H writes SCRATCH1 behind its data toward S while a commit into one-way mode with H sending
+ * runs. The flip waits for that write, so a flip while the data still waits is an error. */
+static void test_entry_held(void) {
+  long long flip;
+  int before;
+
+  start_registers();
+  now = 900;
+  before = ipn_model_error_count();
+  host_data(120);
+  axi_write(0x0044, 1);
+  axi_write(0x0040, 1);
+  axi_write(0x0480, 1);
+  axi_write(0x0010, 1);
+  now += 60;
+  bar0_write(HOST, 0x0104, 7, 121);
+  now += 100;
+  ipn_model_irq(now, 1);
+  flip = now;
+  now++;
+  axi_write(0x0040, 1);
+  ipn_model_irq(now, 0);
+  now += 20;
+  {
+    uint32_t out[32];
+    int n = build_piece(out, 0x12300040ull, 16, 0, 16, 0xF, 0xF, SECURE_RID, 120);
+
+    ipn_model_tx_tlp(SECURE, now, now + 1, out, n, 0);
+  }
+  ipn_model_rx_release(HOST, flip + 256, 2, 5, 0, 0);
+  now = flip + 300;
+  check(ipn_model_final_check(now) == before + 1,
+        "flip into one-way mode with a register write of the sender still queued found");
+}
+
+/* H sends in one-way mode with its data toward S held, and a commit leaves the mode in cycle
+ * 1251. H's SCRATCH2 writes of cycles 1010 and 1240 arrived while the mode was live and take
+ * effect when decided, the second after the flip. The write of cycle 1260 waits behind the
+ * data again. S's reads are answered once the data has left S. */
+static void test_exit_order(void) {
+  int before;
+
+  start_registers();
+  axi_write(0x002C, 30000);
+  now = 900;
+  axi_write(0x0044, 1);
+  axi_write(0x0040, 1);
+  axi_write(0x0480, 1);
+  axi_write(0x0010, 1);
+  now = 1001;
+  ipn_model_irq(now, 1);
+  now++;
+  axi_write(0x0040, 1);
+  ipn_model_irq(now, 0);
+  before = ipn_model_error_count();
+
+  now = 1003;
+  host_data(130);
+  now = 1010;
+  bar0_write(HOST, 0x0108, 0x11110001u, 131);
+  now = 1200;
+  axi_write(0x0040, 1);
+  axi_write(0x0480, 0);
+  axi_write(0x0010, 1);
+  now = 1240;
+  bar0_write(HOST, 0x0108, 0x11110002u, 132);
+  now = 1251;
+  ipn_model_irq(now, 1);
+  now++;
+  axi_write(0x0040, 1);
+  ipn_model_irq(now, 0);
+  now = 1260;
+  bar0_write(HOST, 0x0108, 0x11110003u, 133);
+
+  now = 1320;
+  bar0_request(SECURE, 0x0108, 0x90);
+  now++;
+  bar0_request(SECURE, 0x0108, 0x91);
+  now += 10;
+  host_data_leaves(130);
+  now += 4;
+  check(bar0_answer(SECURE, 0x0108, 0x90, 0x11110001u) == IPN_MODEL_MISMATCH,
+        "write taken after the exit flip missing from a later read found");
+  now++;
+  check(bar0_answer(SECURE, 0x0108, 0x91, 0x11110002u) == IPN_MODEL_OK,
+        "write that arrived before the exit flip taken when decided after it");
+  release_posted(HOST, 1);
+  release_posted(HOST, 1);
+  release_posted(HOST, 1);
+  now += 100;
+  check(bar0_read(SECURE, 0x0108, 0x93, 10, 0x11110003u) == IPN_MODEL_OK,
+        "write after the exit flip lands behind the data");
+  check(bar0_read(HOST, 0x0108, 0x94, 10, 0x11110003u) == IPN_MODEL_OK,
+        "the writer reads its last write");
+  now += 100;
+  check(ipn_model_final_check(now) == before + 1, "exit order ends with the planted fault");
 }
