@@ -6,7 +6,9 @@ class ipn_tests_oneway extends ipn_env;
                         "oneway_exit", "oneway_dr3", "oneway_dr5", "oneway_pacer",
                         "oneway_overflow", "oneway_toggle", "oneway_after_overflow",
                         "oneway_overflow_drained", "model_oneway_weak_drain",
-                        "oneway_entry_reads_open", "scratch_oneway_entry_reset"};
+                        "oneway_entry_reads_open", "scratch_oneway_entry_reset",
+                        "scratch_oneway_behind_data", "scratch_oneway_behind_data_reset",
+                        "oneway_exit_scratch"};
   endfunction
 
   virtual task automatic run_test(string name);
@@ -25,6 +27,9 @@ class ipn_tests_oneway extends ipn_env;
       "model_oneway_weak_drain": test_model_oneway_weak_drain();
       "oneway_entry_reads_open": test_oneway_entry_reads_open();
       "scratch_oneway_entry_reset": test_scratch_oneway_entry_reset();
+      "scratch_oneway_behind_data": scratch_behind_data(0);
+      "scratch_oneway_behind_data_reset": scratch_behind_data(1);
+      "oneway_exit_scratch": test_oneway_exit_scratch();
       default: super.run_test(name);
     endcase
   endtask
@@ -696,8 +701,9 @@ class ipn_tests_oneway extends ipn_env;
   endfunction
 
   // The sender X writes SCRATCH0 while its 64-byte write waits for Y's partner, then X's port
-  // is reset. Y's own write waits for X's partner, so a commit into one-way mode from X stays
-  // between its filter and its flip until the reset discards that write.
+  // is reset. Y's own write waits for X's partner, and X's register write waits behind X's
+  // data, so a commit into one-way mode from X stays between its filter and its flip until the
+  // reset discards them.
   task automatic entry_reset_round(bit entering);
     int x = sender;
     int y = 1 - sender;
@@ -776,7 +782,7 @@ class ipn_tests_oneway extends ipn_env;
     end
     wait_all_idle();
     cycles(300);
-    for (int p = 0; p < 2; p++) expect_scratch(reads[p], p, entering ? value : old, what);
+    for (int p = 0; p < 2; p++) expect_scratch(reads[p], p, old, what);
     if (write_left(y, direct_target(x, block.addr)) >= 0)
       tb_fail($sformatf("%s: the 64-byte write of %s left %s", what, port_name(x), port_name(y)));
     if (write_left(x, direct_target(y, held.addr)) >= 0)
@@ -792,12 +798,263 @@ class ipn_tests_oneway extends ipn_env;
   endtask
 
   // Case scratch_oneway_entry_reset: a register write of the sender decided while the entry
-  // filters takes effect at once, so it stands across a reset that discards the data queued
-  // ahead of it. Without a commit the reset discards the write with the data.
+  // filters waits behind the sender's data like one without a commit, so a reset of the sender
+  // discards it with that data in both rounds.
   task automatic test_scratch_oneway_entry_reset();
     bring_up(layout);
     entry_reset_round(0);
     entry_reset_round(1);
     min_tx = 2 * 66;
+  endtask
+
+  // Cycle of the first beat of the posted write to target on the port's TX, -1 if none left
+  function automatic longint write_started(int port, bit [63:0] target);
+    ipn_port_monitor out = monitor.ports[port];
+    foreach (out.word_head[i]) begin
+      bit [127:0] head = out.word_head[i];
+      bit [31:0] dw0 = head[31:0];
+      bit [63:0] addr = dw0[29] ? {head[95:64], head[127:96]} : {32'h0, head[95:64]};
+      if (dw0[31:30] == 2'b01 && dw0[28:24] == 5'b00000 && (addr & ~64'h3) == target)
+        return out.word_start[i];
+    end
+    return -1;
+  endfunction
+
+  // Cases scratch_oneway_behind_data and scratch_oneway_behind_data_reset. The sender X writes
+  // SCRATCH10 behind its own 64-byte write, which Y's partner holds, while a commit into
+  // one-way mode from X filters Y. Y's 64-byte write toward X holds the flip as well. The
+  // register write must wait for X's data, and the flip must wait for the register write. A
+  // reset of X discards the data and the register write together.
+  task automatic scratch_behind_data(bit reset);
+    localparam int SCRATCH10 = BAR0_SCRATCH + 'h28;
+    int x = sender;
+    int y = 1 - sender;
+    bit [31:0] old = 32'h0DD0_0000;
+    bit [31:0] value = 32'hF1A6_0020;
+    string what = $sformatf("SCRATCH10 of %s behind its data%s", port_name(x),
+                            reset ? $sformatf(", reset of %s", port_name(x)) : "");
+    ipn_tlp block;
+    ipn_tlp held;
+    ipn_tlp early;
+    ipn_tlp reads[2];
+    bit [31:0] data;
+    longint answer_at;
+    longint block_at;
+    int drops_before;
+    int drops_after;
+    int discards_before;
+    int discards_after;
+    int status;
+
+    bring_up(layout);
+    send(x, bar0_write(x, SCRATCH10, old));
+    wait_all_idle();
+    cycles(100);
+
+    // Each side's 64-byte write waits for the other side's partner
+    exhaust_partner(x);
+    held = block_write(y);
+    send(y, held);
+    exhaust_partner(y);
+    block = block_write(x);
+    send(x, block);
+    wait_all_idle();
+    cycles(50);
+    log_words(1);
+
+    axil.write_reg(REG_MODE, int'({x == PORT_SECURE, 1'b1}));
+    commit_start();
+    cycles(800);
+    axil.read(REG_COMMIT_STATUS, status);
+    if (!status[0]) tb_fail($sformatf("%s: the commit went live with both writes held", what));
+    read_counter(y, CNT_DROP_POSTED, drops_before);
+    send(y, window_write(y, 4, 1));
+    wait_rx_idle(y);
+    cycles(100);
+    read_counter(y, CNT_DROP_POSTED, drops_after);
+    if (drops_after != drops_before + 1)
+      tb_fail($sformatf("%s: DROP_POSTED of %s rose by %0d, expected 1 while the entry filters",
+                        what, port_name(y), drops_after - drops_before));
+
+    send(x, bar0_write(x, SCRATCH10, value));
+    wait_rx_idle(x);
+    if (reset) begin
+      cycles(60);
+      read_counter(x, CNT_RESET_DISCARD, discards_before);
+      port_reset(x, 4);
+      cycles(50);
+      sink[x].withhold[CLASS_P] = 0;
+      sink[y].withhold[CLASS_P] = 0;
+    end else begin
+      // X's own read executes only once the register write has taken effect
+      early = probe(x, SCRATCH10);
+      send(x, early);
+      cycles(60);
+      sink[x].withhold[CLASS_P] = 0;
+      cycles(400);
+      axil.read(REG_COMMIT_STATUS, status);
+      if (!status[0])
+        tb_fail($sformatf("%s: the commit went live while the register write waited", what));
+      sink[y].withhold[CLASS_P] = 0;
+    end
+    commit_wait(status);
+    if (status[1]) tb_fail($sformatf("%s: the commit was refused", what));
+    cycles(300);
+
+    for (int p = 0; p < 2; p++) begin
+      reads[p] = probe(p, SCRATCH10);
+      send(p, reads[p]);
+    end
+    wait_all_idle();
+    cycles(300);
+    for (int p = 0; p < 2; p++) expect_scratch(reads[p], p, reset ? old : value, what);
+
+    block_at = write_started(y, direct_target(x, block.addr));
+    if (reset) begin
+      if (block_at >= 0)
+        tb_fail($sformatf("%s: the 64-byte write of %s left %s", what, port_name(x), port_name(y)));
+      if (write_left(x, direct_target(y, held.addr)) >= 0)
+        tb_fail($sformatf("%s: the held write of %s left %s", what, port_name(y), port_name(x)));
+      read_counter(x, CNT_RESET_DISCARD, discards_after);
+      if (discards_after - discards_before != 2)
+        tb_fail($sformatf("%s: RESET_DISCARD of %s rose by %0d, expected 2", what, port_name(x),
+                          discards_after - discards_before));
+    end else begin
+      answer_at = answered(early, x, data);
+      if (block_at < 0)
+        tb_fail($sformatf("%s: the 64-byte write of %s never left %s", what, port_name(x),
+                          port_name(y)));
+      else if (answer_at >= 0 && answer_at <= block_at)
+        tb_fail($sformatf("%s: read answered in cycle %0d, before the 64-byte write left in %0d",
+                          what, answer_at, block_at));
+      expect_scratch(early, x, value, $sformatf("%s, read sent behind the write", what));
+      if (write_left(x, direct_target(y, held.addr)) < 0)
+        tb_fail($sformatf("%s: the held write of %s never left %s", what, port_name(y),
+                          port_name(x)));
+    end
+    log_words(0);
+    min_tx = 2 * 60;
+  endtask
+
+  // Case oneway_exit_scratch: the sender X keeps writing SCRATCH5 with rising values between
+  // writes of up to 256 bytes while a commit leaves one-way mode. X's queue is full of one-DW
+  // writes that Y's partner holds, so the writes before the flip find no room, and Y's partner
+  // lets go a few cycles after the COMMIT write so that the flip falls among X's writes. The
+  // seed moves the COMMIT write and the release. X's reads in between return at least the
+  // last value written before them and never go back, and both ports read the last value at
+  // the end.
+  task automatic test_oneway_exit_scratch();
+    localparam int SCRATCH5 = BAR0_SCRATCH + 'h14;
+    localparam int WRITES = 48;
+    int x = sender;
+    int y = 1 - sender;
+    int commit_at = 8 + $urandom_range(7);
+    int release_delay = $urandom_range(40);
+    bit [31:0] base = 32'h5CA0_0000;
+    longint starts[int];
+    longint flip_at = -1;
+    longint near;
+    ipn_tlp probes[$];
+    int probe_after[$];
+    ipn_tlp watches[$];
+    ipn_tlp reads[2];
+    bit [31:0] data;
+    bit [31:0] last_seen = base;
+    int status;
+
+    bring_up(layout);
+    set_pacer(64, 1024, 16);
+    send(x, bar0_write(x, SCRATCH5, base));
+    wait_all_idle();
+    cycles(100);
+    set_mode(1, x);
+    exhaust_partner(y);
+    for (int i = 0; i < 64; i++) send(x, window_write(x, 4, 1));
+    wait_rx_idle(x);
+    cycles(300);
+    log_words(1);
+    $display("oneway_exit_scratch: COMMIT before write %0d, %s's partner lets go %0d cycles later",
+             commit_at, port_name(y), release_delay);
+
+    for (int k = 1; k <= WRITES; k++) begin
+      if (k == commit_at)
+        fork
+          begin
+            axil.write_reg(REG_MODE, 0);
+            commit_start();
+            fork
+              begin
+                cycles(release_delay);
+                sink[y].withhold[CLASS_P] = 0;
+              end
+            join_none
+            while (mgmt.irq !== 1'b1) @(negedge mgmt.clk);
+            flip_at = tb_cycle;
+          end
+        join_none
+      send(x, window_write(x, 256, 64));
+      send(x, bar0_write(x, SCRATCH5, base + 32'(k)));
+      wait_rx_idle(x);
+      starts[k] = rx[x].last_start_cycle;
+      if (k % 4 == 0) begin
+        probes.push_back(probe(x, SCRATCH5));
+        probe_after.push_back(k);
+        send(x, probes[$]);
+      end
+      if (k % 4 == 2) begin
+        watches.push_back(probe(y, SCRATCH5));
+        send(y, watches[$]);
+      end
+    end
+    commit_wait(status);
+    if (status[1]) tb_fail("oneway_exit_scratch: the commit was refused");
+    drain();
+
+    for (int p = 0; p < 2; p++) begin
+      reads[p] = probe(p, SCRATCH5);
+      send(p, reads[p]);
+    end
+    wait_all_idle();
+    cycles(300);
+    for (int p = 0; p < 2; p++)
+      expect_scratch(reads[p], p, base + 32'(WRITES), "oneway_exit_scratch, last value");
+    foreach (probes[i]) begin
+      if (answered(probes[i], x, data) < 0) begin
+        tb_fail($sformatf("oneway_exit_scratch: the read after write %0d was never answered",
+                          probe_after[i]));
+        continue;
+      end
+      if (data < base + 32'(probe_after[i]) || data > base + 32'(WRITES) || data < last_seen)
+        tb_fail($sformatf("oneway_exit_scratch: the read after write %0d returned %08h after %08h",
+                          probe_after[i], data, last_seen));
+      if (data > last_seen) last_seen = data;
+    end
+
+    // Y sees X's writes in order too
+    last_seen = base;
+    foreach (watches[i]) begin
+      if (answered(watches[i], y, data) < 0) begin
+        tb_fail($sformatf("oneway_exit_scratch: read %0d of %s was never answered", i,
+                          port_name(y)));
+        continue;
+      end
+      if (data < last_seen || data > base + 32'(WRITES))
+        tb_fail($sformatf("oneway_exit_scratch: read %0d of %s returned %08h after %08h", i,
+                          port_name(y), data, last_seen));
+      if (data > last_seen) last_seen = data;
+    end
+
+    // The writes whose start beat came within the decision time before the flip
+    near = 0;
+    foreach (starts[k])
+      if (flip_at >= 0 && starts[k] < flip_at && starts[k] >= flip_at - 8) begin
+        near++;
+        $display("oneway_exit_scratch: write %0d started %0d cycles before the flip in cycle %0d",
+                 k, flip_at - starts[k], flip_at);
+      end
+    if (flip_at < 0) tb_fail("oneway_exit_scratch: irq never showed the flip");
+    $display("COVER oneway_exit_scratch_near_flip %0d", near);
+    log_words(0);
+    min_tx = 64;
   endtask
 endclass
