@@ -11,6 +11,7 @@ package ipn_tests_pkg;
   `include "ipn_tests_oneway.sv"
   `include "ipn_tests_lut.sv"
   `include "ipn_tests_doorbell.sv"
+  `include "ipn_tests_registers.sv"
   `include "ipn_tests_audit.sv"
   `include "ipn_tests_reset.sv"
   `include "ipn_tests_perf.sv"
@@ -37,6 +38,7 @@ package ipn_tests_pkg;
     `IPN_OWNER(ipn_tests_oneway)
     `IPN_OWNER(ipn_tests_lut)
     `IPN_OWNER(ipn_tests_doorbell)
+    `IPN_OWNER(ipn_tests_registers)
     `IPN_OWNER(ipn_tests_audit)
     `IPN_OWNER(ipn_tests_reset)
     `IPN_OWNER(ipn_tests_perf)
