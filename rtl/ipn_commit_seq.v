@@ -353,9 +353,9 @@ module ipn_commit_seq (
       (!leaving_reg || sender_exit_ready);
 
   // The flags come from the ports and queues, so they are registered before they enable
-  // the wide copy into the live bank. Each stays true once reached while the commit waits,
-  // because the hold keeps reads out, the filter keeps the queue empty and the owed credits
-  // only grow while the pacer is stopped.
+  // the wide copy into the live bank, and the flip follows two cycles after the flags. The
+  // new sender's register writes may still queue while the commit waits, so its flag covers
+  // the BAR0 writes that can be decided in those two cycles.
   reg flip_ready_reg;
 
   always @(posedge clk) begin

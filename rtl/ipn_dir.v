@@ -47,6 +47,8 @@ module ipn_dir #(
     output wire [                  63:0] ingress_reg_wr_data,
     output wire [                   7:0] ingress_reg_wr_be,
     output wire                          ingress_registers_pending,
+    output wire                          ingress_registers_walk,
+    output wire                          ingress_records_clear,
 
     // posted order of this direction and of the return direction
     output wire [`IPN_SEQ_W-1:0] arrival_count,
@@ -246,6 +248,8 @@ module ipn_dir #(
       .register_data       (ingress_reg_wr_data),
       .register_be         (ingress_reg_wr_be),
       .register_pending    (ingress_registers_pending),
+      .register_walk       (ingress_registers_walk),
+      .records_clear       (ingress_records_clear),
       .send_empty          (queue_send_empty)
   );
 

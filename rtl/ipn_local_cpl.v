@@ -33,6 +33,7 @@ module ipn_local_cpl (
 
     // register writes still queued in the port's own posted queue, and that queue's counts
     input wire                  posted_registers_pending,
+    input wire                  posted_registers_walk,
     input wire [`IPN_SEQ_W-1:0] posted_retire_count,
     input wire [`IPN_SEQ_W-1:0] posted_arrival_count,
 
@@ -285,8 +286,10 @@ module ipn_local_cpl (
   // A BAR0 read waits until the register writes of this port that arrived before it have
   // left the posted queue: none is queued, or the retire count has reached the read's
   // stamp. Both counts take a retirement a cycle after the write was applied, so the read
-  // sees it. Once clear the read stays clear, because the 8-bit counts could wrap
-  // past its stamp while the data stage holds it back.
+  // sees it. The walk after a reset of the other port applies writes whose entries the
+  // retire count has already passed, so the stamp settles nothing while it runs. Once clear
+  // the read stays clear, because the 8-bit counts could wrap past its stamp while the data
+  // stage holds it back.
   wire [`IPN_SEQ_W-1:0] stamp_distance;
   wire [`IPN_SEQ_W-1:0] queued_distance;
   wire                  registers_settled;
@@ -294,8 +297,8 @@ module ipn_local_cpl (
 
   assign stamp_distance = execute_stamp_reg - posted_retire_count;
   assign queued_distance = posted_arrival_count - posted_retire_count;
-  assign registers_settled = !posted_registers_pending || (stamp_distance == 0) ||
-      (stamp_distance > queued_distance);
+  assign registers_settled = !posted_registers_pending ||
+      (!posted_registers_walk && ((stamp_distance == 0) || (stamp_distance > queued_distance)));
   assign execute_waits = execute_read && !execute_settled_reg && !registers_settled;
 
   always @(posedge clk) begin

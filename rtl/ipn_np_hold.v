@@ -33,6 +33,7 @@ module ipn_np_hold (
     input wire                            req_malformed,
     input wire                            req_has_entry,
     input wire                            req_sender_full,
+    input wire                            req_sender,
     input wire                            req_np_overflow,
     input wire [          `IPN_SEQ_W-1:0] req_seq,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits,
@@ -58,6 +59,7 @@ module ipn_np_hold (
     output wire                            fwd_malformed,
     output wire                            fwd_has_entry,
     output wire                            fwd_sender_full,
+    output wire                            fwd_sender,
     output wire                            fwd_np_overflow,
     output wire [          `IPN_SEQ_W-1:0] fwd_seq,
     output wire [`IPN_TLP_DATA_CRED_W-1:0] fwd_data_credits,
@@ -207,6 +209,7 @@ module ipn_np_hold (
   assign fwd_malformed = pass ? req_malformed : head_record[RecMalformed];
   assign fwd_has_entry = pass ? req_has_entry : 1'b0;
   assign fwd_sender_full = pass ? req_sender_full : 1'b0;
+  assign fwd_sender = pass ? req_sender : 1'b0;
   assign fwd_np_overflow = pass ? req_np_overflow : 1'b0;
   assign fwd_seq = pass ? req_seq : {`IPN_SEQ_W{1'b0}};
   assign fwd_data_credits = pass ? req_data_credits : head_record[RecCredits+:`IPN_TLP_DATA_CRED_W];

@@ -164,7 +164,12 @@ module ipn_port #(
     input wire [                  63:0] outbound_reg_wr_data,
     input wire [                   7:0] outbound_reg_wr_be,
     input wire                          outbound_registers_pending,
+    input wire                          outbound_registers_walk,
+    input wire                          outbound_records_clear,
     input wire [        `IPN_SEQ_W-1:0] outbound_retire_count,
+
+    // a posted BAR0 write in the translator's last three stages, for the one-way entry
+    output wire bar0_write_pending,
 
     // outbound direction: forwarded reads
     output wire                      outbound_np_push_valid,
@@ -266,6 +271,7 @@ module ipn_port #(
   wire                            req_malformed;
   wire                            req_has_entry;
   wire                            req_sender_full;
+  wire                            req_sender;
   wire                            req_np_overflow;
   wire [          `IPN_SEQ_W-1:0] req_seq;
   wire [       `IPN_PQ_ROW_W-1:0] req_row;
@@ -416,6 +422,7 @@ module ipn_port #(
       .req_malformed         (req_malformed),
       .req_has_entry         (req_has_entry),
       .req_sender_full       (req_sender_full),
+      .req_sender            (req_sender),
       .req_np_overflow       (req_np_overflow),
       .req_seq               (req_seq),
       .req_row               (req_row),
@@ -458,6 +465,7 @@ module ipn_port #(
   wire                            held_malformed;
   wire                            held_has_entry;
   wire                            held_sender_full;
+  wire                            held_sender;
   wire                            held_np_overflow;
   wire [          `IPN_SEQ_W-1:0] held_seq;
   wire [`IPN_TLP_DATA_CRED_W-1:0] held_data_credits;
@@ -487,6 +495,7 @@ module ipn_port #(
       .req_malformed   (req_malformed),
       .req_has_entry   (req_has_entry),
       .req_sender_full (req_sender_full),
+      .req_sender      (req_sender),
       .req_np_overflow (req_np_overflow),
       .req_seq         (req_seq),
       .req_data_credits(req_data_credits),
@@ -510,6 +519,7 @@ module ipn_port #(
       .fwd_malformed   (held_malformed),
       .fwd_has_entry   (held_has_entry),
       .fwd_sender_full (held_sender_full),
+      .fwd_sender      (held_sender),
       .fwd_np_overflow (held_np_overflow),
       .fwd_seq         (held_seq),
       .fwd_data_credits(held_data_credits),
@@ -543,6 +553,7 @@ module ipn_port #(
       .req_malformed      (held_malformed),
       .req_has_entry      (held_has_entry),
       .req_sender_full    (held_sender_full),
+      .req_sender         (held_sender),
       .req_np_overflow    (held_np_overflow),
       .req_seq            (held_seq),
       .req_stamp          (held_stamp),
@@ -570,7 +581,8 @@ module ipn_port #(
       .containment        (containment),
       .posted_filter      (posted_filter),
       .peer_posted_filter (peer_posted_filter),
-      .registers_pending  (outbound_registers_pending),
+      .records_clear      (outbound_records_clear),
+      .bar0_write_pending (bar0_write_pending),
       .cfg_bar2_base      (cfg_bar2_base),
       .cfg_bar4_base      (cfg_bar4_base),
       .dest_in_reset      (~partner_rst_n),
@@ -631,6 +643,7 @@ module ipn_port #(
       .np_data_credits         (np_data_credits),
       .np_stamp                (np_stamp),
       .posted_registers_pending(outbound_registers_pending),
+      .posted_registers_walk   (outbound_registers_walk),
       .posted_retire_count     (outbound_retire_count),
       .posted_arrival_count    (outbound_arrival_count),
       .bar0_rd_valid           (bar0_rd_valid),

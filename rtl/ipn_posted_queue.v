@@ -6,6 +6,8 @@
 // A reset of either port drops every queued record at once, and returns their credits
 // when the records came from the port that stays up. A receiver overflow has no entry, and
 // its credits wait in ipn_overflow_groups until the records ahead of it have retired.
+// After a reset of the egress port alone, a walk reads the flushed records once more and
+// applies the ingress port's writes to its own registers among them, in arrival order.
 
 `include "ipn_defs.vh"
 
@@ -81,7 +83,9 @@ module ipn_posted_queue (
     output wire [                  63:0] register_data,
     output wire [                   7:0] register_be,
     output wire                          register_pending,
+    output wire                          register_walk,
 
+    output wire records_clear,
     output wire send_empty
 );
 
@@ -166,11 +170,22 @@ module ipn_posted_queue (
   wire [ `IPN_SEQ_W-1:0] rec_offset;
   wire                   rec_live;
   wire                   rec_fire;
+  wire                   rec_store;
   wire [RecordWidth-1:0] rec_data;
+
+  // Walk of the records flushed by an egress reset
+  reg                    walk_active_reg;
+  reg  [ `IPN_SEQ_W-1:0] walk_seq_reg;
+  wire [ EntryWidth-1:0] walk_entry;
+  wire                   walk_read;
+  wire                   walk_join;
+
+  assign walk_entry = walk_seq_reg[EntryWidth-1:0];
 
   assign rec_offset = rec_wr_seq - retire_count_reg;
   assign rec_live = rec_offset < {1'b0, entries_used_reg};
   assign rec_fire = rec_wr_valid & rec_live & ~dropping;
+  assign rec_store = rec_fire | walk_join;
   assign rec_data = {
     rec_wr_offset,
     rec_wr_addr,
@@ -215,7 +230,7 @@ module ipn_posted_queue (
   assign fetch_entry = fetch_seq_reg[EntryWidth-1:0];
   assign fetch_fire = (fetch_seq_reg != arrival_count_reg) && entry_written_reg[fetch_entry] &&
       (({1'b0, fifo_count_reg} + {{PrefetchCountWidth{1'b0}}, fetch_pending_reg}) <
-      PrefetchLimit[PrefetchCountWidth:0]) && !dropping;
+      PrefetchLimit[PrefetchCountWidth:0]) && !dropping && !walk_active_reg;
 
   assign head_present = fifo_count_reg != 0;
   assign head_rec = head_rec_reg;
@@ -241,11 +256,11 @@ module ipn_posted_queue (
       .WIDTH(RecordWidth)
   ) u_header_ram (
       .clk    (clk),
-      .wr_en  (rec_fire),
+      .wr_en  (rec_store),
       .wr_addr(rec_wr_seq[EntryWidth-1:0]),
       .wr_data(rec_data),
-      .rd_en  (fetch_fire),
-      .rd_addr(fetch_entry),
+      .rd_en  (fetch_fire | walk_read),
+      .rd_addr(walk_active_reg ? walk_entry : fetch_entry),
       .rd_data(rec_rd_data)
   );
 
@@ -373,7 +388,7 @@ module ipn_posted_queue (
         entry_credits_reg[alloc_entry] <= alloc_data_credits;
         entry_written_reg[alloc_entry] <= 1'b0;
       end
-      if (rec_fire) begin
+      if (rec_store) begin
         entry_kind_reg[rec_wr_seq[EntryWidth-1:0]]    <= rec_wr_kind;
         entry_written_reg[rec_wr_seq[EntryWidth-1:0]] <= 1'b1;
       end
@@ -560,25 +575,22 @@ module ipn_posted_queue (
   // Register records
   // BAR0 register writes of the ingress port, applied to its registers as they retire. They
   // count in send_empty, but a reset discards them without a trace, so they stay out of the
-  // sendable count. The pending flag drops only once the count has taken the retirement, a
-  // cycle after the write, so a BAR0 read it releases sees the new value.
+  // sendable count. Every write leaves through one output register, which keeps the retire
+  // pointer and the head off the register decode of the port.
+  localparam integer ScratchFirstDw = {18'd0, `IPN_BAR0_SCRATCH} >> 2;
+  localparam integer ScratchLastDw = ScratchFirstDw + `IPN_SCRATCHPADS - 1;
+
   reg  [EntryWidth:0] register_count_reg;
   reg                 register_retired_reg;
   wire                register_record;
   wire                register_written;
   wire                register_at_head;
-  wire                register_at_once;
+  wire [EntryWidth:0] registers_queued;
 
-  assign register_record = rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER);
+  assign register_record  = rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER);
   assign register_written = rec_fire && (rec_wr_kind == `IPN_PREC_REGISTER);
   assign register_at_head = head_present && !dropping && (head_kind == `IPN_PREC_REGISTER);
-
-  // A record that comes in while the other port's reset flushes the queue, or behind the
-  // retire pointer after that flush, has nothing left ahead of it, so it takes effect at once
-  // rather than being lost. A port in reset writes no records, so a late one always follows
-  // an egress flush.
-  assign register_at_once = register_record && ingress_rst_n &&
-      (dropping || rec_offset[`IPN_SEQ_W-1]);
+  assign registers_queued = register_count_reg - {{EntryWidth{1'b0}}, register_retired_reg};
 
   always @(posedge clk) begin
     if (!rst_n || dropping) begin
@@ -591,15 +603,143 @@ module ipn_posted_queue (
     end
   end
 
-  assign register_valid = register_at_head || register_at_once;
-  assign register_offset = register_at_once ? rec_wr_offset : head_rec[RecOffsetLsb+:OffsetWidth];
-  assign register_data = register_at_once ? rec_wr_addr : head_addr;
-  assign register_be = register_at_once ? {rec_wr_last_be, rec_wr_first_be} :
-      {head_rec[RecLastBeLsb+:`IPN_BE_W], head_rec[RecFirstBeLsb+:`IPN_BE_W]};
-  assign register_pending = (register_count_reg != 0) || register_record;
+  // Walk after an egress reset
+  // The data ahead went toward the reset port, but the writer's own registers must still
+  // see its writes. At the first cycle of the flush the walk starts at the oldest record
+  // that had not retired and reads the header RAM at one entry per cycle, while the
+  // prefetch waits. Records that the translator writes for flushed entries are stored as
+  // usual while the walk runs, so it meets them in order. The walk ends once it has read
+  // every register record it knows of. The flushed entries can be allocated again meanwhile,
+  // but the walk stays ahead of the allocations, since it had at most 64 entries to read.
+  wire                   egress_flush;
+  wire                   walk_start;
+  wire                   walk_busy;
+  wire                   walking;
+  wire                   late_record_any;
+  wire                   walk_read_register;
+  wire [   EntryWidth:0] walk_count_base;
+  wire [   EntryWidth:0] walk_count_next;
+  reg  [   EntryWidth:0] walk_count_reg;
+  reg                    walk_fetch_reg;
+  reg                    walk_loaded_reg;
+  reg  [OffsetWidth-1:0] walk_offset_reg;
+  reg  [           63:0] walk_data_reg;
+  reg  [            7:0] walk_be_reg;
+  wire                   walk_write;
+
+  assign egress_flush = dropping && ingress_rst_n;
+  assign walk_start = egress_flush && !walk_active_reg && (registers_queued != 0);
+  assign walk_busy = walk_active_reg || walk_fetch_reg || walk_loaded_reg;
+  assign walking = walk_busy || walk_start;
+
+  // A record of a flushed entry: it arrives while the queue drops or behind the retire
+  // pointer. A port in reset writes no records, so a late one always follows an egress flush.
+  assign late_record_any = rec_wr_valid && ingress_rst_n && (dropping || rec_offset[`IPN_SEQ_W-1]);
+  assign walk_join = late_record_any && walking;
+
+  assign walk_read = walk_active_reg && entry_written_reg[walk_entry];
+  assign walk_read_register = walk_read && (entry_kind_reg[walk_entry] == `IPN_PREC_REGISTER);
+
+  assign walk_count_base = (walk_active_reg ? walk_count_reg : {(EntryWidth + 1) {1'b0}}) +
+      (egress_flush ? registers_queued : {(EntryWidth + 1) {1'b0}});
+  assign walk_count_next = walk_count_base +
+      {{EntryWidth{1'b0}}, walk_join && (rec_wr_kind == `IPN_PREC_REGISTER)} -
+      {{EntryWidth{1'b0}}, walk_read_register};
+
+  always @(posedge clk) begin
+    if (!rst_n || !ingress_rst_n) begin
+      walk_active_reg <= 1'b0;
+      walk_count_reg  <= 0;
+      walk_seq_reg    <= 0;
+      walk_fetch_reg  <= 1'b0;
+      walk_loaded_reg <= 1'b0;
+    end else begin
+      walk_active_reg <= walk_count_next != 0;
+      walk_count_reg  <= walk_count_next;
+      if (walk_start) begin
+        walk_seq_reg <= retire_count_reg + {{(`IPN_SEQ_W - 1) {1'b0}}, retire_late_reg};
+      end else if (walk_read) begin
+        walk_seq_reg <= walk_seq_reg + 1'b1;
+      end
+      walk_fetch_reg  <= walk_read_register;
+      walk_loaded_reg <= walk_fetch_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_fetch_reg) begin
+      walk_offset_reg <= rec_rd_data[RecOffsetLsb+:OffsetWidth];
+      walk_data_reg <= rec_rd_data[RecAddrLsb+:`IPN_ADDR_W];
+      walk_be_reg <= {rec_rd_data[RecLastBeLsb+:`IPN_BE_W], rec_rd_data[RecFirstBeLsb+:`IPN_BE_W]};
+    end
+  end
+
+  // A flushed scratchpad write is discarded, since the data written ahead of it is gone
+  assign walk_write = walk_loaded_reg &&
+      !((walk_offset_reg >= ScratchFirstDw[OffsetWidth-1:0]) &&
+        (walk_offset_reg <= ScratchLastDw[OffsetWidth-1:0]));
+
+  // A late record that finds no walk has no register record left ahead of it
+  wire late_register;
+  wire late_scratch;
+  wire late_write;
+
+  assign late_register = late_record_any && !walking && (rec_wr_kind == `IPN_PREC_REGISTER);
+  assign late_scratch = (rec_wr_offset >= ScratchFirstDw[OffsetWidth-1:0]) &&
+      (rec_wr_offset <= ScratchLastDw[OffsetWidth-1:0]);
+  assign late_write = late_register && !late_scratch;
+
+  // Output register
+  reg                   register_valid_reg;
+  reg                   register_done_reg;
+  reg [OffsetWidth-1:0] register_offset_reg;
+  reg [           63:0] register_data_reg;
+  reg [            7:0] register_be_reg;
+
+  // A write that retired before the ingress port's reset still leaves, because the
+  // scratchpads keep their state across a port reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      register_valid_reg <= 1'b0;
+      register_done_reg  <= 1'b0;
+    end else begin
+      register_valid_reg <= register_at_head || late_write || walk_write;
+      register_done_reg  <= register_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_loaded_reg) begin
+      register_offset_reg <= walk_offset_reg;
+      register_data_reg   <= walk_data_reg;
+      register_be_reg     <= walk_be_reg;
+    end else if (late_register) begin
+      register_offset_reg <= rec_wr_offset;
+      register_data_reg   <= rec_wr_addr;
+      register_be_reg     <= {rec_wr_last_be, rec_wr_first_be};
+    end else begin
+      register_offset_reg <= head_rec[RecOffsetLsb+:OffsetWidth];
+      register_data_reg <= head_addr;
+      register_be_reg <= {head_rec[RecLastBeLsb+:`IPN_BE_W], head_rec[RecFirstBeLsb+:`IPN_BE_W]};
+    end
+  end
+
+  assign register_valid = register_valid_reg;
+  assign register_offset = register_offset_reg;
+  assign register_data = register_data_reg;
+  assign register_be = register_be_reg;
+
+  // The pending flag stays up until the write has been in the registers for a cycle, so a
+  // BAR0 read it releases sees the new value
+  assign register_walk = walk_busy || register_valid_reg || register_done_reg;
+  assign register_pending = (register_count_reg != 0) || register_record || register_walk;
 
   assign send_empty = (sendable_count_reg == {{EntryWidth{1'b0}}, sendable_retired_reg}) &&
-      (register_count_reg == {{EntryWidth{1'b0}}, register_retired_reg});
+      (register_count_reg == {{EntryWidth{1'b0}}, register_retired_reg}) && !walk_busy;
+
+  // Nothing of the port is ahead of a record now decided: no write, ring or register write
+  // queued or in the translator's output register
+  assign records_clear = send_empty && !register_pending && !(rec_wr_valid && rec_sendable);
 
   // Discarded writes and rings
   // Those already written are the sendable count, less a head write that has started. A

@@ -55,6 +55,7 @@ module ipn_rx_parser (
     output wire                            req_malformed,
     output wire                            req_has_entry,
     output wire                            req_sender_full,
+    output wire                            req_sender,
     output wire                            req_np_overflow,
     output wire [          `IPN_SEQ_W-1:0] req_seq,
     output wire [       `IPN_PQ_ROW_W-1:0] req_row,
@@ -115,7 +116,8 @@ module ipn_rx_parser (
   localparam integer RecPosted = RecKind + `IPN_KIND_W;
   localparam integer RecSenderFull = RecPosted + 1;
   localparam integer RecNpOverflow = RecSenderFull + 1;
-  localparam integer RecWidth = RecNpOverflow + 1;
+  localparam integer RecSender = RecNpOverflow + 1;
+  localparam integer RecWidth = RecSender + 1;
 
   // Completion record layout
   localparam integer CplRecMalformed = 0;
@@ -172,6 +174,7 @@ module ipn_rx_parser (
   reg                             ctx_poison_reg;
   reg                             ctx_entry_reg;
   reg                             ctx_sender_full_reg;
+  reg                             ctx_sender_reg;
   reg                             ctx_np_overflow_reg;
   reg  [          `IPN_SEQ_W-1:0] ctx_seq_reg;
   reg  [       `IPN_PQ_ROW_W-1:0] ctx_row_reg;
@@ -265,6 +268,9 @@ module ipn_rx_parser (
   // A one-way sender's TLP without room is decided by the table, also when the mode has
   // ended by the time it reaches the translator, so the role is taken with the room.
   wire new_sender_full = new_posted & ~alloc_ok & oneway_sender;
+
+  // The role at the start beat also decides when the sender's register writes take effect
+  wire new_sender = new_posted & oneway_sender;
 
   assign alloc_valid = beat_start & new_posted;
   assign alloc_rows = new_rows;
@@ -488,6 +494,7 @@ module ipn_rx_parser (
       ctx_expected_reg    <= new_expected;
       ctx_entry_reg       <= new_entry;
       ctx_sender_full_reg <= new_sender_full;
+      ctx_sender_reg      <= new_sender;
       ctx_np_overflow_reg <= new_np_overflow;
       ctx_seq_reg         <= alloc_seq;
       ctx_row_reg         <= alloc_row;
@@ -507,6 +514,7 @@ module ipn_rx_parser (
 
   // Records of the truncated TLP and of the TLP ending on this beat
   wire [RecWidth-1:0] old_record = {
+    ctx_sender_reg,
     ctx_np_overflow_reg,
     ctx_sender_full_reg,
     ctx_posted_reg,
@@ -524,6 +532,7 @@ module ipn_rx_parser (
     ctx_id_reg
   };
   wire [RecWidth-1:0] cur_record = beat_start ? {
+    new_sender,
     new_np_overflow,
     new_sender_full,
     new_posted,
@@ -540,6 +549,7 @@ module ipn_rx_parser (
     posted_arrival_count,
     id_reg
   } : {
+    ctx_sender_reg,
     ctx_np_overflow_reg,
     ctx_sender_full_reg,
     ctx_posted_reg,
@@ -613,6 +623,7 @@ module ipn_rx_parser (
   assign req_has_entry = req_head[RecEntry];
   assign req_sender_full = req_head[RecSenderFull];
   assign req_np_overflow = req_head[RecNpOverflow];
+  assign req_sender = req_head[RecSender];
   assign req_seq = req_head[RecSeq+:`IPN_SEQ_W];
   assign req_row = req_head[RecRow+:`IPN_PQ_ROW_W];
   assign req_data_credits = req_head[RecCredits+:`IPN_TLP_DATA_CRED_W];

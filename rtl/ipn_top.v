@@ -449,6 +449,9 @@ module ipn_top #(
   wire [                                63:0] register_data        [0:Ports-1];
   wire [                                 7:0] register_be          [0:Ports-1];
   wire                                        registers_pending    [0:Ports-1];
+  wire                                        registers_walk       [0:Ports-1];
+  wire                                        records_clear        [0:Ports-1];
+  wire                                        bar0_write_pending   [0:Ports-1];
   wire                                        release_valid        [0:Ports-1];
   wire                                        release_retired      [0:Ports-1];
   wire [                  `IPN_REL_HDR_W-1:0] retired_ph           [0:Ports-1];
@@ -547,9 +550,10 @@ module ipn_top #(
       assign logic_rst_n[side] = rst_n & port_rst_n[side];
 
       // An entry that makes this port the sender flips once the queue toward it holds
-      // nothing and neither port has a register record queued or on its way
+      // nothing, neither port has a register record queued or on its way, and no BAR0
+      // write of this port can still be decided under the old live set
       assign sender_quiet[side] = send_empty[Far] & ~registers_pending[Far] &
-          ~registers_pending[side];
+          ~registers_pending[side] & ~bar0_write_pending[side];
 
       ipn_port #(
           .SIDE         (side),
@@ -685,6 +689,9 @@ module ipn_top #(
           .outbound_reg_wr_data         (register_data[side]),
           .outbound_reg_wr_be           (register_be[side]),
           .outbound_registers_pending   (registers_pending[side]),
+          .outbound_registers_walk      (registers_walk[side]),
+          .outbound_records_clear       (records_clear[side]),
+          .bar0_write_pending           (bar0_write_pending[side]),
           .outbound_retire_count        (retire_count[side]),
           .outbound_np_push_valid       (np_push_valid[side]),
           .outbound_np_push_addr        (np_push_addr[side]),
@@ -787,6 +794,8 @@ module ipn_top #(
           .ingress_reg_wr_data         (register_data[side]),
           .ingress_reg_wr_be           (register_be[side]),
           .ingress_registers_pending   (registers_pending[side]),
+          .ingress_registers_walk      (registers_walk[side]),
+          .ingress_records_clear       (records_clear[side]),
           .arrival_count               (arrival_count[side]),
           .retire_count                (retire_count[side]),
           .return_arrival_count        (arrival_count[Far]),

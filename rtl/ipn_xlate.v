@@ -40,6 +40,7 @@ module ipn_xlate #(
     input wire                            req_malformed,
     input wire                            req_has_entry,
     input wire                            req_sender_full,
+    input wire                            req_sender,
     input wire                            req_np_overflow,
     input wire [          `IPN_SEQ_W-1:0] req_seq,
     input wire [          `IPN_SEQ_W-1:0] req_stamp,
@@ -66,8 +67,11 @@ module ipn_xlate #(
     input wire                                        posted_filter,
     input wire                                        peer_posted_filter,
 
-    // register records still queued in this port's own posted queue or on their way there
-    input wire registers_pending,
+    // nothing of this port queued ahead in its own posted queue or on its way there
+    input wire records_clear,
+
+    // a posted BAR0 write in the last three stages
+    output wire bar0_write_pending,
 
     // segment table of the lookup-table window, read in the cycle after the request
     output wire                         seg_lookup_en,
@@ -143,8 +147,9 @@ module ipn_xlate #(
       `IPN_TLP_DATA_CRED_W + 1;
 
   // Decisions taken in the first stage
-  localparam integer FlagsWidth = 15;
+  localparam integer FlagsWidth = 16;
   localparam integer FlagWindowHit = 4;
+  localparam integer FlagBar0 = 8;
 
   integer bit_index;
 
@@ -180,6 +185,7 @@ module ipn_xlate #(
 
   // request class checks
   wire entry_memory;
+  wire entry_started_sender;
   wire entry_sender_full;
   wire entry_overflow;
   wire entry_malformed;
@@ -190,6 +196,7 @@ module ipn_xlate #(
   assign entry_memory = (req_kind == `IPN_KIND_MWR) || (req_kind == `IPN_KIND_MRD);
   // The entry bits of a posted record carry the receiver's room, so a non-posted record
   // reads only its own overflow flag
+  assign entry_started_sender = req_posted && req_sender;
   assign entry_sender_full = req_posted && req_sender_full;
   assign entry_overflow = req_posted ? !req_has_entry : req_np_overflow;
   assign entry_malformed = req_malformed || (req_kind == `IPN_KIND_RESERVED);
@@ -319,6 +326,7 @@ module ipn_xlate #(
   wire [FlagsWidth-1:0] entry_flags;
 
   assign entry_flags = {
+    entry_started_sender,
     entry_sender_full,
     entry_overflow,
     entry_malformed,
@@ -449,6 +457,7 @@ module ipn_xlate #(
           check_last_be, check_requester_id, check_tag, check_tc, check_attr, check_immediate,
           check_seq, check_stamp, check_data_credits, check_epoch} = check_record_reg;
 
+  wire check_started_sender;
   wire check_sender_full;
   wire check_overflow;
   wire check_malformed;
@@ -465,10 +474,10 @@ module ipn_xlate #(
   wire check_oneway_sender;
   wire check_oneway_receiver;
 
-  assign {check_sender_full, check_overflow, check_malformed, check_poisoned, check_unsupported,
-          check_vendor1, check_bar0, check_bar0_size_ok, check_reaches_peer, check_ring,
-          check_window_hit, check_allow_posted, check_allow_np, check_oneway_sender,
-          check_oneway_receiver} = check_flags_reg;
+  assign {check_started_sender, check_sender_full, check_overflow, check_malformed,
+          check_poisoned, check_unsupported, check_vendor1, check_bar0, check_bar0_size_ok,
+          check_reaches_peer, check_ring, check_window_hit, check_allow_posted, check_allow_np,
+          check_oneway_sender, check_oneway_receiver} = check_flags_reg;
 
   wire check_secure_hit;
 
@@ -477,14 +486,23 @@ module ipn_xlate #(
   // Register writes at the decision
   // A BAR0 register write normally waits in the port's queue as a record. It takes effect
   // when decided while the live set, not the TLP's own epoch copy, has one-way mode on, and
-  // while an entry filters once no record of this port is queued or on its way. The pending
-  // flag cannot rise again while the filter is up, so the flip can wait for it to drop.
+  // for a TLP that arrived as the live sender, so the writes of a port stay in order across
+  // an exit. While an entry filters it also takes effect at once when nothing of its port
+  // is ahead in the queue, where it would reach the head in any case. The receiver's queue
+  // then stays clear once it is, because its writes toward the sender are dropped.
   wire decide_oneway_live;
   wire decide_registers_now;
 
   assign decide_oneway_live = live_epoch ? oneway_enable[1] : oneway_enable[0];
-  assign decide_registers_now = decide_oneway_live ||
-      ((posted_filter || peer_posted_filter) && !registers_pending);
+  assign decide_registers_now = decide_oneway_live || check_started_sender ||
+      ((posted_filter || peer_posted_filter) && records_clear);
+
+  // The flip of an entry is taken two cycles after its condition, so the new sender's
+  // BAR0 writes that can still be decided under the old live set hold it
+  assign bar0_write_pending =
+      (look_valid_reg && look_record_reg[RecordWidth-1] && look_flags_reg[FlagBar0]) ||
+      (decode_valid_reg && decode_record_reg[RecordWidth-1] && decode_flags_reg[FlagBar0]) ||
+      (check_valid_reg && check_posted && check_bar0);
 
   ipn_xlate_decide #(
       .DOORBELL_EN (DOORBELL_EN),

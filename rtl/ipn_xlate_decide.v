@@ -154,11 +154,11 @@ module ipn_xlate_decide #(
         decision_err_type = `IPN_ERR_UNSUPPORTED;
         decision_reason   = `IPN_REASON_BAR0_SIZE;
       end else if (check_posted) begin
-        // A ring covers no other writable register. A sender's write without an entry has
-        // no record to wait in.
+        // A ring covers no other writable register. A sender's write without an entry is
+        // always one to take effect now.
         if ((DOORBELL_EN != 0) && check_ring) begin
           decision_rec_kind = `IPN_PREC_DOORBELL;
-        end else if ((DOORBELL_EN != 0) && !registers_now && !check_overflow) begin
+        end else if ((DOORBELL_EN != 0) && !registers_now) begin
           decision_rec_kind = `IPN_PREC_REGISTER;
         end else begin
           decision_reg_wr = 1'b1;
