@@ -473,9 +473,9 @@ module ipn_tx_arbiter (
   assign piece_credit_ok = npd_ok_reg && (piece_issue_reg ? nph_ok_two_reg : nph_ok_one_reg);
 
   // MSI-X writes
-  // An MSI-X write enters the posted consumed counters one cycle after its issue, through
-  // the refund adder, to keep the grant off that adder. Its own check is made a cycle
-  // ahead and holds only when no posted credit was taken in between.
+  // An MSI-X write enters the posted consumed counters one cycle after its issue, so its
+  // grant never reaches their sums. Its own check is made a cycle ahead and holds only
+  // when no posted credit was taken in between.
   reg                    msix_full_reg;
   reg  [`IPN_ADDR_W-1:0] msix_addr_reg;
   reg  [           31:0] msix_data_reg;
@@ -571,24 +571,65 @@ module ipn_tx_arbiter (
 
   assign cmd_valid = request != 0;
 
-  // Both outcomes of the consumed counters are summed ahead, because the grant comes late.
-  // The refund step also takes in the MSI-X write issued in the cycle before.
-  wire [            2:0] ph_adjust;
-  wire [CreditWidth+1:0] pd_adjust;
+  // Next consumed counts
+  // The grant and the refund come late, so they only pick among sums formed ahead from
+  // registers. Those sums already take in the MSI-X write of the cycle before. A data
+  // refund has too many values for that, so it is taken from the low bits alone and its
+  // borrow picks one of two upper parts summed ahead.
+  localparam integer RefundWidth = CreditWidth + 1;
+  localparam integer UpperWidth = DataWidth - RefundWidth;
+  localparam reg [UpperWidth-1:0] OneUpper = 1;
+  localparam reg [HdrWidth-1:0] ThreeHeaders = 3;
+
+  function automatic [DataWidth-1:0] pd_less_refund(input reg [DataWidth-1:0] sum,
+                                                    input reg [UpperWidth-1:0] upper_less,
+                                                    input reg [RefundWidth-1:0] refund);
+    reg [RefundWidth:0] low;
+    begin
+      low = {1'b0, sum[RefundWidth-1:0]} - {1'b0, refund};
+      pd_less_refund = {
+        low[RefundWidth] ? upper_less : sum[DataWidth-1:RefundWidth], low[RefundWidth-1:0]
+      };
+    end
+  endfunction
+
+  wire [            1:0] ph_refund;
+  wire [RefundWidth-1:0] pd_refund;
+  wire [   HdrWidth-1:0] ph_base;
+  wire [ 4*HdrWidth-1:0] ph_issue_sums;
+  wire [ 4*HdrWidth-1:0] ph_refund_sums;
   wire [   HdrWidth-1:0] ph_after_refund;
   wire [   HdrWidth-1:0] ph_after_issue;
+  wire [  DataWidth-1:0] pd_base;
+  wire [  DataWidth-1:0] pd_base_issue;
+  wire [ UpperWidth-1:0] pd_upper_less;
+  wire [ UpperWidth-1:0] pd_upper_issue_less;
   wire [  DataWidth-1:0] pd_after_refund;
   wire [  DataWidth-1:0] pd_after_issue;
 
-  assign ph_adjust = {2'd0, msix_issue_reg} - (refund_valid ? {1'b0, refund_ph} : 3'd0);
-  assign pd_adjust = {{(CreditWidth + 1) {1'b0}}, msix_issue_reg} -
-      (refund_valid ? {1'b0, refund_pd} : {(CreditWidth + 2) {1'b0}});
-  assign ph_after_refund = ph_consumed_reg + {{(HdrWidth - 3) {ph_adjust[2]}}, ph_adjust};
-  assign ph_after_issue = ph_after_refund + OneHeader;
-  assign pd_after_refund = pd_consumed_reg +
-      {{(DataWidth - CreditWidth - 2) {pd_adjust[CreditWidth+1]}}, pd_adjust};
-  assign pd_after_issue = pd_after_refund +
-      {{(DataWidth - CreditWidth) {1'b0}}, posted_cand_credits};
+  assign ph_refund = refund_valid ? refund_ph : 2'd0;
+  assign pd_refund = refund_valid ? refund_pd : {RefundWidth{1'b0}};
+
+  // Header sums, one for each refund
+  assign ph_base = ph_consumed_reg + {{(HdrWidth - 1) {1'b0}}, msix_issue_reg};
+  assign ph_issue_sums = {ph_base - TwoHeaders, ph_base - OneHeader, ph_base, ph_base + OneHeader};
+  assign ph_refund_sums = {
+    ph_base - ThreeHeaders, ph_base - TwoHeaders, ph_base - OneHeader, ph_base
+  };
+  assign ph_after_issue = ph_issue_sums[HdrWidth*ph_refund+:HdrWidth];
+  assign ph_after_refund = ph_refund_sums[HdrWidth*ph_refund+:HdrWidth];
+
+  // Data sums
+  assign pd_base = pd_consumed_reg + {{(DataWidth - 1) {1'b0}}, msix_issue_reg};
+  assign pd_base_issue = pd_consumed_reg + {
+    {UpperWidth{1'b0}},
+    {1'b0, posted_cand_credits} + {{CreditWidth{1'b0}}, msix_issue_reg}
+  };
+  assign pd_upper_less = pd_base[DataWidth-1:RefundWidth] - OneUpper;
+  assign pd_upper_issue_less = pd_base_issue[DataWidth-1:RefundWidth] - OneUpper;
+  assign pd_after_refund = pd_less_refund(pd_base, pd_upper_less, pd_refund);
+  assign pd_after_issue = pd_less_refund(pd_base_issue, pd_upper_issue_less, pd_refund);
+
   assign issue = cmd_valid && cmd_ready;
   assign posted_issue = issue && grant[SourcePosted];
   assign cpl_issue = issue && grant[SourceCpl];
