@@ -42,5 +42,7 @@ export PRE_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/macro_pin_access.tcl
 # The resets are timed from clock tree synthesis on, once placement has buffered them
 export PRE_CTS_TCL = $(PNR_ROOT)/pnr/reset_timing.tcl
 
-export HOLD_SLACK_MARGIN = 5
+# Hold is repaired with 15 ps to spare, because routing took a register-file data pin from
+# the 5 ps used before to 0.05 ps short at the fast corner
+export HOLD_SLACK_MARGIN = 15
 export SETUP_SLACK_MARGIN = 0
