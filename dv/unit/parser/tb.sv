@@ -157,6 +157,7 @@ module tb;
   wire                            req_malformed;
   wire                            req_has_entry;
   wire                            req_sender_full;
+  wire                            req_sender;
   wire                            req_np_overflow;
   wire [         `IPN_SEQ_W-1:0] req_seq;
   wire [      `IPN_PQ_ROW_W-1:0] req_row;
@@ -221,6 +222,7 @@ module tb;
       .req_malformed         (req_malformed),
       .req_has_entry         (req_has_entry),
       .req_sender_full       (req_sender_full),
+      .req_sender            (req_sender),
       .req_np_overflow       (req_np_overflow),
       .req_seq               (req_seq),
       .req_row               (req_row),
@@ -302,10 +304,13 @@ module tb;
   reg refuse_reg = 1'b0;
   int refuse_percent = 0;
 
-  // One-way role of the port, and whether each posted TLP found no room in it, by arrival
+  // One-way role of the port at each posted start beat, and whether the TLP found no room
   reg oneway_sender = 1'b0;
+  bit sender_expected[$];
   bit sender_full_expected[$];
   int sender_full_seen = 0;
+  int sender_room_seen = 0;
+  int not_sender_seen = 0;
 
   // Non-posted requests: the room at each start beat, and the credits of those with room,
   // released when the testbench lets them go
@@ -410,6 +415,7 @@ module tb;
       if (req_valid | cpl_valid | pay_wr_valid | alloc_valid | cpl_beat_valid | rx_posted_valid)
         error("output valid while in reset");
       void'(pm_port_reset(cycle, int'(arrival_count_reg)));
+      sender_expected.delete();
       sender_full_expected.delete();
       np_room_expected.delete();
       np_held_credits.delete();
@@ -428,6 +434,7 @@ module tb;
             ))
           error("allocation request differs from the model");
         if (!rx_posted_valid) error("alloc_valid without rx_posted_valid");
+        sender_expected.push_back(oneway_sender);
         sender_full_expected.push_back(!alloc_ok && oneway_sender);
         if (alloc_sender != oneway_sender) error("alloc_sender differs from the one-way role");
         if (rx_posted_queued != (alloc_ok || !oneway_sender))
@@ -465,6 +472,7 @@ module tb;
       if (req_valid) begin
         if (!req_posted) begin
           if (req_sender_full) error("non-posted record marked as the sender's without room");
+          if (req_sender) error("non-posted record marked as the sender's");
           if (req_kind == `IPN_KIND_RESERVED) begin
             if (req_np_overflow) error("reserved record marked as a non-posted overflow");
           end else if (np_room_expected.size() == 0) begin
@@ -477,8 +485,13 @@ module tb;
           error("posted record marked as a non-posted overflow");
         end else if (sender_full_expected.size() == 0) begin
           error("posted record without an allocation");
-        end else if (req_sender_full != sender_full_expected.pop_front()) begin
-          error("sender-without-room flag differs from the role and room at the start beat");
+        end else begin
+          if (req_sender_full != sender_full_expected.pop_front())
+            error("sender-without-room flag differs from the role and room at the start beat");
+          if (req_sender != sender_expected.pop_front())
+            error("sender flag differs from the one-way role at the start beat");
+          if (req_sender && req_has_entry) sender_room_seen++;
+          if (!req_sender) not_sender_seen++;
         end
         if (req_sender_full) sender_full_seen++;
         for (int k = 0; k < 4; k++) header[k] = req_header[32*k+:32];
@@ -850,6 +863,12 @@ module tb;
     $display("tb: %0d request records, %0d completion records, %0d completion beats checked",
              requests_checked, completions_checked, beats_checked);
     $display("tb: %0d non-posted records without room", np_overflows_seen);
+    $display("tb: posted records %0d of the sender with room, %0d not of the sender",
+             sender_room_seen, not_sender_seen);
+    if (sender_room_seen == 0 || not_sender_seen == 0) begin
+      errors++;
+      $display("tb: no posted record of the sender with room, or none of another role");
+    end
     if (np_overflows_seen == 0) begin
       errors++;
       $display("tb: no non-posted record went without room");

@@ -19,11 +19,12 @@ module xlate_harness #(
   // ------------------------------------------------------------------
   // Types
 
-  // The overflow flag and the tag's T9 and T8 stand first, where they move no other field.
-  // With the flag between sender_full and seq, or the tag widened in place, Verilator's
-  // build of this bench gave local completions a lower address one DW off the model's,
-  // while the simulator passed.
+  // The sender bit, the overflow flag and the tag's T9 and T8 stand first, where they move
+  // no other field. With the flag between sender_full and seq, or the tag widened in place,
+  // the build of this bench under Verilator gave local completions a lower address one DW
+  // off the model's, while the simulator passed.
   typedef struct packed {
+    logic        sender;
     logic [1:0]  tag_high;
     logic        np_overflow;
     logic        posted;
@@ -99,15 +100,18 @@ module xlate_harness #(
     logic [2:0]  tc;
     logic [2:0]  attr;
     logic        choice;
+    logic        sender;
   } record_t;
 
-  // A register write whose choice is set is either a register record or written at once,
-  // as the live mode, the filters and the pending flag decide in the cycle of its decision
+  // A register write whose choice is set is either a register record or written at once.
+  // It is written at once when its TLP started while the port was the live sender, or when
+  // the live mode, or a filter with the port's records clear, allows it at its decision.
   typedef struct packed {
     logic [11:0] offset;
     logic [63:0] data;
     logic [7:0]  be;
     logic        choice;
+    logic        sender;
     logic [7:0]  seq;
   } register_write_t;
 
@@ -145,12 +149,13 @@ module xlate_harness #(
     logic [7:0]  stamp;
   } execution_t;
 
-  // A BAR0 read from its decision to its execution, and whether the port's register writes
-  // ahead of it were seen settled in that time
+  // A BAR0 read from its decision to its execution, whether the port's register writes ahead
+  // of it were seen settled in that time, and whether a walk alone held it back
   typedef struct packed {
     logic [7:0] stamp;
     logic       settled;
     logic       waited;
+    logic       walk_held;
   } waiting_read_t;
 
   // ------------------------------------------------------------------
@@ -165,6 +170,8 @@ module xlate_harness #(
   logic         containment;
   logic         posted_filter;
   logic         peer_posted_filter;
+  logic         records_clear;
+  logic         bar0_write_pending;
   logic [7:0]   req_stamp;
   logic [63:0]  bar2_base;
   logic [63:0]  bar4_base;
@@ -215,6 +222,7 @@ module xlate_harness #(
   logic [7:0]   return_arrival_count;
   logic [7:0]   np_stamp;
   logic         registers_pending;
+  logic         registers_walk;
   logic [7:0]   posted_arrivals;
   logic [7:0]   posted_retires;
   logic         cpl_valid;
@@ -301,6 +309,7 @@ module xlate_harness #(
       .req_malformed      (req.malformed),
       .req_has_entry      (req.has_entry),
       .req_sender_full    (req.sender_full),
+      .req_sender         (req.sender),
       .req_np_overflow    (req.np_overflow),
       .req_seq            (req.seq),
       .req_data_credits   (req.data_credits),
@@ -331,7 +340,8 @@ module xlate_harness #(
       .containment        (containment),
       .posted_filter      (posted_filter),
       .peer_posted_filter (peer_posted_filter),
-      .registers_pending  (registers_pending),
+      .records_clear      (records_clear),
+      .bar0_write_pending (bar0_write_pending),
       .cfg_bar2_base      (bar2_base),
       .cfg_bar4_base      (bar4_base),
       .dest_in_reset      (dest_in_reset),
@@ -389,6 +399,7 @@ module xlate_harness #(
       .np_data_credits        (np_data_credits),
       .np_stamp               (np_stamp),
       .posted_registers_pending(registers_pending),
+      .posted_registers_walk  (registers_walk),
       .posted_retire_count    (posted_retires),
       .posted_arrival_count   (posted_arrivals),
       .bar0_rd_valid          (bar0_rd_valid),
@@ -696,6 +707,7 @@ module xlate_harness #(
 
   logic [63:0] bar0_base;
   int          miss_percent;
+  int          sender_percent;
 
   function automatic request_t random_request(bit want_posted, bit want_np, bit bar0_request);
     request_t r;
@@ -723,6 +735,7 @@ module xlate_harness #(
     r.has_entry = r.posted && !chance(miss_percent);
     r.np_overflow = !r.posted && (r.kind != `IPN_KIND_RESERVED) && chance(miss_percent);
     r.sender_full = r.posted && !r.has_entry && chance(50);
+    r.sender = r.sender_full || (r.has_entry && chance(sender_percent));
     r.malformed = chance(4) || r.kind == `IPN_KIND_RESERVED;
     r.poisoned = chance(5);
     r.at = chance(92) ? 2'b00 : 2'($urandom % 3 + 1);
@@ -900,14 +913,29 @@ module xlate_harness #(
   waiting_read_t   waiting_reads[$];
   int              register_records;
   int              registers_at_once;
+  int              registers_by_sender;
+  int              registers_by_filter;
+  int              registers_held_by_records;
   logic            registers_now_last;
+  logic            registers_mode_last;
+  logic            registers_filter_last;
+  logic [2:0]      bar0_stages;
+  int              bar0_stage_alone[3];
   int              reads_waited;
+  int              walk_held_reads;
+  int              walk_reads;
 
-  // The port's register writes ahead of a read with this stamp have left its posted queue
-  function automatic bit registers_settled(logic [7:0] stamp);
+  // Every TLP of the port ahead of a read with this stamp has left its posted queue
+  function automatic bit stamp_passed(logic [7:0] stamp);
     logic [7:0] distance = stamp - posted_retires;
     logic [7:0] queued = posted_arrivals - posted_retires;
-    return !registers_pending || distance == 0 || distance > queued;
+    return distance == 0 || distance > queued;
+  endfunction
+
+  // The port's register writes ahead of the read have taken effect. While the queue walks
+  // flushed register writes, the retire count no longer tells, so only the pending flag does.
+  function automatic bit registers_settled(logic [7:0] stamp);
+    return !registers_pending || (!registers_walk && stamp_passed(stamp));
   endfunction
 
   // Cases of the entry filter and of the sender without queue room
@@ -950,7 +978,9 @@ module xlate_harness #(
   always @(posedge clk) begin
     cycle <= cycle + 1;
     registers_now_last <= bank[live_epoch].oneway_enable ||
-        ((posted_filter || peer_posted_filter) && !registers_pending);
+        ((posted_filter || peer_posted_filter) && records_clear);
+    registers_mode_last <= bank[live_epoch].oneway_enable;
+    registers_filter_last <= posted_filter || peer_posted_filter;
     if (!rst_n) begin
       expected_events.delete();
       expected_records.delete();
@@ -965,7 +995,17 @@ module xlate_harness #(
       executions.delete();
       outstanding = 0;
       read_data_due <= 0;
+      bar0_stages <= 0;
     end else begin
+      // posted BAR0 requests in the three cycles before their decision, newest in bit 0
+      if (bar0_write_pending !== (|bar0_stages))
+        fail($sformatf("bar0_write_pending %b with posted BAR0 requests in stages %b",
+                       bar0_write_pending, bar0_stages));
+      for (int stage = 0; stage < 3; stage++) begin
+        if (bar0_stages == 3'(1 << stage)) bar0_stage_alone[stage]++;
+      end
+      bar0_stages <= {bar0_stages[1:0], req_valid && req.posted && req.bar_hit[0]};
+
       // a record enters
       if (req_valid) begin
         outcome_t o;
@@ -979,12 +1019,13 @@ module xlate_harness #(
           expected_records.push_back('{req.seq, o.rec_kind, o.rec_addr,
                                        o.rec_kind != `IPN_PREC_SKIP, req.addr[13:2], req.length,
                                        req.first_be, req.last_be, req.tc, req.attr,
-                                       o.register_choice});
+                                       o.register_choice, req.sender});
         end
         if (o.reg_valid || o.register_choice) begin
           expected_register_writes.push_back('{req.addr[13:2], req.immediate,
                                                req.length == 2 ? {req.last_be, req.first_be} :
-                                               {4'd0, req.first_be}, o.register_choice, req.seq});
+                                               {4'd0, req.first_be}, o.register_choice,
+                                               req.sender, req.seq});
         end
         if (o.np_valid) begin
           decision_t d;
@@ -1030,12 +1071,15 @@ module xlate_harness #(
         if (expected_records.size() == 0) fail("unexpected posted record");
         else begin
           r = expected_records.pop_front();
-          if (r.choice && registers_now_last) begin
+          if (r.choice && (registers_now_last || r.sender)) begin
             r.kind = `IPN_PREC_SKIP;
             r.check_addr = 0;
             registers_at_once++;
+            if (!registers_now_last) registers_by_sender++;
+            else if (!registers_mode_last) registers_by_filter++;
           end else if (r.choice) begin
             register_records++;
+            if (registers_filter_last) registers_held_by_records++;
             // no write at once for it, so its entry leaves the list of register writes
             if (expected_register_writes.size() == 0 || !expected_register_writes[0].choice ||
                 expected_register_writes[0].seq != r.seq)
@@ -1055,7 +1099,8 @@ module xlate_harness #(
         if (expected_register_writes.size() == 0) fail("unexpected register write");
         else begin
           w = expected_register_writes.pop_front();
-          if (w.choice && !registers_now_last) fail("register write at once that should be queued");
+          if (w.choice && !registers_now_last && !w.sender)
+            fail("register write at once that should be queued");
           if ({reg_wr_offset, reg_wr_data, reg_wr_be} != {w.offset, w.data, w.be})
             fail($sformatf("register write: got %h %h %h, expected %h %h %h", reg_wr_offset,
                            reg_wr_data, reg_wr_be, w.offset, w.data, w.be));
@@ -1087,20 +1132,32 @@ module xlate_harness #(
           logic [7:0] stamp;
           stamp = read_stamps.pop_front();
           if (np_stamp != stamp) fail($sformatf("BAR0 read stamp %0d, expected %0d", np_stamp, stamp));
-          waiting_reads.push_back('{stamp, 1'b0, 1'b0});
+          waiting_reads.push_back('{stamp, 1'b0, 1'b0, 1'b0});
         end
       end
+      // A read that has passed stays passed while the data stage holds it, so a read may
+      // execute during a walk that started after it passed. The walk is therefore judged over
+      // the whole wait of the read, not in the cycle it executes.
       foreach (waiting_reads[index]) begin
-        if (registers_settled(waiting_reads[index].stamp)) waiting_reads[index].settled = 1;
-        else if (!waiting_reads[index].settled) waiting_reads[index].waited = 1;
+        if (registers_settled(waiting_reads[index].stamp)) begin
+          waiting_reads[index].settled = 1;
+        end else if (!waiting_reads[index].settled) begin
+          waiting_reads[index].waited = 1;
+          if (stamp_passed(waiting_reads[index].stamp)) waiting_reads[index].walk_held = 1;
+        end
       end
       if (bar0_rd_valid) begin
         if (waiting_reads.size() == 0) fail("BAR0 read executed without a decision");
         else begin
           waiting_read_t w;
           w = waiting_reads.pop_front();
-          if (!w.settled) fail($sformatf("BAR0 read with stamp %0d executed ahead of register writes",
-                                         w.stamp));
+          if (!w.settled && w.walk_held)
+            fail($sformatf("BAR0 read with stamp %0d executed on its stamp while the walk ran",
+                           w.stamp));
+          else if (!w.settled)
+            fail($sformatf("BAR0 read with stamp %0d executed ahead of register writes", w.stamp));
+          if (w.settled && w.walk_held) walk_held_reads++;
+          if (registers_walk) walk_reads++;
           if (w.waited) reads_waited++;
         end
       end
@@ -1180,6 +1237,9 @@ module xlate_harness #(
   int  posted_only;
   int  filter_percent;
   int  pending_percent;
+  int  clear_percent;
+  int  walk_percent;
+  int  walk_remaining;
   bit  bar0_only;
   bit  sending;
   bit  send_next;
@@ -1203,6 +1263,18 @@ module xlate_harness #(
     if (8'(posted_arrivals - posted_retires) < 60 && chance(25)) posted_arrivals <= posted_arrivals + 1;
     if (posted_retires != posted_arrivals && chance(40)) posted_retires <= posted_retires + 1;
     registers_pending <= chance(pending_percent);
+    records_clear <= chance(clear_percent);
+
+    // a walk of flushed register writes lasts up to 40 cycles
+    if (walk_remaining > 0) begin
+      registers_walk <= 1;
+      walk_remaining <= walk_remaining - 1;
+    end else if (chance(walk_percent)) begin
+      registers_walk <= 1;
+      walk_remaining <= $urandom % 40;
+    end else begin
+      registers_walk <= 0;
+    end
     req_stamp <= posted_arrivals;
     if (chance(10)) live_epoch <= ~live_epoch;
     cpl_ready <= chance(ready_percent);
@@ -1215,6 +1287,7 @@ module xlate_harness #(
       r.kind = `IPN_KIND_MRD;
       r.posted = 0;
       r.np_overflow = 0;
+      r.sender = 0;
       r.malformed = 0;
       r.poisoned = 0;
       r.at = 0;
@@ -1290,6 +1363,7 @@ module xlate_harness #(
     r.posted = 1;
     r.has_entry = 0;
     r.sender_full = 1;
+    r.sender = 1;
     r.np_overflow = 0;
     r.malformed = 0;
     r.poisoned = 0;
@@ -1374,16 +1448,28 @@ module xlate_harness #(
     posted_only = 0;
     filter_percent = 0;
     pending_percent = 0;
+    clear_percent = 50;
+    walk_percent = 0;
+    walk_remaining = 0;
+    sender_percent = 20;
     miss_percent = 4;
     posted_filter = 0;
     peer_posted_filter = 0;
+    records_clear = 0;
     req_stamp = 0;
     registers_pending = 0;
+    registers_walk = 0;
+    bar0_stages = 0;
     posted_arrivals = 0;
     posted_retires = 0;
     register_records = 0;
     registers_at_once = 0;
+    registers_by_sender = 0;
+    registers_by_filter = 0;
+    registers_held_by_records = 0;
     reads_waited = 0;
+    walk_held_reads = 0;
+    walk_reads = 0;
     bar0_only = 0;
     burst_remaining = 0;
     req_valid = 0;
@@ -1415,6 +1501,9 @@ module xlate_harness #(
       filter_percent = (phase % 5 == 3) ? 100 : (phase % 5 == 4) ? 30 : 0;
       miss_percent = (phase % 8 == 6) ? 50 : 4;
       pending_percent = (phase % 3 == 0) ? 100 : (phase % 3 == 1) ? 50 : 0;
+      clear_percent = 20 + $urandom % 70;
+      walk_percent = (phase % 4 == 1) ? 3 : (phase % 4 == 3) ? 1 : 0;
+      sender_percent = (phase % 4 == 2) ? 60 : 15;
       // Sender phases with a full queue toward the receiver, every other one BAR0 writes only
       if (phase % 16 == 14) begin
         posted_only = 1;
@@ -1474,9 +1563,25 @@ module xlate_harness #(
     if (DOORBELL_EN != 0 && register_records == 0) fail("no register record");
     if (DOORBELL_EN == 0 && register_records != 0) fail("register record without doorbells");
     if (DOORBELL_EN != 0 && registers_at_once == 0) fail("no register write taken at once");
+    if (DOORBELL_EN != 0 &&
+        (registers_by_sender == 0 || registers_by_filter == 0 || registers_held_by_records == 0))
+      fail($sformatf("register writes: %0d at once by the sender bit alone, %0d by a filter with records clear, %0d queued under a filter",
+                     registers_by_sender, registers_by_filter, registers_held_by_records));
     if (reads_waited == 0) fail("no BAR0 read waited for register writes");
     $display("side %0d: %0d register records, %0d written at once, %0d BAR0 reads waited", SIDE,
              register_records, registers_at_once, reads_waited);
+    $display("side %0d: register writes at once %0d by the sender bit alone, %0d by a filter with records clear, %0d queued under a filter",
+             SIDE, registers_by_sender, registers_by_filter, registers_held_by_records);
+    if (walk_held_reads == 0 || walk_reads == 0)
+      fail($sformatf("walk: %0d reads held on a passed stamp, %0d reads executed during it",
+                     walk_held_reads, walk_reads));
+    $display("side %0d: walk held %0d reads on a passed stamp, %0d reads executed during it",
+             SIDE, walk_held_reads, walk_reads);
+    if (bar0_stage_alone[0] == 0 || bar0_stage_alone[1] == 0 || bar0_stage_alone[2] == 0)
+      fail($sformatf("posted BAR0 request alone in stages 1, 2, 3: %0d, %0d, %0d cycles",
+                     bar0_stage_alone[0], bar0_stage_alone[1], bar0_stage_alone[2]));
+    $display("side %0d: posted BAR0 request alone in stages 1, 2, 3: %0d, %0d, %0d cycles", SIDE,
+             bar0_stage_alone[0], bar0_stage_alone[1], bar0_stage_alone[2]);
     if (filter_bar0_drops == 0 || filter_window_drops == 0 || filter_np_decisions == 0)
       fail($sformatf("entry filter: %0d BAR0 drops, %0d window drops, %0d non-posted decisions",
                      filter_bar0_drops, filter_window_drops, filter_np_decisions));
