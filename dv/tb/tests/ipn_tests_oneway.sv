@@ -876,11 +876,11 @@ class ipn_tests_oneway extends ipn_env;
       tb_fail($sformatf("%s: DROP_POSTED of %s rose by %0d, expected 1 while the entry filters",
                         what, port_name(y), drops_after - drops_before));
 
+    read_counter(x, CNT_RESET_DISCARD, discards_before);
     send(x, bar0_write(x, SCRATCH10, value));
     wait_rx_idle(x);
     if (reset) begin
       cycles(60);
-      read_counter(x, CNT_RESET_DISCARD, discards_before);
       port_reset(x, 4);
       cycles(50);
       sink[x].withhold[CLASS_P] = 0;
@@ -933,7 +933,7 @@ class ipn_tests_oneway extends ipn_env;
                           port_name(x)));
     end
     log_words(0);
-    min_tx = 2 * 60;
+    min_tx = 60;
   endtask
 
   // Case oneway_exit_scratch: the sender X keeps writing SCRATCH5 with rising values between
