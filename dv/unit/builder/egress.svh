@@ -38,6 +38,8 @@
   wire  [                    63:0] register_data;
   wire  [                     7:0] register_be;
   wire                             register_pending;
+  wire                             register_walk;
+  wire                             records_clear;
 
   // Queue to egress
   wire                             head_valid;
@@ -229,6 +231,8 @@
       .register_data       (register_data),
       .register_be         (register_be),
       .register_pending    (register_pending),
+      .register_walk       (register_walk),
+      .records_clear       (records_clear),
       .send_empty          (send_empty)
   );
 

@@ -211,13 +211,35 @@ module tb;
     int data;
   } msix_t;
 
+  // A register write from its record until it leaves on register_*. A write whose entry an
+  // egress reset flushed has a last cycle (due), which it must meet exactly when exact is set.
+  typedef logic [`IPN_BAR0_OFFSET_W-3+64+8:0] register_fields_t;
+
+  typedef struct {
+    register_fields_t fields;
+    int seq;
+    int arrival;
+    int due;
+    bit scratch;
+    bit flushed;
+    bit walked;
+    bit exact;
+  } register_t;
+
+  typedef struct {
+    int seq;
+    int out;
+  } register_out_t;
+
   write_t expected_writes[$];
   read_t expected_reads[$];
   return_t accepted_returns[$];
   msix_t expected_msixs[$];
   cpl_t expected_cpls[$];
   int expected_doorbells[$];
-  logic [`IPN_BAR0_OFFSET_W-3+64+8:0] expected_registers[$];
+  register_t expected_registers[$];
+  register_fields_t dropped_scratch[$];
+  register_out_t registers_out[$];
   int retire_order[$];
   record_t pending_records[$];
   row_write_t pending_rows[$];
@@ -273,8 +295,26 @@ module tb;
   int doorbells_seen = 0;
   int registers_seen = 0;
   int registers_at_once = 0;
-  bit register_now = 1'b0;
-  logic [`IPN_BAR0_OFFSET_W-3+64+8:0] register_now_fields;
+  int registers_walked = 0;
+  int registers_joined = 0;
+  int scratch_discards = 0;
+  int walks = 0;
+  int resume_checks = 0;
+  bit register_valid_last = 1'b0;
+
+  // Walk of the last egress reset. The walk has surely ended by walk_end once walk_owed is
+  // zero, and a flushed record that arrives later finds no walk.
+  bit egress_low_last = 1'b0;
+  bit egress_first = 1'b0;
+  int walk_first = -1000;
+  bit walk_on = 1'b0;
+  int walk_owed = 0;
+  int walk_end = -1000;
+  int late_register_last = -1000;
+
+  // Traffic that waited behind the walk must reach the head soon after the walk's end
+  bit resume_armed = 1'b0;
+  bit resume_seen = 1'b0;
   bit stimulus_on = 1'b1;
 
   // Config history, one entry per cycle
@@ -341,7 +381,10 @@ module tb;
     int index;
     logic [`IPN_DATA_W-1:0] row_data;
 
+    // Entries allocated while the egress port is in reset are flushed, so more of them are
+    // register writes
     kind_draw = $urandom_range(99);
+    if ((!egress_rst_n || egress_tail) && $urandom_range(3) == 0) kind_draw = 99;
     record.kind = (kind_draw < 84) ? `IPN_PREC_FORWARD : (kind_draw < 90) ? `IPN_PREC_SKIP :
         (kind_draw < 95) ? `IPN_PREC_DOORBELL : `IPN_PREC_REGISTER;
     if (record.kind == `IPN_PREC_FORWARD) begin
@@ -372,8 +415,9 @@ module tb;
     if (record.kind == `IPN_PREC_DOORBELL) begin
       record.addr[31:0] = $urandom();
     end
-    // A register record carries the write's data in place of the address
-    record.offset = $urandom_range(4095);
+    // A register record carries the write's data in place of the address. A third of them
+    // go to the scratchpads.
+    record.offset = ($urandom_range(2) == 0) ? $urandom_range('h40, 'h4F) : $urandom_range(4095);
     if (record.kind == `IPN_PREC_REGISTER) begin
       record.addr = {$urandom(), $urandom()};
     end
@@ -969,6 +1013,9 @@ module tb;
     pending_rows.delete();
     expected_doorbells.delete();
     expected_registers.delete();
+    registers_out.delete();
+    walk_on = 1'b0;
+    walk_owed = 0;
   endtask
 
   // Reset of the egress port. The TX stream and the local completer restart and the
@@ -985,7 +1032,6 @@ module tb;
     expected_writes.delete();
     retire_order.delete();
     expected_doorbells.delete();
-    expected_registers.delete();
     expected_cpls.delete();
     foreach (pending_records[index]) pending_records[index].dropped = 1'b1;
     ph_used = 0;
@@ -1085,6 +1131,230 @@ module tb;
             fail($sformatf("release %0d/%0d for seq %0d with %0d data credits", release_ph,
                            release_pd, entry.seq, entry.credits));
           end
+        end
+      end
+    end
+  endtask
+
+  // Register writes back to the ingress port
+  localparam int WALK_BOUND = 72;
+  localparam int DECISION_BOUND = 8;
+  localparam int RESUME_CYCLES = 8;
+
+  function automatic bit is_scratch(input int offset);
+    return offset >= 'h40 && offset <= 'h4F;
+  endfunction
+
+  function automatic int later(input int first, input int second);
+    return (first > second) ? first : second;
+  endfunction
+
+  // The retire count has taken the record with this seq
+  function automatic bit retired(input int seq);
+    int distance = (int'(retire_count) - seq) & 255;
+    return distance != 0 && distance <= 128;
+  endfunction
+
+  function automatic bit scratch_dropped(input register_fields_t fields);
+    foreach (dropped_scratch[index]) begin
+      if (dropped_scratch[index] == fields) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int registers_queued();
+    int count = 0;
+    foreach (expected_registers[index]) count += !expected_registers[index].flushed;
+    return count;
+  endfunction
+
+  task automatic drop_scratch(input register_t write);
+    scratch_discards++;
+    dropped_scratch.push_back(write.fields);
+    if (dropped_scratch.size() > 64) void'(dropped_scratch.pop_front());
+  endtask
+
+  function automatic register_t pop_register();
+    register_t write = expected_registers.pop_front();
+    if (write.walked) begin
+      walk_owed--;
+      if (walk_owed == 0) walk_end = later(walk_end, cycle);
+    end
+    return write;
+  endfunction
+
+  // A record whose entry an egress reset flushed joins the walk while it may still run, and
+  // otherwise leaves in the next cycle. Flushed scratchpad writes are dropped.
+  task automatic take_register_record(input record_t record, input bit flushed);
+    register_t write;
+    write.fields = {record.offset[`IPN_BAR0_OFFSET_W-3:0], record.addr, record.last_be[3:0],
+                    record.first_be[3:0]};
+    write.seq = record.seq;
+    write.arrival = cycle;
+    write.due = -1;
+    write.scratch = is_scratch(record.offset);
+    write.flushed = flushed;
+    write.walked = 1'b0;
+    write.exact = 1'b0;
+    if (!flushed) begin
+      expected_registers.push_back(write);
+      return;
+    end
+
+    late_register_last = cycle;
+    // One that comes in the reset's first cycle may be taken into the walk
+    if (egress_first) walk_on = 1'b1;
+    if (walk_on && (walk_owed != 0 || cycle <= walk_end || egress_first)) begin
+      write.due = later(walk_first + WALK_BOUND, cycle + DECISION_BOUND);
+      walk_end = later(walk_end, write.due);
+    end else begin
+      write.due = cycle + 1;
+      write.exact = 1'b1;
+    end
+    if (write.scratch) drop_scratch(write);
+    else expected_registers.push_back(write);
+  endtask
+
+  // First cycle of an egress reset: every queued register record is walked, and the
+  // scratchpad writes among them are dropped
+  task automatic start_walk();
+    register_t kept[$];
+    foreach (expected_registers[index]) begin
+      register_t write = expected_registers[index];
+      if (!write.flushed) begin
+        walk_on = 1'b1;
+        write.flushed = 1'b1;
+        write.due = walk_first + WALK_BOUND;
+        if (write.scratch) begin
+          drop_scratch(write);
+          walk_end = later(walk_end, write.due);
+          continue;
+        end
+        write.walked = 1'b1;
+        walk_owed++;
+      end
+      kept.push_back(write);
+    end
+    expected_registers = kept;
+    if (walk_on) walks++;
+  endtask
+
+  task automatic take_register_write();
+    register_fields_t seen = {register_offset, register_data, register_be};
+    register_t write;
+    int found = -1;
+
+    foreach (expected_registers[index]) begin
+      if (expected_registers[index].fields == seen) begin
+        found = index;
+        break;
+      end
+    end
+    if (found < 0) begin
+      if (scratch_dropped(seen)) begin
+        fail($sformatf("flushed scratchpad write of DW %03x came out", register_offset));
+      end else begin
+        fail($sformatf("register write of DW %03x without a record", register_offset));
+      end
+      return;
+    end
+    if (found > 0) begin
+      fail($sformatf("register write of DW %03x came out ahead of %0d earlier ones",
+                     register_offset, found));
+      repeat (found) void'(pop_register());
+    end
+
+    write = pop_register();
+    if (!write.flushed) begin
+      registers_seen++;
+      registers_out.push_back('{seq: write.seq, out: cycle});
+    end else if (write.walked) begin
+      registers_walked++;
+    end else if (write.exact) begin
+      registers_at_once++;
+    end else begin
+      registers_joined++;
+    end
+    if (write.exact && cycle != write.due) begin
+      fail($sformatf("flushed register write of DW %03x out %0d cycles after its record, not %0d",
+                     register_offset, cycle - write.arrival, write.due - write.arrival));
+    end else if (write.due >= 0 && cycle > write.due) begin
+      fail($sformatf("flushed register write of DW %03x out in cycle %0d, %0d at the latest",
+                     register_offset, cycle, write.due));
+    end
+  endtask
+
+  // Writes past their last cycle are lost. A write leaves in the cycle before the retire
+  // count takes its record.
+  task automatic check_register_times();
+    register_t write;
+    while (expected_registers.size() != 0 && expected_registers[0].due >= 0 &&
+           expected_registers[0].due < cycle) begin
+      write = pop_register();
+      fail($sformatf("flushed register write of DW %03x (record in cycle %0d) lost",
+                     write.fields[72+:`IPN_BAR0_OFFSET_W-2], write.arrival));
+    end
+    while (registers_out.size() != 0 && retired(registers_out[0].seq)) begin
+      if (registers_out[0].out != cycle - 1) begin
+        fail($sformatf("register write of seq %0d out in cycle %0d, its record retired in %0d",
+                       registers_out[0].seq, registers_out[0].out, cycle - 2));
+      end
+      void'(registers_out.pop_front());
+    end
+    for (int index = expected_registers.size() - 1; index >= 0; index--) begin
+      if (!expected_registers[index].flushed && retired(expected_registers[index].seq)) begin
+        fail($sformatf("register record of seq %0d retired without its write",
+                       expected_registers[index].seq));
+        expected_registers.delete(index);
+      end
+    end
+  endtask
+
+  // Pending, walk and clear flags. Away from resets and register traffic both flags must be
+  // low, so neither can simply stay high.
+  task automatic check_register_flags();
+    bit owed = expected_registers.size() != 0;
+    bit out = register_valid || register_valid_last;
+    bit sendable_record = rec_wr_valid &&
+        (rec_wr_kind == `IPN_PREC_FORWARD || rec_wr_kind == `IPN_PREC_DOORBELL);
+    bit quiet = !owed && !out && !(rec_wr_valid && rec_wr_kind == `IPN_PREC_REGISTER) &&
+        cycle > walk_first + WALK_BOUND + DECISION_BOUND &&
+        cycle > late_register_last + DECISION_BOUND + 1 && ingress_rst_n && ingress_alive_last;
+
+    if ((owed || out) && !register_pending) begin
+      fail("register write queued or in the output register without the pending flag");
+    end
+    if (out && !register_walk) fail("register_walk low around a register write");
+    if (quiet && register_pending) fail("register_pending set with no register write about");
+    if (quiet && register_walk) fail("register_walk set with no walk and no register write");
+    if (records_clear != (send_empty && !register_pending && !sendable_record)) begin
+      fail($sformatf("records_clear %0d with send_empty %0d, register_pending %0d, record %0d",
+                     records_clear, send_empty, register_pending, sendable_record));
+    end
+  endtask
+
+  // The prefetch is held while walked writes are owed, and traffic that waited behind the
+  // walk reaches the head within RESUME_CYCLES of its end
+  task automatic check_walk();
+    if (!walk_on) return;
+    if (walk_owed != 0) begin
+      if (cycle > walk_first) begin
+        if (head_valid) fail("head shown while the walk runs");
+        if (send_empty) fail("send_empty set while the walk runs");
+        if (!register_walk) fail("register_walk low while the walk runs");
+      end
+      return;
+    end
+    if (cycle == walk_end) begin
+      resume_armed = retire_order.size() != 0;
+      resume_seen = 1'b0;
+    end else if (cycle > walk_end && cycle <= walk_end + RESUME_CYCLES) begin
+      resume_seen = resume_seen || head_valid;
+      if (cycle == walk_end + RESUME_CYCLES && resume_armed) begin
+        resume_checks++;
+        if (!resume_seen) begin
+          fail($sformatf("no head within %0d cycles of the walk's end in cycle %0d",
+                         RESUME_CYCLES, walk_end));
         end
       end
     end
@@ -1197,9 +1467,12 @@ module tb;
       // goes on allocating, and the queue drops for one more cycle after the reset.
       egress_tail = !egress_rst_n;
       if (egress_timer > 0) egress_timer--;
+      // Resets alternate between a walk of two register records or more and no walk
       if (egress_timer == 0 && egress_reset_left == 0 && flush_left == 0 && egress_rst_n &&
-          writes_made < WRITES && (((rx_active || head_valid) && $urandom_range(19) == 0) ||
-                                   $urandom_range(999) == 0)) begin
+          writes_made < WRITES &&
+          ((egress_resets % 2 == 0) ? registers_queued() >= 2 : registers_queued() == 0) &&
+          (((rx_active || head_valid) && $urandom_range(19) == 0) ||
+           $urandom_range(999) == 0)) begin
         egress_reset_left = $urandom_range(1, 6);
         egress_timer = $urandom_range(1000, 3000);
         egress_resets++;
@@ -1207,6 +1480,15 @@ module tb;
       end
       egress_rst_n = (egress_reset_left == 0);
       egress_tail = egress_tail && egress_rst_n;
+      egress_first = !egress_rst_n && !egress_low_last;
+      egress_low_last = !egress_rst_n;
+      if (egress_first) begin
+        walk_first = cycle;
+        walk_on = 1'b0;
+        walk_owed = 0;
+        walk_end = -1000;
+        resume_armed = 1'b0;
+      end
       if (!egress_rst_n) tx_ready = 1'b0;
 
       if (flush_left == 0) begin
@@ -1339,7 +1621,6 @@ module tb;
         rows_written++;
       end
       late_record  = 1'b0;
-      register_now = 1'b0;
       if (rec_wr_valid) begin
         record = pending_records.pop_front();
         if (record.dropped || !ingress_rst_n || !egress_rst_n || egress_tail) begin
@@ -1356,15 +1637,8 @@ module tb;
           retire_order.push_back(record.seq);
         end else if (record.kind == `IPN_PREC_DOORBELL && !record.dropped) begin
           expected_doorbells.push_back(record.addr[31:0]);
-        end else if (record.kind == `IPN_PREC_REGISTER && !record.dropped && ingress_rst_n &&
-                     egress_rst_n && !egress_tail) begin
-          expected_registers.push_back({record.offset[`IPN_BAR0_OFFSET_W-3:0], record.addr,
-                                        record.last_be[3:0], record.first_be[3:0]});
         end else if (record.kind == `IPN_PREC_REGISTER && ingress_rst_n) begin
-          // The egress reset left nothing ahead of it, so it takes effect at once
-          register_now = 1'b1;
-          register_now_fields = {record.offset[`IPN_BAR0_OFFSET_W-3:0], record.addr,
-                                 record.last_be[3:0], record.first_be[3:0]};
+          take_register_record(record, record.dropped || !egress_rst_n || egress_tail);
         end
       end
       if (cpl_valid && cpl_ready) begin
@@ -1419,23 +1693,12 @@ module tb;
         if (expected_doorbells.size() == 0) fail("doorbell without a marker");
         else if (expected_doorbells.pop_front() != doorbell_bits) fail("doorbell bits differ");
       end
-      if (register_now) begin
-        registers_at_once++;
-        if (!register_valid) fail("register record of a flushed entry lost");
-        else if (register_now_fields != {register_offset, register_data, register_be}) begin
-          fail("register write at once differs from its record");
-        end
-      end else if (register_valid) begin
-        registers_seen++;
-        if (expected_registers.size() == 0) fail("register write without a record");
-        else if (expected_registers.pop_front() !=
-                 {register_offset, register_data, register_be}) begin
-          fail("register write differs from its record");
-        end
-      end
-      if (expected_registers.size() != 0 && !register_pending) begin
-        fail("register write queued without the pending flag");
-      end
+      if (register_valid) take_register_write();
+      check_register_times();
+      check_register_flags();
+      check_walk();
+      if (egress_first) start_walk();
+      register_valid_last = register_valid;
       if (release_valid) begin
         release_ph_total += release_ph;
         release_pd_total += release_pd;
@@ -1523,9 +1786,12 @@ module tb;
     if (expected_writes.size() != 0) fail($sformatf("%0d writes never sent", expected_writes.size()));
     if (expected_doorbells.size() != 0) fail("doorbells never rung");
     if (expected_registers.size() != 0) fail("register writes never applied");
-    if (registers_seen == 0 || registers_at_once == 0) begin
-      fail($sformatf("%0d register writes applied at the head, %0d at once after a flush",
-                     registers_seen, registers_at_once));
+    if (registers_seen == 0 || registers_walked == 0 || registers_at_once == 0 ||
+        scratch_discards == 0 || resume_checks == 0) begin
+      fail($sformatf({"register writes: %0d at the head, %0d walked, %0d alone after a flush, ",
+                      "%0d scratchpad writes dropped, %0d walks followed by traffic"},
+                     registers_seen, registers_walked, registers_at_once, scratch_discards,
+                     resume_checks));
     end
     if (expected_cpls.size() != 0) fail("completions never sent");
     if (release_ph_total + unreleased_ph_total != alloc_total) begin
@@ -1583,8 +1849,11 @@ module tb;
              tlps_checked, posted_tlps, cpl_tlps, poisoned_tlps, flush_count, flush_hits);
     $display("bme discards %0d, doorbells %0d, pieces with MPS changed in window %0d, cycles %0d",
              bme_discards, doorbells_seen, mixed_mps_writes, cycle);
-    $display("register writes %0d at the head, %0d at once after a flush", registers_seen,
-             registers_at_once);
+    $display("register writes %0d at the head, %0d walked in %0d walks, %0d alone and %0d %s",
+             registers_seen, registers_walked, walks, registers_at_once, registers_joined,
+             "in a walk after a flush");
+    $display("flushed scratchpad writes dropped %0d, walks followed by traffic %0d",
+             scratch_discards, resume_checks);
     $display("egress resets %0d (%0d with traffic), %0d allocations dropped, %0d lumps of %0d",
              egress_resets, egress_hits, egress_drop_allocs, lumps, dropped_records);
     $display("discards %0d, of which %0d came with a record after the flush", discard_total,
