@@ -456,8 +456,9 @@ class ipn_tests_doorbell extends ipn_env;
     min_tx = 2 * 35;
   endtask
 
-  // A reset of the other port discards the MSI-X table writes queued behind the 64-byte write,
-  // so the message of a ring after the reset carries the old entry
+  // A reset of the other port discards the 64-byte write but not the writer's MSI-X table
+  // writes queued behind it, so a read of the entry and the message of a ring after the reset
+  // both carry the new entry
   task automatic test_msix_entry_reset();
     doorbell_bring_up();
     for (int writer = 0; writer < 2; writer++) begin
@@ -466,17 +467,20 @@ class ipn_tests_doorbell extends ipn_env;
       int entry = BAR0_MSIX_TABLE + 16 * vector;
       bit [31:0] old_address = 32'hFEE0_5000 + 32'(writer << 8);
       bit [31:0] old_message = 32'h01D0_0000 + 32'(writer);
+      bit [31:0] new_address = 32'hFEE0_9000;
+      bit [31:0] new_message = 32'hC0DE_F00D;
       string what = $sformatf("MSI-X table write of %s, reset of %s", port_name(writer),
                               port_name(other));
       ipn_tlp block;
       ipn_tlp read;
-      longint sent_old = -1;
+      longint rung;
       longint sent_new = -1;
+      longint sent_other = -1;
       send(writer, bar0_write(writer, entry, old_address));
       send_settled(writer, bar0_write(writer, entry + 8, old_message), 100);
       hold_block(writer, block);
-      send(writer, bar0_write(writer, entry, 32'hFEE0_9000));
-      send(writer, bar0_write(writer, entry + 8, 32'hC0DE_F00D));
+      send(writer, bar0_write(writer, entry, new_address));
+      send(writer, bar0_write(writer, entry + 8, new_message));
       wait_rx_idle(writer);
       cycles(50);
       port_reset(other, 4);
@@ -484,21 +488,26 @@ class ipn_tests_doorbell extends ipn_env;
       cycles(200);
 
       // A ring from the other side raises the writer's vector
+      rung = tb_cycle;
       send_settled(other, bar0_write(other, BAR0_DB_RING, 32'h1 << vector), 300);
       read = probe(writer, entry + 8);
       send_settled(writer, read, 200);
       foreach (monitor.ports[writer].word_head[i]) begin
         bit [127:0] head = monitor.ports[writer].word_head[i];
         if (head[31:24] != 8'h40 || head[9:0] != 1) continue;
-        if (head[95:64] == old_address && head[127:96] == old_message)
-          sent_old = monitor.ports[writer].word_start[i];
-        if (head[95:64] == 32'hFEE0_9000 || head[127:96] == 32'hC0DE_F00D)
+        if (head[95:64] == new_address && head[127:96] == new_message)
           sent_new = monitor.ports[writer].word_start[i];
+        else if (head[95:64] inside {old_address, new_address} ||
+                 head[127:96] inside {old_message, new_message})
+          sent_other = monitor.ports[writer].word_start[i];
       end
-      if (sent_new >= 0)
-        tb_fail($sformatf("%s: MSI-X write with the discarded entry in cycle %0d", what, sent_new));
-      if (sent_old < 0) tb_fail($sformatf("%s: no MSI-X write with the old entry", what));
-      expect_answer(read, writer, old_message, -1, what);
+      if (sent_other >= 0)
+        tb_fail($sformatf("%s: MSI-X write in cycle %0d without the new entry", what, sent_other));
+      if (sent_new < 0) tb_fail($sformatf("%s: no MSI-X write with the new entry", what));
+      else if (sent_new <= rung)
+        tb_fail($sformatf("%s: MSI-X write in cycle %0d, before the ring in cycle %0d", what,
+                          sent_new, rung));
+      expect_answer(read, writer, new_message, -1, what);
       void'(block_left(writer, block, 0, what));
       send(writer, bar0_write(writer, BAR0_DB_STATUS, 32'hFFFF_FFFF));
       msix_restore(other);
