@@ -203,6 +203,13 @@ perf-throughput perf-throughput-lut perf-latency perf-reconfig perf-read: perf-%
 	python3 dv/run_tests.py --jobs 1 --logs $(BUILD_DIR)/perf --only top_perf_$(subst -,_,$*)
 	python3 dv/perf_check.py $(BUILD_DIR)/perf/top_perf_$(subst -,_,$*)/sim.log $(subst -,_,$*)
 
+# The reconfiguration target again, with commits that enter, leave and turn one-way mode and
+# BAR0 register writes in the traffic
+.PHONY: perf-reconfig-oneway
+perf-reconfig-oneway:
+	python3 dv/run_tests.py --jobs 1 --logs $(BUILD_DIR)/perf --only top_perf_reconfig_oneway
+	python3 dv/perf_check.py $(BUILD_DIR)/perf/top_perf_reconfig_oneway/sim.log reconfig
+
 # Unit proofs at small sizes, and the faults planted to show that each property can fail.
 # An undecided, interrupted or timed-out proof fails the target.
 FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 2) / 3 )))

@@ -330,13 +330,29 @@ class ipn_tests_commit extends ipn_env;
   // Random commits under traffic both ways: moves, resizes, policy changes, enables and
   // disables of the windows the traffic goes through. The model checks every TLP against
   // the set it was translated under and times each commit from its drain to the flip.
+  // With +oneway=1 a share of the commits (+mode_percent=, 25 by default) also enter, leave or
+  // turn one-way mode, and both ports mix BAR0 register writes and reads into their traffic
+  // unless +register_traffic=0.
   task automatic test_commit_random();
     int commits = 40;
+    int oneway = 0;
+    int mode_percent = 25;
+    int register_traffic = 1;
+    int mode = 0;
     int done = 0;
     int status;
+    int entries = 0;
+    int exits = 0;
+    int turns = 0;
+    longint longest[4] = '{0, 0, 0, 0};
+    string worst_kind = "none";
     void'($value$plusargs("commits=%d", commits));
+    void'($value$plusargs("oneway=%d", oneway));
+    void'($value$plusargs("mode_percent=%d", mode_percent));
+    void'($value$plusargs("register_traffic=%d", register_traffic));
     traffic_done = 0;
     generators = 2;
+    register_writes = 0;
     watchdog_cycles = 4000 * longint'(commits) + 200000;
     bring_up(layout);
     set_timeout(50000, 20);
@@ -348,10 +364,17 @@ class ipn_tests_commit extends ipn_env;
       for (int p = 0; p < 2; p++)
         fork
           automatic int port = p;
+          automatic int until_register = oneway && register_traffic ? $urandom_range(50, 20) : 0;
           begin
             while (!traffic_done) begin
-              if ($urandom_range(3) == 0) random_read(port, 256, 48);
-              else send(port, window_write(port));
+              if (until_register != 0 && --until_register == 0) begin
+                register_access(port);
+                until_register = $urandom_range(50, 20);
+              end else if ($urandom_range(3) == 0) begin
+                random_read(port, 256, 48);
+              end else begin
+                send(port, window_write(port));
+              end
               while (rx[port].pending.size() > 8) @(negedge mgmt.clk);
             end
             generators--;
@@ -364,7 +387,23 @@ class ipn_tests_commit extends ipn_env;
           bit enable = 1;
           bit posted = 1;
           bit np = 1;
+          int next_mode = mode;
+          int kind;
+          longint worst_before = ipn_model_commit_worst();
+          longint started;
           cycles($urandom_range(300, 20));
+
+          // MODE: 0 two-way, 1 H sends to S, 3 S sends to H
+          if (oneway && $urandom_range(99) < mode_percent) begin
+            if (mode == 0) next_mode = $urandom_range(1) ? 3 : 1;
+            else if ($urandom_range(2) == 0) next_mode = mode ^ 2;
+            else next_mode = 0;
+            if (next_mode != 0 && $urandom_range(2) == 0)
+              set_pacer($urandom_range(16, 2), $urandom_range(256, 16), $urandom_range(128, 0));
+            axil.write_reg(REG_MODE, next_mode);
+          end
+          kind = next_mode == mode ? 0 : mode == 0 ? 1 : next_mode == 0 ? 2 : 3;
+
           case ($urandom_range(5))
             0, 1: move_target(side);
             2: size = $urandom_range(win_exp[side], 20);
@@ -380,8 +419,15 @@ class ipn_tests_commit extends ipn_env;
             end
           endcase
           program_window_as(side, enable, posted, np, size, win_target[side]);
+          started = tb_cycle;
           commit(status);
           if (status[1]) tb_fail("random commit refused");
+          mode = next_mode;
+          if (tb_cycle - started > longest[kind]) longest[kind] = tb_cycle - started;
+          if (kind == 1 || kind == 3) entries++;
+          if (kind == 2 || kind == 3) exits++;
+          if (kind == 3) turns++;
+          if (ipn_model_commit_worst() > worst_before) worst_kind = commit_kind_name(kind);
           if (done % 50 == 49) $display("%0d: %0d commits done", tb_cycle, done + 1);
         end
         traffic_done = 1;
@@ -390,14 +436,58 @@ class ipn_tests_commit extends ipn_env;
     while (generators != 0) @(negedge mgmt.clk);
     wait_all_idle();
     wait_reads(60000);
+    if (mode != 0) axil.write_reg(REG_MODE, 0);
     commit_windows();
-    $display("PERF reconfig commits=%0d live_seen=%0d worst_cycles_after_drain=%0d", commits,
-             ipn_model_commits_live(), ipn_model_commit_worst());
+    if (!oneway) begin
+      $display("PERF reconfig commits=%0d live_seen=%0d worst_cycles_after_drain=%0d", commits,
+               ipn_model_commits_live(), ipn_model_commit_worst());
+    end else begin
+      string mode_figures = $sformatf(
+          "oneway_entries=%0d oneway_exits=%0d direction_changes=%0d worst_kind=%s register_writes=%0d",
+          entries, exits, turns, worst_kind, register_writes);
+      $display("PERF reconfig commits=%0d live_seen=%0d worst_cycles_after_drain=%0d %s", commits,
+               ipn_model_commits_live(), ipn_model_commit_worst(), mode_figures);
+      for (int kind = 0; kind < 4; kind++)
+        $display("commit_random: longest %s commit %0d cycles from its start to not busy",
+                 commit_kind_name(kind), longest[kind]);
+      if (ipn_model_commit_worst() > 2000)
+        tb_fail($sformatf("a commit went live %0d cycles after its last affected read drained",
+                          ipn_model_commit_worst()));
+      if (entries == 0 || exits == 0)
+        tb_fail($sformatf("%0d commits entered and %0d left one-way mode", entries, exits));
+    end
     if (ipn_model_commits_live() < commits)
       tb_fail($sformatf("only %0d of %0d commits were seen going live",
                         ipn_model_commits_live(), commits));
     min_tx = 20 * commits;
   endtask
+
+  int register_writes;
+
+  static function string commit_kind_name(int kind);
+    case (kind)
+      0: return "window";
+      1: return "entry";
+      2: return "exit";
+      default: return "turn";
+    endcase
+  endfunction
+
+  // A write of a scratchpad, DB_MASK or an MSI-X table word on the port's own BAR0, and half
+  // the time a read of the same DW behind it
+  function automatic void register_access(int port);
+    int offset;
+    case ($urandom_range(3))
+      0, 1: offset = BAR0_SCRATCH + 4 * $urandom_range(15);
+      2: offset = BAR0_DB_MASK;
+      default: offset = BAR0_MSIX_TABLE + 4 * $urandom_range(127);
+    endcase
+    if (offset >= BAR0_MSIX_TABLE && offset % 8 == 0 && $urandom_range(3) == 0)
+      send(port, bar0_write2(port, offset, $urandom(), $urandom()));
+    else send(port, bar0_write(port, offset, $urandom()));
+    register_writes++;
+    if ($urandom_range(1)) send(port, bar0_read(port, offset, 1));
+  endfunction
 
   // Case model_commit_posted_hold: the completer's completions wait behind its own posted
   // write during a commit drain
