@@ -527,48 +527,70 @@ holds for an MSI-X vector-control write followed by a ``DB_MASK`` unmask: both w
 the data in arrival order, so the unmask cannot send a message that the vector mask
 holds in the PBA.
 
-A reset of either port drops the records queued at its first cycle with the queue, and a
-record at the head in that cycle is dropped too, since the queue retires nothing while it
-drops. A register record that reaches the queue while the other port's reset flushes it
-has nothing left ahead of it, so the queue applies it at once from the translator's output
-register instead of losing it. The same goes for a record that arrives after a short
-reset has ended but whose entry was flushed (it sits behind the retire pointer). Without
-this, the secure side could not program its own MSI-X table while the host port was held
-in reset. A record from a port that is itself in reset is dropped with the port's state.
-Register records count nowhere, neither in ``RESET_DISCARD`` nor in a discard record.
+A reset of the writer's own port drops the records queued at its first cycle with the
+queue, and a record at the head in that cycle is dropped too, since the queue retires
+nothing while it drops. Nothing is lost by that, because the port's own doorbell registers
+and MSI-X table are reset in the same cycle. A reset of the other port is different: the
+data ahead went toward the reset port, but the writer's own registers must still see its
+writes. Without this, the secure side could not keep its MSI-X table and mask while the
+host port restarts. The queue therefore walks the flushed records once more. In the first
+cycle of the flush, if register records are queued, the walk starts at the oldest record
+that had not retired and reads the header RAM at one entry per cycle, while the prefetch
+waits. A register record read this way goes through two registers and then to the port,
+unless it is a scratchpad write, which is discarded because the data written ahead of it is
+gone. Records that the translator writes for flushed entries while the walk runs (the
+parser and translator still hold the last few TLPs) are stored in the RAM as usual, so the
+walk meets them in order. The walk ends when it has read every register record it knows
+of. A late register record that finds no walk has nothing left ahead of it and is applied at
+once, again unless it is a scratchpad write. The flushed entries can be allocated again
+while the walk runs, but it stays ahead of the allocations, because it had at most 64
+entries to read and reads one per cycle from the first cycle, while allocations start no
+earlier than the second. A 64-entry walk takes 66 cycles.
+
+Every register write leaves the queue through one output register, whatever its source
+(head, walk or late record), which keeps the retire pointer and the head's flops off the
+port's register decode. Register records count nowhere, neither in ``RESET_DISCARD`` nor
+in a discard record.
 
 A BAR0 read of port X must return X's earlier register writes. The local completer holds
 a read in its execute stage until the queue from X has no register record pending, or the
 queue's retire count has reached the read's stamp (the number of X's posted TLPs before
 it, which the translator carries for every non-posted request). The pending flag counts a
-record from the cycle it sits in the translator's output register, and the flag and the
-retire count both take a retirement a cycle after its write reached the registers, so the
-read data includes the write. A write applied at once after a flush reaches the registers
-at least two cycles before the read behind it can execute. A read that has passed stays
-passed, because the 8-bit counts could wrap past its stamp while the data stage holds it.
-The read then takes its stamp against the queue toward X.
+record from the cycle it sits in the translator's output register until the cycle after it
+left the queue's output register, so the read data includes the write. The retire count
+jumps past the flushed records at a reset, so while a walk runs, or a write is in the
+output register, the stamp settles nothing. A read that has passed stays passed, because
+the 8-bit counts could wrap past its stamp while the data stage holds it. The read then
+takes its stamp against the queue toward X.
 
 In one-way mode the queue from the sender drains at the receiver's pace, so a register
 record there would let the receiver decide when the sender's own registers change. The
 translator therefore applies a register write at once when the live set has one-way mode
 on at the decision, whatever epoch the TLP sampled. A TLP that saw the old epoch just
 before the flip is decided under the new live set and is applied at once, so the sender's
-later BAR0 read never waits on the receiver's credits. While a commit entering the mode
-filters, a port's writes are also applied at once, but only once no register record of
-that port is queued or in the translator's output register (``registers_pending`` of its
-own queue). Until then they keep queueing behind its earlier ones, so two writes of
-``SCRATCH0`` can never be applied out of order. The count cannot rise again while the
-filter is up, because every new write is then applied at once. The flip into the mode
-therefore waits until the queue toward the new sender is ``send_empty`` and neither
-port's queue has a register record pending, and each of these stays true once reached.
-Because the translator writes at once only while its port has no record queued, the two
-sources of the doorbell unit's write port are never valid in the same cycle, and the
-checker asserts it.
+later BAR0 read never waits on the receiver's credits. At the exit the same holds for every
+TLP whose start beat arrived while its port was the live sender: the parser records the
+role at the start beat, where it also checks the room, and the translator applies such a
+write when decided, with or without room, even after the flip. Start beats and decisions
+come in arrival order, so the writes of a port that are applied at once all come before the
+first one that is queued again, and their order holds across the exit.
 
-One case is left open. A write of the sender that found no queue room has no entry, so it
-is applied at once. If its TLP entered under one-way mode and is decided just after the
-flip of a commit that leaves it, an earlier write of that port decided after the same flip
-may still be queued as a record, and the two are then applied out of order.
+While a commit entering the mode filters, a register write still waits behind its port's
+data. It is applied at once only when nothing of its port is ahead in its queue
+(``records_clear``: no write, ring or register record queued or in the translator's output
+register), which is where it would reach the head anyway. The receiver's queue holds no
+new data in that phase, because its writes toward the sender are dropped, so once it is
+clear it stays clear, and the receiver cannot hold the flip with its register writes. The
+new sender's register records do hold the flip until they have retired, and since the flip
+follows its condition by two cycles (the condition is registered, then the copy and the
+flip take a cycle each), the condition also covers the sender's posted BAR0 writes in the
+translator's last three stages (``bar0_write_pending``), which could otherwise be queued
+under the old live set after the flip was decided. A sender that keeps its queue full of
+data that the receiver's credits hold back, with register writes behind it, or that sends a
+BAR0 write every third cycle, therefore delays its own entry. Because the translator
+applies a write at once only while its port has nothing queued, and no register record is
+queued while the mode is live, the two sources of the doorbell unit's write port are never
+valid in the same cycle, and the checker asserts it.
 
 Control plane and commit
 ------------------------
@@ -662,8 +684,9 @@ read paths to report empty, which covers orphans and completions still being ret
 the receiver-to-be's translator decides its posted writes by the receiver's rules
 (``posted_filter``), a guard of 16 cycles lets writes decided before that reach the queue,
 and the flip waits for the queue toward the sender to report that it holds no write, no
-doorbell marker and no register record (``send_empty``), and for neither queue to have a
-register record pending (`Register writes in order`_). The plan first held these writes at
+doorbell marker and no register record (``send_empty``), for neither queue to have a
+register record pending, and for no BAR0 write of the new sender to be in the translator's
+last three stages (`Register writes in order`_). The plan first held these writes at
 the translator input instead. Every one of them is dropped by rule 7 after the flip anyway,
 and a hold would have needed a FIFO of up to 96 full requests per port beside the non-posted
 hold, so we decide them at once. The receiver also gets its credits back sooner.
@@ -730,7 +753,8 @@ at their initial values, otherwise the first burst after the reset would overflo
 posted queue of each direction therefore drops every record at once while either of its
 ports is in reset, by moving the retire count up to the arrival count. Records still in
 the parser or translator are below that count, so a late record write for them lands in a
-free entry that nobody reads. When the records came from the port that was not reset,
+free entry that nobody reads, unless the walk of a reset of the egress port is running
+(`Register writes in order`_). When the records came from the port that was not reset,
 their credits go back to it in one lump. A drop leaves the overflow groups with nothing
 ahead, so they are released after the lump, and a reset of the ingress port clears them
 because its controller restarts its credits. The queue's credit sum takes allocations and

@@ -51,7 +51,8 @@ File                         Tests (``+test=`` names)
                              ``oneway_pacer``, ``oneway_overflow``, ``oneway_toggle``,
                              ``oneway_after_overflow``, ``oneway_overflow_drained``,
                              ``model_oneway_weak_drain``, ``oneway_entry_reads_open``,
-                             ``scratch_oneway_entry_reset``
+                             ``scratch_oneway_entry_reset``, ``scratch_oneway_behind_data``,
+                             ``scratch_oneway_behind_data_reset``, ``oneway_exit_scratch``
 ``ipn_tests_lut.sv``         ``lut_segments``, ``lut_sizes``, ``lut_invalid``, ``lut_boundary``,
                              ``lut_remap``, ``lut_traffic``, ``lut_direct``, ``lut_lock``,
                              ``lut_regs``
@@ -74,6 +75,8 @@ File                         Tests (``+test=`` names)
                              ``axil_reset_ready``, ``reset_one_cycle_global``,
                              ``reset_one_cycle_host``, ``reset_one_cycle_secure``,
                              ``reset_one_cycle_commit``, ``reset_one_cycle_random``
+``ipn_tests_registers.sv``   ``reg_reset_filed``, ``reg_reset_status_clear``, ``reg_reset_order``,
+                             ``reg_reset_scratch``, ``reg_reset_bound``, ``reg_reset_own``
 ``ipn_tests_perf.sv``        ``perf_throughput``, ``perf_latency``, ``perf_throughput_lut``,
                              ``perf_read``
 ``ipn_tests_tags.sv``        ``tag_reads``, ``tag_local``, ``tag_read_status``, ``tag_alias``
@@ -807,9 +810,10 @@ Test                           What it drives
 ``msix_entry_order``           As ``scratch_order`` with the message address and data of one
                                MSI-X table entry, read back with a two-DW and a one-DW read
 ``msix_entry_reset``           The writer's new entry waits behind the 64-byte write and the
-                               other port resets for 4 cycles. A ring from the other port must
-                               then send the MSI-X write with the old entry, never the new one,
-                               and the entry reads back old
+                               other port resets for 4 cycles. The entry takes effect all the
+                               same, so it reads back new, and a ring from the other port must
+                               then send the MSI-X write with the new entry, never the old one
+                               or a mix. The 64-byte write never leaves
 ``scratch_flag_poll``          48 writes of up to 256 bytes toward a consumer whose partner
                                returns credits at a sixth of the link rate with TX ready at 60%,
                                then a scratchpad flag. The consumer polls the flag every 24
@@ -841,6 +845,39 @@ Test                           What it drives
                                writes all wait at once. Four rounds, alternating the ports
 =============================  ==================================================================
 
+Register writes at a reset
+--------------------------
+
+These tests (``ipn_tests_registers.sv``) hold a writer's data behind a 64-byte write that
+waits for the other port's posted credits, queue BAR0 register writes of the writer behind
+it, and reset a port. The ``_1`` runs have H as the writer and the ``_2`` runs S. The
+expected values follow from the BAR0 map's rules for register writes at a reset.
+
+=============================  ==================================================================
+Test                           What it drives
+=============================  ==================================================================
+``reg_reset_filed``            MSI-X entry 5's data and ``DB_MASK`` written behind the data, then
+                               a 4-cycle reset of the other port. Both read back new, and the
+                               64-byte write never leaves (DR27)
+``reg_reset_status_clear``     The other port rings bits 0x0FF0 while the writer's mask is all
+                               ones, and the writer clears 0x00F0 and then unmasks everything
+                               behind the data before the other port resets. ``DB_STATUS`` reads
+                               0x0F00 and exactly one MSI-X write goes to each of vectors 8 to 11
+                               and none to vectors 4 to 7
+``reg_reset_order``            Four writes each to one entry's data word and to ``DB_MASK``
+                               behind the data. BAR0 reads sent before the reset and, in a second
+                               round, during a 30-cycle reset return the last values
+``reg_reset_scratch``          A scratchpad write behind the data, and another whose start beat
+                               arrives during a 300-cycle reset of the other port, are discarded,
+                               while an MSI-X entry write in that reset takes effect
+``reg_reset_bound``            60 register writes behind the data (entry data words twice over
+                               and ``DB_MASK``), then the reset. A ring whose start beat comes 73
+                               cycles after the reset's first cycle must carry entry 0's last
+                               value, and every word reads its last value
+``reg_reset_own``              As ``reg_reset_filed`` with the writer's own reset: the entry and
+                               mask read their reset values, also 400 cycles later
+=============================  ==================================================================
+
 One-way mode tests
 ------------------
 
@@ -865,10 +902,30 @@ Test                           What it drives
 ``scratch_oneway_entry_reset`` The sender's 64-byte write waits for the receiver's credits, and a
                                receiver write waiting toward the sender holds the flip. During
                                the entry the sender writes a scratchpad, then its port is reset
-                               for 4 cycles. Both ports read the new value, neither 64-byte write
-                               leaves, and the sender's ``RESET_DISCARD`` counts both and the
-                               receiver's writes forwarded before the filter. The same sequence
-                               without a commit gives the old value (DR26)
+                               for 4 cycles. Both ports read the old value, because the reset
+                               discards the write with the data ahead of it, neither 64-byte
+                               write leaves, and the sender's ``RESET_DISCARD`` counts both and
+                               the receiver's writes forwarded before the filter. The same
+                               sequence without a commit gives the old value too (DR26)
+``scratch_oneway_behind_data`` As the case of DR26: both partners hold their posted credits, a
+                               commit enters the mode, and in its first phase the new sender
+                               writes ``SCRATCH10`` behind its waiting 64-byte write. The commit
+                               must stay busy after the sender's partner returns credits, since
+                               the queued register write holds the flip, and a read of the
+                               sender queued behind the write must be answered only after the
+                               64-byte write started on the receiver's TX, with the new value
+``scratch_oneway_behind_data_reset``
+                               The same with the sender's port reset for 4 cycles 60 cycles
+                               after the scratchpad write: both ports read the old value, and
+                               ``RESET_DISCARD`` counts both 64-byte writes
+``oneway_exit_scratch``        The sender's queue is full and held by the receiver's partner, so
+                               its writes find no room, while it writes ``SCRATCH5`` 48 times
+                               with rising values between writes of up to 256 bytes and a
+                               commit leaves the mode. The seed moves the ``COMMIT`` write and
+                               the return of credits. The sender's reads never go back, and
+                               both ports read the last value at the end (DR28). Whether a write
+                               of these runs was decided after the flip cannot be seen at the
+                               ports
 ``oneway_withheld``            The receiver's credits withheld; the sender's writes beyond the
                                room are dropped, its BAR0 writes take effect and its errors are
                                reported (R2)
@@ -1069,8 +1126,12 @@ Test                     What it checks
                          count leaves out the head write once a start beat of it was on offer
                          (from its first piece for an egress reset, its last for a flush).
                          Register records come back as register writes in order with their
-                         fields and never count as discards. One whose entry an egress reset
-                         flushed comes back in the cycle it is written, with its own fields
+                         fields and never count as discards. A register write leaves one
+                         cycle before the retire count takes its record. At an egress reset
+                         every queued register write comes back in arrival order, within 72
+                         cycles of the reset's first cycle, and flushed scratchpad writes
+                         never do. One whose entry the reset flushed comes back in the cycle
+                         after it is written when no walk runs, and joins the walk otherwise
 ``builder_discard``      Returned completions fill the TX stream while writes queue behind
                          them, and an egress reset, a flush or a Bus Master Enable drop comes
                          at every offset in turn. The discards reported must equal the writes
@@ -1226,6 +1287,12 @@ Cover point                          Meaning                                    
 ``posted_queue_entries_full``        Every entry of a posted queue is in use                      ``top_backpressure_1``
 ``posted_queue_refuses``             A posted queue refuses an allocation for want of entries or  ``top_oneway_overflow_1``
                                      rows
+``register_walk_reads``              After a reset of its egress port, a posted queue's walk      ``top_reg_reset_filed_1``
+                                     reads a register record of a flushed entry
+``register_walk_join``               A register record of a flushed entry arrives while the walk  ``builder_random_1``
+                                     runs and joins it
+``register_flushed_scratch``         A scratchpad write whose entry a reset flushed is dropped,   ``top_reg_reset_scratch_1``
+                                     by the walk or as it arrives
 ``np_queue_full``                    A non-posted queue holds every read its header credits       ``top_dr11_1``
                                      allow besides the one being split
 ``tracker_full``                     A tracker has no free piece entry                            ``top_dr9_1``
