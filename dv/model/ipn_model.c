@@ -350,6 +350,14 @@ static struct {
   set_t live;
   long long flip_lo;
   long long flip_hi;
+
+  /* The last commit that entered one-way mode: the set in force before its flip, the
+   * receiver-to-be, and the cycles in which the receiver's filter may have been up before it */
+  set_t entry_before;
+  int entry_receiver;
+  int entry_tag;
+  long long entry_lo;
+  long long entry_hi;
   int commit_pending;
   int commit_refused;
   int commit_tag;

@@ -166,6 +166,13 @@ static void start_commit(long long cycle) {
                    (!oneway_mode(&m.live) || oneway_sender(&m.shadow) != oneway_sender(&m.live));
   m.commit_start = cycle;
   m.drain_at = cycle;
+  if (m.oneway_entry) {
+    m.entry_before = m.live;
+    m.entry_receiver = 1 - oneway_sender(&m.shadow);
+    m.entry_tag = m.commit_tag;
+    m.entry_lo = cycle;
+    m.entry_hi = HOLD_OPEN;
+  }
   m.live_before = m.live;
   m.live = m.shadow;
   if (!segments_present()) memset(m.live.segment, 0, sizeof(m.live.segment));
@@ -200,6 +207,7 @@ static void settle_commit(long long cycle) {
     flip_bounded();
     ow_flip(m.flip_hi, 0);
   }
+  if (m.entry_tag == m.commit_tag && m.entry_hi > m.flip_hi) m.entry_hi = m.flip_hi;
 }
 
 /* A read through an affected window that was decided before the commit must have drained */
@@ -215,6 +223,7 @@ static void flip_seen(long long flip) {
 
   m.flip_lo = flip - 1;
   m.flip_hi = flip;
+  if (m.entry_tag == m.commit_tag) m.entry_hi = flip;
   flip_bounded();
   /* The new set is live from the cycle after the flip, and the pacer counts from there */
   ow_flip(flip + 1, 1);

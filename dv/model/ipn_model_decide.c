@@ -213,6 +213,7 @@ typedef struct {
   int dest_reset;
   int lock;
   int overflow;
+  int receiver_filter;
 } context_t;
 
 static void count(outcome_t *out, int port, int counter) {
@@ -281,7 +282,7 @@ static void decide_rules(const tlp_t *tlp, const context_t *ctx, outcome_t *out)
   }
 
   /* Rule 2, for any DW the write covers */
-  if (posted && (tlp->bar_hit & 1) && oneway && sender == other) {
+  if (posted && (tlp->bar_hit & 1) && ((oneway && sender == other) || ctx->receiver_filter)) {
     int i;
 
     for (i = 0; i < tlp->len; i++) {
@@ -353,7 +354,7 @@ static void decide_rules(const tlp_t *tlp, const context_t *ctx, outcome_t *out)
   }
 
   /* Rules 7 to 9 */
-  if ((oneway && sender == other) || ctx->contained) {
+  if ((oneway && sender == other) || ctx->receiver_filter || ctx->contained) {
     out->rule = 7;
     out->reason = REASON_ONEWAY_OR_CONTAINED;
   } else if (!((policy >> (posted ? 1 : 2)) & 1)) {
@@ -702,7 +703,8 @@ static int dest_reset_choices(const tlp_t *tlp, long long a, long long b) {
 static void decide_all(tlp_t *tlp) {
   long long a = tlp->start;
   long long b = tlp->end + DECIDE_SLACK;
-  const set_t *sets[2];
+  const set_t *sets[3];
+  int filters[3] = {0, 0, 0};
   const port_cfg_t *in_cfgs[4];
   const port_cfg_t *out_cfgs[4];
   int set_count = 0;
@@ -738,6 +740,14 @@ static void decide_all(tlp_t *tlp) {
     sets[set_count++] = &m.live_before;
     sets[set_count++] = &m.live;
   }
+
+  /* Between the drain and the flip of an entering commit, the receiver's filter works on the
+   * old set's windows, so a write that only the new set refuses by rule 4 is dropped by rule 7 */
+  if (tlp->cls == CLASS_POSTED && tlp->port == m.entry_receiver && a <= m.entry_hi &&
+      b >= m.entry_lo) {
+    filters[set_count] = 1;
+    sets[set_count++] = &m.entry_before;
+  }
   in_count = cfg_choices(tlp->port, a, b, in_cfgs, 4);
   out_count = cfg_choices(other, a, out_end, out_cfgs, 4);
 
@@ -765,6 +775,7 @@ static void decide_all(tlp_t *tlp) {
                 ctx.dest_reset = r;
                 ctx.lock = l;
                 ctx.overflow = v;
+                ctx.receiver_filter = filters[s];
                 decide(tlp, &ctx, &out);
                 choice = &m.choice[tlp->choice];
                 for (k = 0; k < choice->alt_count; k++)

@@ -76,6 +76,11 @@ static void reset_state(long long cycle) {
   m.written = 0;
   m.affected = 0;
   m.oneway_entry = 0;
+  memset(&m.entry_before, 0, sizeof(m.entry_before));
+  m.entry_receiver = 0;
+  m.entry_tag = 0;
+  m.entry_lo = -NEVER;
+  m.entry_hi = -NEVER;
   m.flip_known = 0;
   for (i = 0; i < HOLD_HISTORY; i++) m.flip_history[i] = -NEVER;
   m.chain_tag[0] = m.chain_tag[1] = 0;

@@ -239,6 +239,7 @@ int main(void) {
   test_exit();
   test_overflow_drops();
   test_entry_drain();
+  test_entry_filter();
   test_poisoned_request();
   test_read_forward();
   test_read_stamp();

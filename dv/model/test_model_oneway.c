@@ -284,3 +284,46 @@ static void test_entry_drain(void) {
   now += 20;
   check(ipn_model_final_check(now) == before, "rule 2 write ends clean");
 }
+
+/* A commit enters the mode with H sending and closes S's window in the same commit. A write of
+ * S that comes between the COMMIT write and the flip meets the receiver's filter under the old
+ * set, so rule 7 drops it, where the new set alone would refuse it by rule 4. */
+static void test_entry_filter(void) {
+  uint32_t in[8];
+  int n;
+  int before;
+
+  start();
+  open_windows(0x12300000ull, 0x00500000ull, 3);
+  now = 900;
+  axi_write(0x0044, 1);
+  axi_write(0x0040, 1);
+  axi_write(0x0480, 1);
+  axi_write(0x0440, 0);
+  axi_write(0x0010, 1);
+  before = ipn_model_error_count();
+  now = 950;
+  n = build_mwr(in, SECURE_BAR2 + 0x80, 1, 0xF, 0, SECURE_RID, 17, 0, 0);
+  ipn_model_rx_tlp(SECURE, now, now, in, n, 2, 0);
+  ipn_model_rx_release(SECURE, now + 10, 1, 1, 0, 0);
+  now = 1001;
+  ipn_model_irq(now, 1);
+  now++;
+  axi_write(0x0040, 1);
+  ipn_model_irq(now, 0);
+  now += 60;
+  check(accepts(0x028C, 1) && accepts(0x0290, 0),
+        "receiver write under the old window dropped by rule 7 at the entry");
+  now += 20;
+  check(ipn_model_final_check(now) == before, "entry filter under the old window ends clean");
+
+  /* After the flip only the new set decides, so rule 4 refuses the same write */
+  now += 20;
+  before = ipn_model_error_count();
+  n = build_mwr(in, SECURE_BAR2 + 0x80, 1, 0xF, 0, SECURE_RID, 18, 0, 0);
+  ipn_model_rx_tlp(SECURE, now, now, in, n, 2, 0);
+  ipn_model_rx_release(SECURE, now + 10, 1, 1, 0, 0);
+  now += 60;
+  check(!accepts(0x028C, 2), "rule 7 drop after the flip found");
+  check(accepts(0x0290, 1), "receiver write outside the new window refused by rule 4");
+}
