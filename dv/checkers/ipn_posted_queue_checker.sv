@@ -59,7 +59,25 @@ module ipn_posted_queue_checker (
     input wire [    `IPN_BAR0_OFFSET_W-3:0] register_offset,
     input wire [                      63:0] register_data,
     input wire [                       7:0] register_be,
-    input wire                              register_pending
+    input wire                              register_pending,
+    input wire                              register_walk,
+    input wire                              records_clear,
+    input wire                              ingress_rst_n,
+    input wire                              rec_store,
+    input wire                              walk_join,
+    input wire                              header_rd_en,
+    input wire [      `IPN_PQ_ENTRY_W-1:0] header_rd_addr,
+    input wire                              walk_active,
+    input wire [            `IPN_SEQ_W-1:0] walk_seq,
+    input wire [        `IPN_PQ_ENTRY_W:0] walk_count,
+    input wire                              walk_fetch,
+    input wire                              walk_loaded,
+    input wire                              walk_busy,
+    input wire                              walk_read,
+    input wire [      `IPN_PQ_ENTRY_W-1:0] walk_entry,
+    input wire                              register_at_head,
+    input wire                              late_write,
+    input wire                              walk_write
 );
 
   // rst_n in the cycle before. A property that compares cycles starts only once it is high,
@@ -79,6 +97,7 @@ module ipn_posted_queue_checker (
   // Cycles the oldest written record may wait at an egress that is always ready. The unit
   // proof gives the same bound.
   localparam int HeadBound = 2;
+  localparam int ScratchFirstDw = {18'd0, `IPN_BAR0_SCRATCH} >> 2;
 
   // Occupancy bounds and consistency
   a_entries_bound :
@@ -106,7 +125,7 @@ module ipn_posted_queue_checker (
   // The RAM wrappers never see a read and a write of one address in a cycle
   a_header_ram_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(rec_fire && fetch_fire && (rec_wr_seq[`IPN_PQ_ENTRY_W-1:0] == fetch_entry)));
+      !(rec_store && header_rd_en && (rec_wr_seq[`IPN_PQ_ENTRY_W-1:0] == header_rd_addr)));
   a_payload_ram_collision :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(pay_wr_valid && pay_rd_en && (pay_wr_row == pay_rd_row)));
@@ -164,12 +183,14 @@ module ipn_posted_queue_checker (
   end
 
   a_send_empty_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) send_empty == (sendable_ref == 0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_empty == ((sendable_ref == 0) && !walk_busy));
   a_send_empty_head :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_present && (head_kind != `IPN_PREC_SKIP) |-> !send_empty);
+  // After a drop only the walk keeps the queue from being empty
   a_send_empty_after_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) dropping |=> send_empty);
+  assert property (@(posedge clk) disable iff (!rst_n) dropping |=> send_empty == !walk_busy);
   a_send_empty_skip_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       send_empty && !(rec_fire && (rec_wr_kind != `IPN_PREC_SKIP)) |=> send_empty);
@@ -184,11 +205,15 @@ module ipn_posted_queue_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       send_empty |-> !(retire_fire && (head_kind == `IPN_PREC_REGISTER)));
 
-  // A queued register write, or one on its way in, keeps the pending flag up
+  // A queued register write, or one on its way in, keeps the pending flag up, and so does
+  // a write in the output register until the cycle after it
   a_register_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       (register_ref != 0) || (rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER)) |->
       register_pending);
+  a_register_pending_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      register_valid |-> register_pending && register_walk ##1 register_pending && register_walk);
 
   // Entries flushed before their record was written, kept by arrival number. A new
   // allocation of an arrival number clears what an earlier flush left of it.
@@ -230,25 +255,28 @@ module ipn_posted_queue_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_wr_valid && !dropping |-> rec_fire != flushed_ref[rec_wr_seq]);
 
-  // A register write leaves as its record retires at the head, or at once when its record
-  // comes in for an entry that a reset of the egress port has flushed
+  // Register writes leave through the output register: from a record that retires at the
+  // head, from the walk after an egress reset, or from a record that comes in for a flushed
+  // entry while no walk runs. The three never meet, because the output register would keep
+  // only one of them.
   wire register_arrives = rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER);
   wire register_head = retire_fire && (head_kind == `IPN_PREC_REGISTER);
 
   a_register_at_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      register_valid == (register_head || (register_arrives && !flush && record_flushed)));
+  assert property (@(posedge clk) disable iff (!rst_n) register_head |=> register_valid);
   a_register_one_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(register_head && register_arrives && record_flushed));
+      $onehot0({register_at_head, late_write, walk_write}));
 
   // Nothing at the head takes effect while the queue drops, the first cycle of a reset
-  // included. A register write then comes only from a record on its way in.
+  // included. A register write decided then comes only from a record on its way in or from
+  // the walk.
   a_drop_no_retire :
   assert property (@(posedge clk) disable iff (!rst_n) dropping |-> !retire_fire);
   a_drop_no_head_register :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dropping && register_valid |-> register_arrives && !flush);
+      dropping && (register_at_head || late_write || walk_write) |->
+      (register_arrives && !flush) || walk_loaded);
   a_drop_no_ring :
   assert property (@(posedge clk) disable iff (!rst_n) dropping |=> !doorbell_valid);
 
@@ -295,7 +323,7 @@ module ipn_posted_queue_checker (
   logic [`IPN_PREC_KIND_W-1:0] kind_ref[`IPN_PQ_ENTRIES];
 
   always_ff @(posedge clk) begin
-    if (rec_fire) begin
+    if (rec_fire || walk_join) begin
       record_ref[rec_wr_seq[`IPN_PQ_ENTRY_W-1:0]] <= rec_data;
       kind_ref[rec_wr_seq[`IPN_PQ_ENTRY_W-1:0]]   <= rec_wr_kind;
     end
@@ -307,23 +335,34 @@ module ipn_posted_queue_checker (
       ((head_kind == `IPN_PREC_SKIP) || (head_kind == `IPN_PREC_DOORBELL) ||
        (head_rec == record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]])));
 
-  // A register write carries the fields its record was written with
+  // A register write carries the fields its record was written with, a cycle after the
+  // record retires or comes in
+  localparam int FieldsW = OffsetW + 64 + 8;
+
+  function automatic logic [FieldsW-1:0] fields_of(input logic [RecordW-1:0] rec);
+    return {rec[RecOffsetLsb+:OffsetW], rec[RecAddrLsb+:`IPN_ADDR_W],
+            rec[RecLastBeLsb+:`IPN_BE_W], rec[RecFirstBeLsb+:`IPN_BE_W]};
+  endfunction
+
+  function automatic logic scratch_offset(input logic [OffsetW-1:0] offset);
+    return (offset >= ScratchFirstDw) && (offset < ScratchFirstDw + `IPN_SCRATCHPADS);
+  endfunction
+
+  wire [FieldsW-1:0] register_fields = {register_offset, register_data, register_be};
+  logic [FieldsW-1:0] head_fields_past;
+  logic [FieldsW-1:0] arriving_fields_past;
+
+  always_ff @(posedge clk) begin
+    head_fields_past     <= fields_of(record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]]);
+    arriving_fields_past <= fields_of(rec_data);
+  end
+
   a_register_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      register_head |-> {register_offset, register_data, register_be} == {
-        record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]][RecOffsetLsb+:OffsetW],
-        record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]][RecAddrLsb+:`IPN_ADDR_W],
-        record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]][RecLastBeLsb+:`IPN_BE_W],
-        record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]][RecFirstBeLsb+:`IPN_BE_W]
-      });
+      register_head |=> register_fields == head_fields_past);
   a_register_fields_at_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      register_valid && !register_head |-> {register_offset, register_data, register_be} == {
-        rec_data[RecOffsetLsb+:OffsetW],
-        rec_data[RecAddrLsb+:`IPN_ADDR_W],
-        rec_data[RecLastBeLsb+:`IPN_BE_W],
-        rec_data[RecFirstBeLsb+:`IPN_BE_W]
-      });
+      late_write |=> register_fields == arriving_fields_past);
 
   // The counts take a retirement a cycle late
   logic retire_counted;
@@ -339,19 +378,151 @@ module ipn_posted_queue_checker (
   assert property (@(posedge clk) disable iff (!rst_n) retire_counted |-> entries_used != 0);
 
   // Progress: the oldest record, once written, leaves within the bound while the egress
-  // takes every forwarded head
+  // takes every forwarded head. The walk after an egress reset holds the prefetch, so the
+  // wait counts from its end.
   wire oldest_written = (entries_exact != 0) &&
       entry_written[retire_exact[`IPN_PQ_ENTRY_W-1:0]];
   logic [3:0] head_wait;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || dropping || !oldest_written || retire_fire || (head_valid && !head_retire))
+    if (!rst_n || dropping || walk_active || !oldest_written || retire_fire ||
+        (head_valid && !head_retire))
       head_wait <= '0;
     else if (head_wait != '1) head_wait <= head_wait + 4'd1;
   end
 
   a_head_progress:
   assert property (@(posedge clk) disable iff (!rst_n) head_wait <= HeadBound);
+  // Walk after an egress reset
+  // The register records queued at a reset of the egress port alone, and those that come in
+  // for its flushed entries, are read once more in arrival order, and the writes among them
+  // that are not scratchpad writes are applied. The model keeps every register record not
+  // yet applied, in arrival order, marked once a flush has taken its entry. A flushed
+  // scratchpad write is discarded. Each write that the queue decides must be the oldest
+  // record left, with its fields, and once nothing is pending none is left.
+  typedef struct packed {
+    logic [FieldsW-1:0] fields;
+    logic               flushed;
+  } register_rec_t;
+
+  wire egress_flush = dropping && ingress_rst_n;
+  wire register_decide = register_at_head || late_write || walk_write;
+
+  register_rec_t       expected[$];
+  int                  expected_count;
+  logic                inflight_valid;
+  logic [FieldsW-1:0]  inflight_fields;
+  int                  walk_left;
+  logic [`IPN_SEQ_W-1:0] walk_next;
+  logic                walk_underflow;
+  logic                register_missing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected.delete();
+      inflight_valid   <= 1'b0;
+      register_missing <= 1'b0;
+      walk_left        <= 0;
+      walk_underflow   <= 1'b0;
+    end else begin
+      // A flush of the egress port marks what is queued, and a record that comes in for a
+      // flushed entry is marked as it comes
+      if (egress_flush) begin
+        foreach (expected[index]) expected[index].flushed = 1'b1;
+      end
+      if (register_arrives && ingress_rst_n) begin
+        expected.push_back('{fields: fields_of(rec_data), flushed: record_flushed});
+      end
+      while (expected.size() != 0 && expected[0].flushed &&
+             scratch_offset(expected[0].fields[FieldsW-1-:OffsetW])) begin
+        void'(expected.pop_front());
+      end
+
+      // A write decided in the first cycle of the ingress port's reset still leaves, so it
+      // is taken before the reset clears the model
+      register_missing <= register_decide && (expected.size() == 0);
+      inflight_valid   <= register_decide && (expected.size() != 0);
+      if (register_decide && (expected.size() != 0)) begin
+        inflight_fields  <= expected[0].fields;
+        void'(expected.pop_front());
+      end
+      if (!ingress_rst_n) begin
+        expected.delete();
+      end
+
+      // Register records the walk has still to read
+      if (!ingress_rst_n) begin
+        walk_left <= 0;
+      end else begin
+        walk_left <= walk_left + (egress_flush ? $countones(register_ref) : 0) +
+            int'(walk_join && (rec_wr_kind == `IPN_PREC_REGISTER)) -
+            int'(walk_read && (kind_ref[walk_entry] == `IPN_PREC_REGISTER));
+      end
+      walk_underflow <= walk_read && (kind_ref[walk_entry] == `IPN_PREC_REGISTER) &&
+          (walk_left + (egress_flush ? $countones(register_ref) : 0) +
+           int'(walk_join && (rec_wr_kind == `IPN_PREC_REGISTER)) == 0);
+    end
+    expected_count <= (!rst_n || !ingress_rst_n) ? 0 : expected.size();
+  end
+
+  // The next entry the walk must read: the oldest that had not retired when the walk began
+  always_ff @(posedge clk) begin
+    if (egress_flush && !walk_active && (register_ref != 0)) begin
+      walk_next <= retire_expect;
+    end else if (walk_read) begin
+      walk_next <= walk_next + 1'b1;
+    end
+  end
+
+  a_register_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) register_valid |-> !register_missing);
+  a_register_fields_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      register_valid && inflight_valid |-> register_fields == inflight_fields);
+  a_register_none_lost :
+  assert property (@(posedge clk) disable iff (!rst_n || !ingress_rst_n)
+      !register_pending |-> expected_count == 0);
+
+  // The walk holds the prefetch, reads the flushed entries in sequence from the oldest, and
+  // counts exactly the register records it has still to read
+  a_walk_no_prefetch :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_active |-> !fetch_fire);
+  a_walk_in_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_active |-> (walk_seq == walk_next) && (walk_entry == walk_next[`IPN_PQ_ENTRY_W-1:0]));
+  a_walk_count_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !walk_underflow);
+  a_walk_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(walk_count) == walk_left);
+  a_walk_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_left != 0 |-> register_pending && register_walk && !send_empty);
+
+  // A walk starts at an egress flush with register records queued, or takes up again in its
+  // last stages for a register record that comes in for a flushed entry
+  a_walk_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_valid && walk_active && !$past(walk_active) |->
+      $past(egress_flush && (register_ref != 0)) ||
+      $past(walk_busy && register_arrives && record_flushed));
+
+  // A reset of the ingress port ends the walk
+  a_walk_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ingress_rst_n |=> !walk_active && !walk_fetch && !walk_loaded && (walk_count == 0));
+
+  // Neither the walk nor a record that comes in late writes a scratchpad
+  a_walk_no_scratchpad :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      register_valid && $past(walk_write || late_write) |->
+      !scratch_offset(register_offset));
+
+  // Nothing of the port is ahead of a record decided under records_clear
+  a_records_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      records_clear |-> (sendable_ref == 0) && (walk_left == 0) && !register_valid &&
+      !(rec_wr_valid && (rec_wr_kind != `IPN_PREC_SKIP)));
+
   // Receiver overflows
   // Every posted TLP without room that does not come from the one-way sender is owed 1 PH
   // and its data credits once every record allocated before it has left, by retirement or
@@ -533,5 +704,23 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
     .register_offset(register_offset),
     .register_data(register_data),
     .register_be  (register_be),
-    .register_pending(register_pending)
+    .register_pending(register_pending),
+    .register_walk(register_walk),
+    .records_clear(records_clear),
+    .ingress_rst_n(ingress_rst_n),
+    .rec_store    (rec_store),
+    .walk_join    (walk_join),
+    .header_rd_en (fetch_fire | walk_read),
+    .header_rd_addr(walk_active_reg ? walk_entry : fetch_entry),
+    .walk_active  (walk_active_reg),
+    .walk_seq     (walk_seq_reg),
+    .walk_count   (walk_count_reg),
+    .walk_fetch   (walk_fetch_reg),
+    .walk_loaded  (walk_loaded_reg),
+    .walk_busy    (walk_busy),
+    .walk_read    (walk_read),
+    .walk_entry   (walk_entry),
+    .register_at_head(register_at_head),
+    .late_write   (late_write),
+    .walk_write   (walk_write)
 );

@@ -3,10 +3,13 @@
 
 `include "ipn_defs.vh"
 
-module ipn_top_checker (
+module ipn_top_checker #(
+    parameter integer SIDE = 0
+) (
     input logic clk,
     input logic rst_n,
     input logic oneway_live,
+    input logic oneway_dir_live,
     input logic port_rst_n,
 
     // translator writes and queue writes at the port's doorbell unit
@@ -21,13 +24,15 @@ module ipn_top_checker (
     input logic [ `IPN_SEQ_W-1:0] req_stamp,
 
     // the port's outbound queue
-    input logic                  alloc_fire,
-    input logic [`IPN_SEQ_W-1:0] arrival_count,
-    input logic                  register_written,
-    input logic                  register_at_head,
-    input logic [`IPN_SEQ_W-1:0] rec_wr_seq,
-    input logic                  queue_dropping,
-    input logic                  registers_pending,
+    input logic                        alloc_fire,
+    input logic [      `IPN_SEQ_W-1:0] arrival_count,
+    input logic                        rec_wr_valid,
+    input logic [`IPN_PREC_KIND_W-1:0] rec_wr_kind,
+    input logic [      `IPN_SEQ_W-1:0] rec_wr_seq,
+    input logic [`IPN_BAR0_OFFSET_W-3:0] rec_wr_offset,
+    input logic                        rec_fire,
+    input logic                        queue_dropping,
+    input logic                        registers_pending,
 
     // non-posted decisions and BAR0 reads of the port
     input logic                        np_valid,
@@ -47,18 +52,45 @@ module ipn_top_checker (
   a_no_queue_write_while_oneway :
   assert property (@(posedge clk) disable iff (!rst_n) oneway_live |-> !queue_reg_wr_valid);
 
-  // A BAR0 read executes only once every register record of its port that arrived before it
-  // has left the queue, applied at the head or discarded by a reset. Posted TLPs are numbered
-  // from reset without wrapping, and a record or a read takes the number that its 8-bit
-  // sequence or stamp stands for among the last 256 arrivals.
+  // In the cycle the live set turns one-way with this port as the sender, its queue holds no
+  // register record, and none is on its way there
+  logic oneway_live_past;
+
+  always_ff @(posedge clk) oneway_live_past <= rst_n && oneway_live;
+
+  a_sender_clear_at_flip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oneway_live && !oneway_live_past && (oneway_dir_live == SIDE[0]) |-> !registers_pending);
+
+  // A BAR0 read executes only once every register write of its port that arrived before it
+  // and waited as a record is in the registers, or has been discarded. A reset of the port
+  // discards them all. A reset of the other port discards only the scratchpad writes among
+  // them, and the others still leave the queue in arrival order, a cycle after each has been
+  // decided. Posted TLPs are numbered from reset without wrapping, and a record or a read
+  // takes the number that its 8-bit sequence or stamp stands for among the last 256 arrivals.
+  localparam int OffsetW = `IPN_BAR0_OFFSET_W - 2;
+  localparam int ScratchFirstDw = {18'd0, `IPN_BAR0_SCRATCH} >> 2;
+
+  typedef struct {
+    longint mark;
+    logic   flushed;
+    logic   scratch;
+  } register_rec_t;
+
   longint arrivals;
-  longint queued_registers[$];
+  register_rec_t queued_registers[$];
   longint request_marks[$];
   longint read_marks[$];
+  longint oldest_register;
+  logic   register_waits;
 
   function automatic longint unwrap(input logic [`IPN_SEQ_W-1:0] number);
     return arrivals - longint'(arrival_count - number);
   endfunction
+
+  wire register_arrives = rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER);
+  wire arriving_scratch = (rec_wr_offset >= ScratchFirstDw[OffsetW-1:0]) &&
+      (rec_wr_offset < ScratchFirstDw[OffsetW-1:0] + `IPN_SCRATCHPADS);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -66,17 +98,29 @@ module ipn_top_checker (
       queued_registers.delete();
     end else begin
       arrivals <= arrivals + longint'(alloc_fire);
-      if (queue_dropping) begin
+      if (queue_reg_wr_valid && (queued_registers.size() != 0)) begin
+        void'(queued_registers.pop_front());
+      end
+      if (!port_rst_n) begin
         queued_registers.delete();
       end else begin
-        if (register_at_head && (queued_registers.size() != 0)) begin
-          void'(queued_registers.pop_front());
+        if (queue_dropping) begin
+          foreach (queued_registers[index]) queued_registers[index].flushed = 1'b1;
         end
-        if (register_written) begin
-          queued_registers.push_back(unwrap(rec_wr_seq));
+        if (register_arrives) begin
+          queued_registers.push_back('{unwrap(rec_wr_seq), !rec_fire, arriving_scratch});
         end
       end
+      while ((queued_registers.size() != 0) && queued_registers[0].flushed &&
+             queued_registers[0].scratch) begin
+        void'(queued_registers.pop_front());
+      end
     end
+  end
+
+  always_comb begin
+    register_waits  = queued_registers.size() != 0;
+    oldest_register = register_waits ? queued_registers[0].mark : 0;
   end
 
   // Non-posted requests are decided in arrival order, except receiver overflows and reserved
@@ -111,15 +155,18 @@ module ipn_top_checker (
 
   a_read_after_registers :
   assert property (@(posedge clk) disable iff (!rst_n || !port_rst_n)
-      read_executed && (read_marks.size() != 0) && (queued_registers.size() != 0) |->
-      queued_registers[0] >= read_marks[0]);
+      read_executed && (read_marks.size() != 0) && register_waits |->
+      oldest_register >= read_marks[0]);
 
 endmodule
 
-bind ipn_top ipn_top_checker u_host_checker (
+bind ipn_top ipn_top_checker #(
+    .SIDE(0)
+) u_host_checker (
     .clk               (clk),
     .rst_n             (rst_n),
     .oneway_live       (oneway_enable[live_epoch]),
+    .oneway_dir_live   (oneway_dir[live_epoch]),
     .port_rst_n        (logic_rst_n[0]),
     .xlate_reg_wr_valid(g_side[0].u_port.reg_wr_valid),
     .queue_reg_wr_valid(register_valid[0]),
@@ -130,9 +177,11 @@ bind ipn_top ipn_top_checker u_host_checker (
     .req_stamp         (g_side[0].u_port.req_stamp),
     .alloc_fire        (g_side[0].u_dir.u_posted_queue.alloc_fire),
     .arrival_count     (arrival_count[0]),
-    .register_written  (g_side[0].u_dir.u_posted_queue.register_written),
-    .register_at_head  (g_side[0].u_dir.u_posted_queue.register_at_head),
+    .rec_wr_valid      (rec_wr_valid[0]),
+    .rec_wr_kind       (rec_wr_kind[0]),
     .rec_wr_seq        (rec_wr_seq[0]),
+    .rec_wr_offset     (rec_wr_offset[0]),
+    .rec_fire          (g_side[0].u_dir.u_posted_queue.rec_fire),
     .queue_dropping    (g_side[0].u_dir.u_posted_queue.dropping),
     .registers_pending (registers_pending[0]),
     .np_valid          (g_side[0].u_port.np_valid),
@@ -140,10 +189,13 @@ bind ipn_top ipn_top_checker u_host_checker (
     .read_executed     (g_side[0].u_port.bar0_rd_valid)
 );
 
-bind ipn_top ipn_top_checker u_secure_checker (
+bind ipn_top ipn_top_checker #(
+    .SIDE(1)
+) u_secure_checker (
     .clk               (clk),
     .rst_n             (rst_n),
     .oneway_live       (oneway_enable[live_epoch]),
+    .oneway_dir_live   (oneway_dir[live_epoch]),
     .port_rst_n        (logic_rst_n[1]),
     .xlate_reg_wr_valid(g_side[1].u_port.reg_wr_valid),
     .queue_reg_wr_valid(register_valid[1]),
@@ -154,9 +206,11 @@ bind ipn_top ipn_top_checker u_secure_checker (
     .req_stamp         (g_side[1].u_port.req_stamp),
     .alloc_fire        (g_side[1].u_dir.u_posted_queue.alloc_fire),
     .arrival_count     (arrival_count[1]),
-    .register_written  (g_side[1].u_dir.u_posted_queue.register_written),
-    .register_at_head  (g_side[1].u_dir.u_posted_queue.register_at_head),
+    .rec_wr_valid      (rec_wr_valid[1]),
+    .rec_wr_kind       (rec_wr_kind[1]),
     .rec_wr_seq        (rec_wr_seq[1]),
+    .rec_wr_offset     (rec_wr_offset[1]),
+    .rec_fire          (g_side[1].u_dir.u_posted_queue.rec_fire),
     .queue_dropping    (g_side[1].u_dir.u_posted_queue.dropping),
     .registers_pending (registers_pending[1]),
     .np_valid          (g_side[1].u_port.np_valid),

@@ -14,6 +14,7 @@ module ipn_xlate_checker #(
     input logic [      `IPN_HDR_W-1:0] req_header,
     input logic                        req_has_entry,
     input logic                        req_sender_full,
+    input logic                        req_sender,
     input logic                        req_np_overflow,
     input logic [      `IPN_SEQ_W-1:0] req_seq,
     input logic [      `IPN_RID_W-1:0] req_requester_id,
@@ -23,7 +24,9 @@ module ipn_xlate_checker #(
     input logic [                 1:0] oneway_dir,
     input logic                        posted_filter,
     input logic                        peer_posted_filter,
-    input logic                        registers_pending,
+    input logic                        records_clear,
+    input logic                        registers_now,
+    input logic                        bar0_write_pending,
     input logic                        rec_wr_valid,
     input logic [      `IPN_SEQ_W-1:0] rec_wr_seq,
     input logic [`IPN_PREC_KIND_W-1:0] rec_wr_kind,
@@ -69,10 +72,21 @@ module ipn_xlate_checker #(
 
   assign live_oneway = oneway_enable[live_epoch];
 
-  // Either port's entry filter is up and no register record of the port is pending
-  logic filter_no_registers;
+  // Either port's entry filter is up and nothing of the port is ahead in its queue
+  logic filter_clear;
 
-  assign filter_no_registers = (posted_filter || peer_posted_filter) && !registers_pending;
+  assign filter_clear = (posted_filter || peer_posted_filter) && records_clear;
+
+  // A posted request whose start beat came while its port was the live sender, carried to
+  // the cycle of its decision
+  logic [Latency-2:0] started_sender_past;
+  logic               started_sender;
+
+  always_ff @(posedge clk) begin
+    started_sender_past <= {started_sender_past[Latency-3:0], req_valid && req_posted && req_sender};
+  end
+
+  assign started_sender = started_sender_past[Latency-2];
 
   logic [`IPN_BAR0_OFFSET_W-3:0] scratch_rel;
 
@@ -97,6 +111,10 @@ module ipn_xlate_checker #(
   a_sender_full_without_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid && req_sender_full |-> req_posted && !req_has_entry);
+
+  a_sender_full_is_sender :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_sender_full |-> req_sender);
 
   // One event per record at a fixed latency
   a_event_follows_record :
@@ -155,19 +173,41 @@ module ipn_xlate_checker #(
       latency_valid && np_valid && $past(entry_sender_live, Latency) |->
       np_action != `IPN_NP_FORWARD);
 
-  // A record decided while the live set has one-way mode on, or while either port's entry
-  // filter is up and no register record of the port is pending, is never a register write,
-  // and a register record is never also written at once (proofs roles_host and roles_secure)
+  // A register write takes effect when decided while the live set has one-way mode on, for
+  // a request that started as the live sender, or while either port's entry filter is up
+  // with nothing of the port ahead in its queue. Otherwise it waits as a record, and a record
+  // decided under the rule is never a register record (proofs roles_host and roles_secure).
+  a_registers_now_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      latency_valid && $past(req_valid, Latency - 1) |->
+      registers_now == (live_oneway || started_sender || filter_clear));
+
+  a_register_record_needs_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER) |-> !$past(registers_now));
+
   a_oneway_no_register :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_wr_valid && $past(live_oneway || filter_no_registers) |->
+      latency_valid && rec_wr_valid &&
+      $past(live_oneway || started_sender || filter_clear) |->
       rec_wr_kind != `IPN_PREC_REGISTER);
 
-  // Outside these, a register write of the port is queued as a record unless it has no entry
+  // Outside the rule a register write waits as a record, so only a build without doorbells
+  // writes it at the decision
   a_register_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
-      latency_valid && reg_wr_valid && $past(!live_oneway && !filter_no_registers) |->
-      (DOORBELL_EN == 0) || $past(req_valid && !req_has_entry, Latency));
+      latency_valid && reg_wr_valid |->
+      (DOORBELL_EN == 0) || $past(live_oneway || started_sender || filter_clear));
+
+  // A posted BAR0 write holds the one-way entry in each of the three cycles before its
+  // decision, so the flip two cycles after its condition never finds it decided under the
+  // old live set
+  a_bar0_write_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      latency_valid &&
+      (reg_wr_valid || (rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER))) |->
+      $past(bar0_write_pending, 1) && $past(bar0_write_pending, 2) &&
+      $past(bar0_write_pending, 3));
 
   a_register_record_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -303,6 +343,7 @@ bind ipn_xlate ipn_xlate_checker #(
     .req_header      (req_header),
     .req_has_entry   (req_has_entry),
     .req_sender_full (req_sender_full),
+    .req_sender      (req_sender),
     .req_np_overflow (req_np_overflow),
     .req_seq         (req_seq),
     .req_requester_id(req_requester_id),
@@ -312,7 +353,9 @@ bind ipn_xlate ipn_xlate_checker #(
     .oneway_dir      (oneway_dir),
     .posted_filter   (posted_filter),
     .peer_posted_filter(peer_posted_filter),
-    .registers_pending(registers_pending),
+    .records_clear   (records_clear),
+    .registers_now   (decide_registers_now),
+    .bar0_write_pending(bar0_write_pending),
     .rec_wr_valid    (rec_wr_valid),
     .rec_wr_seq      (rec_wr_seq),
     .rec_wr_kind     (rec_wr_kind),
