@@ -1,5 +1,6 @@
 // Local completer proof: a BAR0 read samples the registers only once every register write of
-// its port that arrived before it has taken effect or been discarded
+// its port that arrived before it has taken effect or been discarded, the writes that the
+// walk applies after a reset of the other port included
 
 `include "ipn_defs.vh"
 
@@ -17,10 +18,13 @@ module ipn_bar0_wait_harness #(
     input wire record_retires,
     input wire queue_drop,
     input wire registers_pending,
+    input wire registers_walk,
 
-    // The followed register write: its allocation and its record
+    // The followed register write: its allocation, its record, and its end in the walk
     input wire watch_alloc_in,
     input wire watch_record_in,
+    input wire watch_walked_in,
+    input wire watch_discard_in,
 
     // The followed read: its start beat, and its decision
     input wire mark_in,
@@ -103,14 +107,23 @@ module ipn_bar0_wait_harness #(
 
   // Followed register write
   // Chosen at its allocation, once. Its record comes later and keeps the pending flag up from
-  // then until it retires at the head, or the queue drops it. A record written while the
-  // queue drops takes effect at once.
+  // then until it retires at the head, or a reset of the port drops it. The write then sits
+  // in the output register for a cycle, with the walk flag up, and the registers hold it from
+  // the cycle after. A reset of the other port flushes the entry but not the write. From the
+  // cycle after the flush, or the cycle after its record comes in for the flushed entry, it
+  // waits for the walk with the pending and walk flags up, until the walk applies it through
+  // the output register or discards it as a scratchpad write.
+  wire egress_drop = queue_drop && port_rst_n;
   reg            watch_taken_reg;
   reg            watch_alloc_reg;
+  reg            watch_flushed_reg;
   reg            watch_queued_reg;
+  reg            watch_walk_reg;
+  reg            watch_out_reg;
   reg [SeqW-1:0] watch_seq_reg;
-  wire watch_live = watch_alloc_reg || watch_queued_reg;
+  wire watch_live = watch_alloc_reg || watch_queued_reg || watch_walk_reg || watch_out_reg;
   wire watch_at_head = record_retires && (retired_reg == watch_seq_reg);
+  wire watch_record_flushed = watch_record_in && watch_flushed_reg;
 
   always @* begin
     if (watch_alloc_in) begin
@@ -120,23 +133,39 @@ module ipn_bar0_wait_harness #(
       assume (watch_alloc_reg && port_rst_n);
     end
     assume (!(watch_alloc_reg && watch_at_head));
+    assume (!(watch_walk_reg && watch_at_head));
+    if (watch_walked_in || watch_discard_in) begin
+      assume (watch_walk_reg);
+    end
     if (watch_queued_reg || watch_record_in) begin
       assume (registers_pending);
+    end
+    if (watch_walk_reg || watch_out_reg) begin
+      assume (registers_pending && registers_walk);
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      watch_taken_reg  <= 1'b0;
-      watch_alloc_reg  <= 1'b0;
-      watch_queued_reg <= 1'b0;
+      watch_taken_reg   <= 1'b0;
+      watch_alloc_reg   <= 1'b0;
+      watch_flushed_reg <= 1'b0;
+      watch_queued_reg  <= 1'b0;
+      watch_walk_reg    <= 1'b0;
+      watch_out_reg     <= 1'b0;
     end else begin
       if (watch_alloc_in) begin
         watch_taken_reg <= 1'b1;
         watch_seq_reg   <= arrived_reg;
       end
-      watch_alloc_reg  <= !queue_drop && (watch_alloc_in || (watch_alloc_reg && !watch_record_in));
-      watch_queued_reg <= !queue_drop && (watch_record_in || (watch_queued_reg && !watch_at_head));
+      watch_alloc_reg <= port_rst_n && (watch_alloc_in || (watch_alloc_reg && !watch_record_in));
+      watch_flushed_reg <= port_rst_n && (watch_alloc_in ? egress_drop :
+          (watch_alloc_reg && !watch_record_in && (watch_flushed_reg || egress_drop)));
+      watch_queued_reg <= !queue_drop &&
+          ((watch_record_in && !watch_flushed_reg) || (watch_queued_reg && !watch_at_head));
+      watch_walk_reg <= port_rst_n && (watch_record_flushed || (watch_queued_reg && egress_drop) ||
+          (watch_walk_reg && !watch_walked_in && !watch_discard_in));
+      watch_out_reg <= (watch_queued_reg && watch_at_head) || (watch_walk_reg && watch_walked_in);
     end
   end
 
@@ -245,10 +274,14 @@ module ipn_bar0_wait_harness #(
 
   wire [SeqW-1:0] watch_offset = watch_seq_reg - retired_reg;
   wire [SeqW-1:0] mark_offset = mark_reg - retired_reg;
+  wire watch_in_queue = (watch_alloc_reg && !watch_flushed_reg) || watch_queued_reg;
   wire queue_ok = (queued <= Entries) &&
-      (!watch_live || (watch_taken_reg && (watch_offset < queued))) &&
-      !(watch_alloc_reg && watch_queued_reg);
-  wire order_ok = !(before_reg && watch_live && (mark_live_reg || read_live_reg)) ||
+      (!watch_live || watch_taken_reg) &&
+      (!watch_in_queue || (watch_offset < queued)) &&
+      ($countones({watch_alloc_reg, watch_queued_reg, watch_walk_reg, watch_out_reg}) <= 1) &&
+      (!watch_queued_reg || !watch_flushed_reg) &&
+      (!watch_flushed_reg || watch_alloc_reg);
+  wire order_ok = !(before_reg && watch_in_queue && (mark_live_reg || read_live_reg)) ||
       ((watch_offset < mark_offset) && (mark_offset <= queued));
   wire decided_ok = !(read_live_reg && before_reg && watch_alloc_reg);
   wire reads_ok = (push_ptr_reg == dut.queue_write_ptr_reg) &&
@@ -298,6 +331,7 @@ module ipn_bar0_wait_harness #(
       .np_data_credits         (np_data_credits),
       .np_stamp                (np_stamp),
       .posted_registers_pending(registers_pending),
+      .posted_registers_walk   (registers_walk),
       .posted_retire_count     (retired_reg - {{(SeqW - 1) {1'b0}}, retired_late_reg}),
       .posted_arrival_count    (arrived_reg),
       .bar0_rd_valid           (bar0_rd_valid),

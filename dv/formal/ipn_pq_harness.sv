@@ -1,5 +1,5 @@
-// Posted queue proofs: order, record integrity, flush accounting, head progress, skip markers
-// and register records
+// Posted queue proofs: order, record integrity, flush accounting, head progress, skip markers,
+// register records and the walk after an egress reset
 
 `include "ipn_defs.vh"
 
@@ -12,6 +12,11 @@ module ipn_pq_harness #(
     parameter integer SKIP_ONLY = 0,
     // 1: from a cycle with no register record pending on, no register record is written
     parameter integer NO_REGISTER = 0,
+    // 1: every register write follows the order of its records, through the walk after an
+    // egress reset (a bounded check)
+    parameter integer WALK = 0,
+    // Register records the order model holds at most
+    parameter integer MODEL_DEPTH = 8,
     // 0 leaves out the helper invariants, which only the induction needs
     parameter integer INVARIANTS = 1
 ) (
@@ -93,6 +98,12 @@ module ipn_pq_harness #(
     if (PROGRESS != 0) begin
       assume (ingress_rst_n && egress_rst_n);
     end
+    // The order proof tells records apart by their offset, byte enables and four bits of
+    // data, which keeps the bounded check fast enough
+    if (WALK != 0) begin
+      assume ((rec_wr_addr[`IPN_ADDR_W-1:4] == 0) && (rec_wr_length == 0) && (rec_wr_tc == 0) &&
+              (rec_wr_attr == 0));
+    end
   end
 
   // Skip markers only
@@ -164,6 +175,8 @@ module ipn_pq_harness #(
   wire [6:0] discard_count;
   wire doorbell_valid;
   wire register_valid;
+  wire register_walk;
+  wire records_clear;
   wire [OffsetW-1:0] register_offset;
   wire [63:0] register_data;
   wire [7:0] register_be;
@@ -264,6 +277,28 @@ module ipn_pq_harness #(
     end
   end
 
+  // Register decisions of the cycle before, for the output register
+  reg head_register_past;
+  reg watch_head_past;
+  reg late_write_past;
+  reg register_valid_past;
+  reg [OffsetW+64+8-1:0] late_fields_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_register_past  <= 1'b0;
+      watch_head_past     <= 1'b0;
+      late_write_past     <= 1'b0;
+      register_valid_past <= 1'b0;
+    end else begin
+      head_register_past  <= retire_fire && (head_kind == `IPN_PREC_REGISTER);
+      watch_head_past     <= retire_fire && (head_kind == `IPN_PREC_REGISTER) &&
+          (head_seq == watch_seq);
+      late_write_past     <= dut.late_write;
+      register_valid_past <= register_valid;
+    end
+    late_fields_reg <= fields_of(rec_data);
+  end
+
   // A cycle that drops, for the ring it would have rung in the next
   reg dropped_reg;
   always @(posedge clk) begin
@@ -280,6 +315,108 @@ module ipn_pq_harness #(
       head_wait_reg <= 0;
     end else if (head_wait_reg != 4'hF) begin
       head_wait_reg <= head_wait_reg + 4'd1;
+    end
+  end
+
+  // Order of register writes
+  // The model keeps the register records not yet applied, in arrival order, each marked once
+  // a reset of the egress port has flushed its entry. A flushed scratchpad write is
+  // discarded, because the data written ahead of it went toward the reset port. Every write
+  // the queue decides must be the oldest record left, and it leaves a cycle later with that
+  // record's fields. Once nothing is pending, nothing is left. A reset of the ingress port
+  // discards every record, but a write already decided in its first cycle still leaves.
+  localparam integer ModelW = $clog2(MODEL_DEPTH);
+  localparam integer ScratchFirstDw = {18'd0, `IPN_BAR0_SCRATCH} >> 2;
+  localparam integer FieldsW = OffsetW + 64 + 8;
+
+  reg [FieldsW-1:0] model_fields_reg [0:MODEL_DEPTH-1];
+  reg [MODEL_DEPTH-1:0] model_flushed_reg;
+  reg [ModelW:0] model_head_reg;
+  reg [ModelW:0] model_tail_reg;
+  reg model_inflight_reg;
+  reg model_missing_reg;
+  reg [FieldsW-1:0] model_inflight_fields_reg;
+
+  // This cycle's view: flushes marked, the arriving record added, flushed scratchpad writes
+  // at the front skipped
+  wire model_push = rec_wr_valid && register_kind && ingress_rst_n;
+  wire model_decide = dut.register_at_head || dut.late_write || dut.walk_write;
+  wire [FieldsW-1:0] model_arriving = fields_of(rec_data);
+  reg [MODEL_DEPTH-1:0] model_flushed;
+  reg [MODEL_DEPTH-1:0] model_scratch;
+  reg [FieldsW-1:0] model_view [0:MODEL_DEPTH-1];
+  reg [ModelW:0] model_tail;
+  reg [ModelW:0] model_front;
+  reg [ModelW:0] model_position;
+  reg model_leading;
+  integer model_index;
+
+  always @* begin
+    model_flushed = model_flushed_reg;
+    if (dropping && ingress_rst_n) begin
+      model_flushed = {MODEL_DEPTH{1'b1}};
+    end
+    for (model_index = 0; model_index < MODEL_DEPTH; model_index = model_index + 1) begin
+      model_view[model_index] = model_fields_reg[model_index];
+    end
+    if (model_push) begin
+      model_flushed[model_tail_reg[ModelW-1:0]] = dropping || record_late;
+      model_view[model_tail_reg[ModelW-1:0]] = model_arriving;
+    end
+    model_tail = model_tail_reg + {{ModelW{1'b0}}, model_push};
+    for (model_index = 0; model_index < MODEL_DEPTH; model_index = model_index + 1) begin
+      model_scratch[model_index] =
+          (model_view[model_index][FieldsW-1-:OffsetW] >= ScratchFirstDw[OffsetW-1:0]) &&
+          (model_view[model_index][FieldsW-1-:OffsetW] <
+           ScratchFirstDw[OffsetW-1:0] + `IPN_SCRATCHPADS);
+    end
+    model_front = model_head_reg;
+    model_leading = 1'b1;
+    for (model_index = 0; model_index < MODEL_DEPTH; model_index = model_index + 1) begin
+      model_position = model_head_reg + model_index[ModelW:0];
+      model_leading = model_leading && (model_position != model_tail) &&
+          model_flushed[model_position[ModelW-1:0]] && model_scratch[model_position[ModelW-1:0]];
+      model_front = model_front + {{ModelW{1'b0}}, model_leading};
+    end
+  end
+
+  wire [ModelW:0] model_count = model_tail - model_front;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_head_reg     <= 0;
+      model_tail_reg     <= 0;
+      model_flushed_reg  <= 0;
+      model_inflight_reg <= 1'b0;
+      model_missing_reg  <= 1'b0;
+    end else begin
+      if (model_push) begin
+        model_fields_reg[model_tail_reg[ModelW-1:0]] <= model_arriving;
+      end
+      model_flushed_reg  <= model_flushed;
+      model_inflight_reg <= model_decide && (model_count != 0);
+      model_missing_reg  <= model_decide && (model_count == 0);
+      model_inflight_fields_reg <= model_view[model_front[ModelW-1:0]];
+      if (!ingress_rst_n) begin
+        model_head_reg <= model_tail;
+        model_tail_reg <= model_tail;
+      end else begin
+        model_head_reg <= model_front + {{ModelW{1'b0}}, model_decide && (model_count != 0)};
+        model_tail_reg <= model_tail;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && (WALK != 0)) begin
+      a_walk_model_room : assert (model_count < MODEL_DEPTH);
+      if (register_valid) begin
+        a_walk_in_order : assert (!model_missing_reg);
+        a_walk_fields : assert (!model_inflight_reg || (register_fields == model_inflight_fields_reg));
+      end
+      if (ingress_rst_n && !register_pending) begin
+        a_walk_none_lost : assert (model_count == 0);
+      end
     end
   end
 
@@ -361,6 +498,13 @@ module ipn_pq_harness #(
        (dut.head_kind_reg == dut.fifo_kind_reg[fifo_rd]) &&
        (dut.head_rec_reg == dut.fifo_rec_reg[fifo_rd]));
   // The queue's count takes a retirement a cycle late, the ghost's at once
+ // The walk holds the prefetch, and its last stages end before a prefetched head can retire
+  wire walk_ok = (!dut.walk_active_reg || ((fifo_count == 0) && !dut.fetch_pending_reg)) &&
+      (!dut.walk_fetch_reg || ((fifo_count == 0) && !dut.fetch_pending_reg)) &&
+      (!dut.walk_loaded_reg || (fifo_count == 0)) &&
+      (dut.walk_active_reg == (dut.walk_count_reg != 0)) &&
+      // Without a reset no record is ever late and no walk runs
+      ((PROGRESS == 0) || (!dut.walk_busy && (dut.walk_count_reg == 0) && (late_left_reg == 0)));
   wire sendable_ok = (dut.sendable_count_reg -
                       {{EntryW{1'b0}}, dut.sendable_retired_reg} == sendable_ones) &&
       (dut.register_count_reg - {{EntryW{1'b0}}, dut.register_retired_reg} == register_ones) &&
@@ -378,6 +522,7 @@ module ipn_pq_harness #(
         assert (sendable_ok);
         assert (entries_ok);
         assert (fifo_ok);
+        assert (walk_ok);
       end
 
       // Order: records leave one by one in arrival order, each once, and only once written
@@ -401,13 +546,13 @@ module ipn_pq_harness #(
       a_flush_discard_valid : assert (discard_valid == (discard_expect_reg != 0));
       a_flush_discard_count :
       assert (!discard_valid || (discard_count == {{(6 - EntryW) {1'b0}}, discard_expect_reg}));
-      a_flush_send_empty : assert (send_empty == (sendable_reg == 0));
+      a_flush_send_empty : assert (send_empty == ((sendable_reg == 0) && !dut.walk_busy));
 
       // Reset: nothing at the head takes effect in a cycle that drops, the first one
       // included. A register write then comes only from a record on its way in.
       if (dropping) begin
         a_drop_no_retire : assert (!retire_fire);
-        a_drop_no_head_register : assert (!register_valid || (rec_wr_valid && register_kind));
+        a_drop_no_head_register : assert (!dut.register_at_head);
       end
       if (dropped_reg) begin
         a_drop_no_ring : assert (!doorbell_valid);
@@ -417,33 +562,46 @@ module ipn_pq_harness #(
       if ((SKIP_ONLY != 0) && live) begin
         a_skip_send_empty : assert (send_empty);
         a_skip_no_head : assert (!head_valid);
-        a_skip_no_register : assert (!register_valid);
       end
+      // The doorbell report and the register write are registered, so a ring or a write that
+      // retired in the cycle before can still show in the first one
       if ((SKIP_ONLY != 0) && live_reg) begin
         a_skip_no_doorbell : assert (!doorbell_valid);
+        a_skip_no_register : assert (!register_valid);
       end
 
-      // Register records: applied as they retire at the head, or at once when one comes in
-      // for an entry that an egress reset flushed, with the fields they were written with, and
-      // pending while queued
-      a_register_at_head :
-      assert (register_valid == ((retire_fire && (head_kind == `IPN_PREC_REGISTER)) ||
-                                 (rec_wr_valid && register_kind && ingress_rst_n &&
-                                  (record_late || dropping))));
-      if (retire_fire && (head_kind == `IPN_PREC_REGISTER)) begin
-        a_register_one_source : assert (!(rec_wr_valid && register_kind && record_late));
-        if (head_seq == watch_seq) begin
+      // Register records: a write leaves through the output register a cycle after its record
+      // retires at the head, with the fields it was written with, and so does one whose record
+      // comes in for an entry that an egress reset flushed while no walk runs. The walk, the
+      // head and such a record never decide a write in the same cycle. The pending flag is up
+      // while a register record is queued or on its way in, and until the cycle after a write
+      // has left.
+      if (head_register_past) begin
+        a_register_at_head : assert (register_valid);
+        if (watch_head_past) begin
           a_register_fields : assert (register_fields == fields_of(watch_rec_reg));
         end
-      end else if (register_valid) begin
-        a_register_fields_at_once : assert (register_fields == fields_of(rec_data));
       end
-      if ((registers_reg != 0) || (rec_wr_valid && register_kind)) begin
+      if (late_write_past) begin
+        a_register_fields_at_once : assert (register_valid && (register_fields == late_fields_reg));
+      end
+      a_register_one_source :
+      assert ($countones({dut.register_at_head, dut.late_write, dut.walk_write}) <= 1);
+      if ((registers_reg != 0) || (rec_wr_valid && register_kind) || register_valid ||
+          register_valid_past) begin
         a_register_pending : assert (register_pending);
       end
       if ((NO_REGISTER != 0) && live) begin
         a_no_register_pending : assert (!register_pending);
+        a_no_register_walk : assert (!register_walk);
         a_no_register_write : assert (!register_valid);
+      end
+
+      // Nothing of the port is ahead of a record decided under records_clear
+      if (records_clear) begin
+        a_records_clear :
+        assert ((sendable_reg == 0) && !register_pending &&
+                !(rec_wr_valid && (rec_wr_kind != `IPN_PREC_SKIP)));
       end
 
       // Progress
@@ -511,6 +669,8 @@ module ipn_pq_harness #(
       .register_data       (register_data),
       .register_be         (register_be),
       .register_pending    (register_pending),
+      .register_walk       (register_walk),
+      .records_clear       (records_clear),
       .send_empty          (send_empty)
   );
 

@@ -29,6 +29,7 @@ module ipn_xlate_iso_harness #(
     input wire req_poisoned,
     input wire req_malformed,
     input wire req_np_overflow,
+    input wire req_sender,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits,
     input wire live_epoch,
     input wire [1:0] dwin_enable,
@@ -48,7 +49,6 @@ module ipn_xlate_iso_harness #(
     input wire lock,
     input wire posted_filter,
     input wire peer_posted_filter,
-    input wire registers_pending,
     input wire seg_lookup_valid,
     input wire [`IPN_SEG_TARGET_W-1:0] seg_lookup_target,
     input wire [`IPN_ADDR_W-1:0] cfg_bar2_base,
@@ -60,6 +60,7 @@ module ipn_xlate_iso_harness #(
     input wire [`IPN_SEQ_W-1:0] req_seq_a,
     input wire [`IPN_SEQ_W-1:0] req_stamp_a,
     input wire containment_a,
+    input wire records_clear_a,
     input wire dest_in_reset_a,
     input wire dest_bus_master_en_a,
     input wire req_has_entry_b,
@@ -67,6 +68,7 @@ module ipn_xlate_iso_harness #(
     input wire [`IPN_SEQ_W-1:0] req_seq_b,
     input wire [`IPN_SEQ_W-1:0] req_stamp_b,
     input wire containment_b,
+    input wire records_clear_b,
     input wire dest_in_reset_b,
     input wire dest_bus_master_en_b
 );
@@ -98,8 +100,12 @@ module ipn_xlate_iso_harness #(
   end
 
   // A posted record of the sender without an entry is marked sender-full in each copy, and
-  // one whose start beat came before the mode was marked alike in both
+  // one whose start beat came before the mode was marked alike in both. The parser marks a
+  // record sender-full only when it started as the live sender.
   always @* begin
+    if (req_sender_full_a || req_sender_full_b) begin
+      assume (req_sender);
+    end
     if (req_valid && req_posted) begin
       assume (((req_has_entry_a == req_has_entry_b) && (req_sender_full_a == req_sender_full_b)) ||
               ((req_sender_full_a == !req_has_entry_a) && (req_sender_full_b == !req_has_entry_b)));
@@ -116,6 +122,7 @@ module ipn_xlate_iso_harness #(
               req_seq_a == req_seq_b &&
               req_stamp_a == req_stamp_b &&
               containment_a == containment_b &&
+              records_clear_a == records_clear_b &&
               dest_in_reset_a == dest_in_reset_b &&
               dest_bus_master_en_a == dest_bus_master_en_b);
     end
@@ -235,6 +242,7 @@ module ipn_xlate_iso_harness #(
       .req_np_overflow(req_np_overflow),
       .req_has_entry(req_has_entry_a),
       .req_sender_full(req_sender_full_a),
+      .req_sender(req_sender),
       .req_seq(req_seq_a),
       .req_stamp(req_stamp_a),
       .req_data_credits(req_data_credits),
@@ -257,7 +265,8 @@ module ipn_xlate_iso_harness #(
       .containment(containment_a),
       .posted_filter(posted_filter),
       .peer_posted_filter(peer_posted_filter),
-      .registers_pending(registers_pending),
+      .records_clear(records_clear_a),
+      .bar0_write_pending(),
       .seg_lookup_en(seg_lookup_en_a),
       .seg_lookup_addr(seg_lookup_addr_a),
       .seg_lookup_valid(seg_lookup_valid),
@@ -329,6 +338,7 @@ module ipn_xlate_iso_harness #(
       .req_np_overflow(req_np_overflow),
       .req_has_entry(req_has_entry_b),
       .req_sender_full(req_sender_full_b),
+      .req_sender(req_sender),
       .req_seq(req_seq_b),
       .req_stamp(req_stamp_b),
       .req_data_credits(req_data_credits),
@@ -351,7 +361,8 @@ module ipn_xlate_iso_harness #(
       .containment(containment_b),
       .posted_filter(posted_filter),
       .peer_posted_filter(peer_posted_filter),
-      .registers_pending(registers_pending),
+      .records_clear(records_clear_b),
+      .bar0_write_pending(),
       .seg_lookup_en(seg_lookup_en_b),
       .seg_lookup_addr(seg_lookup_addr_b),
       .seg_lookup_valid(seg_lookup_valid),

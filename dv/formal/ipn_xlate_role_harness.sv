@@ -1,6 +1,6 @@
 // Translator's one-way roles on one copy: the receiver queues nothing toward the sender,
-// neither side forwards a read, and no register record is decided in the mode or while an
-// entry filters with none of the port's records pending
+// neither side forwards a read, register writes wait as records only outside the rule that
+// applies them at once, and a posted BAR0 write holds the entry's flip
 
 `include "ipn_defs.vh"
 
@@ -31,6 +31,7 @@ module ipn_xlate_role_harness #(
     input wire                            req_np_overflow,
     input wire                            req_has_entry,
     input wire                            req_sender_full,
+    input wire                            req_sender,
     input wire [          `IPN_SEQ_W-1:0] req_seq,
     input wire [          `IPN_SEQ_W-1:0] req_stamp,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] req_data_credits,
@@ -60,7 +61,7 @@ module ipn_xlate_role_harness #(
     input wire [                     `IPN_ADDR_W-1:0] cfg_bar4_base,
     input wire                                        dest_in_reset,
     input wire                                        dest_bus_master_en,
-    input wire                                        registers_pending
+    input wire                                        records_clear
 );
 
   localparam integer ScratchDw = {18'd0, `IPN_BAR0_SCRATCH} >> 2;
@@ -71,6 +72,13 @@ module ipn_xlate_role_harness #(
   always @(posedge clk) started_reg <= 1'b1;
   always @* assume (rst_n == started_reg);
 
+  // The parser marks a posted request sender-full only when it started as the live sender
+  always @* begin
+    if (req_sender_full) begin
+      assume (req_sender);
+    end
+  end
+
   // Role of each request as it enters, carried along the four stages of the translator. The
   // receiver-to-be's posted requests are decided as the receiver's while the entry filters.
   wire entry_enable = oneway_enable[live_epoch];
@@ -79,24 +87,33 @@ module ipn_xlate_role_harness #(
       (posted_filter && req_posted);
 
   // Register writes take effect when decided while the live set has one-way mode on, whatever
-  // epoch the request sampled, or while either side's entry filter is up and no register
-  // record of the port is pending
-  wire decide_registers_now = oneway_enable[live_epoch] ||
-      ((posted_filter || peer_posted_filter) && !registers_pending);
+  // epoch the request sampled, for a posted request whose start beat came while its port was
+  // the live sender, or while either side's entry filter is up and nothing of the port is
+  // ahead in its queue. The start-beat role rides along with the request to its check stage.
+  reg [2:0] start_role_reg;
+  wire check_started = start_role_reg[2];
+  wire decide_registers_now = oneway_enable[live_epoch] || check_started ||
+      ((posted_filter || peer_posted_filter) && records_clear);
 
   reg [3:0] sender_reg;
   reg [3:0] receiver_reg;
   reg       registers_now_reg;
+  reg [2:0] bar0_pending_reg;
+  wire      bar0_write_pending;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sender_reg        <= 4'd0;
       receiver_reg      <= 4'd0;
+      start_role_reg    <= 3'd0;
       registers_now_reg <= 1'b0;
+      bar0_pending_reg  <= 3'd0;
     end else begin
       sender_reg        <= {sender_reg[2:0], req_valid && entry_sender};
       receiver_reg      <= {receiver_reg[2:0], req_valid && entry_receiver};
+      start_role_reg    <= {start_role_reg[1:0], req_valid && req_posted && req_sender};
       registers_now_reg <= decide_registers_now;
+      bar0_pending_reg  <= {bar0_pending_reg[1:0], bar0_write_pending};
     end
   end
 
@@ -129,6 +146,14 @@ module ipn_xlate_role_harness #(
       if (registers_now_reg) begin
         a_oneway_no_register : assert (!(rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER)));
       end
+      if (x.check_valid_reg) begin
+        a_registers_now_rule : assert (x.decide_registers_now == decide_registers_now);
+      end
+      // The flip follows its condition by two cycles, so a register write decided now was
+      // flagged in each of the three cycles before
+      if (reg_wr_valid || (rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER))) begin
+        a_bar0_write_covered : assert (bar0_pending_reg == 3'b111);
+      end
     end
   end
 
@@ -157,6 +182,7 @@ module ipn_xlate_role_harness #(
       .req_np_overflow    (req_np_overflow),
       .req_has_entry      (req_has_entry),
       .req_sender_full    (req_sender_full),
+      .req_sender         (req_sender),
       .req_seq            (req_seq),
       .req_stamp          (req_stamp),
       .req_data_credits   (req_data_credits),
@@ -183,7 +209,8 @@ module ipn_xlate_role_harness #(
       .containment        (containment),
       .posted_filter      (posted_filter),
       .peer_posted_filter (peer_posted_filter),
-      .registers_pending  (registers_pending),
+      .records_clear      (records_clear),
+      .bar0_write_pending (bar0_write_pending),
       .cfg_bar2_base      (cfg_bar2_base),
       .cfg_bar4_base      (cfg_bar4_base),
       .dest_in_reset      (dest_in_reset),
