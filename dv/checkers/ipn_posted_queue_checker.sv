@@ -250,6 +250,14 @@ module ipn_posted_queue_checker (
     end
   end
 
+  // A record comes before its entry is allocated again, so a record of a flushed entry that
+  // the walk stores never lands on a later arrival. The unit proofs take this as a premise.
+  wire [`IPN_SEQ_W-1:0] record_age = arrival_count - rec_wr_seq;
+
+  a_record_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_wr_valid |-> record_age < `IPN_PQ_ENTRIES);
+
   // Every record either fills a live entry or belongs to a flushed one
   a_record_placed :
   assert property (@(posedge clk) disable iff (!rst_n)

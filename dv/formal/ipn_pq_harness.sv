@@ -52,8 +52,12 @@ module ipn_pq_harness #(
   localparam integer OffsetW = `IPN_BAR0_OFFSET_W - 2;
   localparam integer RecW = OffsetW + `IPN_ADDR_W + `IPN_LEN_W + 2 * `IPN_BE_W + `IPN_TC_W +
       `IPN_ATTR_W;
-  // Records decided but not yet written, at most. The translator's pipeline holds fewer.
-  localparam integer MaxUnwritten = 16;
+  // Records allocated but not yet written, at most. The translator writes a record at most
+  // eight cycles after its end beat, so at full size fewer than ten are unwritten, well below
+  // the 64 entries, and no entry is allocated again before its record is written. The
+  // reduced queue keeps that premise with fewer than its 4 entries. The posted queue's
+  // checker asserts it in simulation (a_record_in_time).
+  localparam integer MaxUnwritten = Entries - 1;
 
   // Reset: held in the first cycle only
   reg started_reg = 1'b0;
