@@ -606,20 +606,22 @@ module ipn_posted_queue (
   // Walk after an egress reset
   // The data ahead went toward the reset port, but the writer's own registers must still
   // see its writes. At the first cycle of the flush the walk starts at the oldest record
-  // that had not retired and reads the header RAM at one entry per cycle, while the
-  // prefetch waits. Records that the translator writes for flushed entries are stored as
-  // usual while the walk runs, so it meets them in order. The walk ends once it has read
-  // every register record it knows of. The flushed entries can be allocated again meanwhile,
-  // but the walk stays ahead of the allocations, since it had at most 64 entries to read.
+  // that had not retired and reads the header RAM at one entry per cycle, up to the last
+  // entry the flush took, while the prefetch waits. Records that the translator writes for
+  // flushed entries are stored as usual while the walk runs, so it meets them in order. The
+  // flushed entries can be allocated again meanwhile, but the walk keeps pace with the
+  // allocations, since it had at most 64 entries ahead of the first one, and a record always
+  // comes before its entry is allocated again. A flush in the walk's last cycles, or during
+  // it, moves the end further.
   wire                   egress_flush;
   wire                   walk_start;
   wire                   walk_busy;
   wire                   walking;
   wire                   late_record_any;
   wire                   walk_read_register;
-  wire [   EntryWidth:0] walk_count_base;
-  wire [   EntryWidth:0] walk_count_next;
-  reg  [   EntryWidth:0] walk_count_reg;
+  wire [ `IPN_SEQ_W-1:0] walk_seq_next;
+  wire [ `IPN_SEQ_W-1:0] walk_end_next;
+  reg  [ `IPN_SEQ_W-1:0] walk_end_reg;
   reg                    walk_fetch_reg;
   reg                    walk_loaded_reg;
   reg  [OffsetWidth-1:0] walk_offset_reg;
@@ -640,28 +642,24 @@ module ipn_posted_queue (
   assign walk_read = walk_active_reg && entry_written_reg[walk_entry];
   assign walk_read_register = walk_read && (entry_kind_reg[walk_entry] == `IPN_PREC_REGISTER);
 
-  assign walk_count_base = (walk_active_reg ? walk_count_reg : {(EntryWidth + 1) {1'b0}}) +
-      (egress_flush ? registers_queued : {(EntryWidth + 1) {1'b0}});
-  assign walk_count_next = walk_count_base +
-      {{EntryWidth{1'b0}}, walk_join && (rec_wr_kind == `IPN_PREC_REGISTER)} -
-      {{EntryWidth{1'b0}}, walk_read_register};
+  assign walk_seq_next = walk_start ?
+      retire_count_reg + {{(`IPN_SEQ_W - 1) {1'b0}}, retire_late_reg} :
+      walk_seq_reg + {{(`IPN_SEQ_W - 1) {1'b0}}, walk_read};
+  assign walk_end_next = (egress_flush && walking) ? arrival_count_next : walk_end_reg;
 
   always @(posedge clk) begin
     if (!rst_n || !ingress_rst_n) begin
       walk_active_reg <= 1'b0;
-      walk_count_reg  <= 0;
       walk_seq_reg    <= 0;
+      walk_end_reg    <= 0;
       walk_fetch_reg  <= 1'b0;
       walk_loaded_reg <= 1'b0;
     end else begin
-      walk_active_reg <= walk_count_next != 0;
-      walk_count_reg  <= walk_count_next;
-      if (walk_start) begin
-        walk_seq_reg <= retire_count_reg + {{(`IPN_SEQ_W - 1) {1'b0}}, retire_late_reg};
-      end else if (walk_read) begin
-        walk_seq_reg <= walk_seq_reg + 1'b1;
-      end
-      walk_fetch_reg  <= walk_read_register;
+      walk_active_reg <= (walk_active_reg || walk_start || (egress_flush && walk_busy)) &&
+          (walk_seq_next != walk_end_next);
+      walk_seq_reg <= walk_seq_next;
+      walk_end_reg <= walk_end_next;
+      walk_fetch_reg <= walk_read_register;
       walk_loaded_reg <= walk_fetch_reg;
     end
   end

@@ -69,7 +69,7 @@ module ipn_posted_queue_checker (
     input wire [      `IPN_PQ_ENTRY_W-1:0] header_rd_addr,
     input wire                              walk_active,
     input wire [            `IPN_SEQ_W-1:0] walk_seq,
-    input wire [        `IPN_PQ_ENTRY_W:0] walk_count,
+    input wire [            `IPN_SEQ_W-1:0] walk_end,
     input wire                              walk_fetch,
     input wire                              walk_loaded,
     input wire                              walk_busy,
@@ -492,7 +492,7 @@ module ipn_posted_queue_checker (
       !register_pending |-> expected_count == 0);
 
   // The walk holds the prefetch, reads the flushed entries in sequence from the oldest, and
-  // counts exactly the register records it has still to read
+  // runs until it has read every register record of the flushed entries
   a_walk_no_prefetch :
   assert property (@(posedge clk) disable iff (!rst_n) walk_active |-> !fetch_fire);
   a_walk_in_sequence :
@@ -500,24 +500,25 @@ module ipn_posted_queue_checker (
       walk_active |-> (walk_seq == walk_next) && (walk_entry == walk_next[`IPN_PQ_ENTRY_W-1:0]));
   a_walk_count_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) !walk_underflow);
-  a_walk_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(walk_count) == walk_left);
+  a_walk_covers :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_left != 0 |-> walk_active);
+  a_walk_end :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_active == (walk_seq != walk_end));
   a_walk_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_left != 0 |-> register_pending && register_walk && !send_empty);
 
-  // A walk starts at an egress flush with register records queued, or takes up again in its
-  // last stages for a register record that comes in for a flushed entry
+  // A walk starts at an egress flush with register records queued, or takes up again when
+  // an egress flush comes in its last stages
   a_walk_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       past_valid && walk_active && !$past(walk_active) |->
-      $past(egress_flush && (register_ref != 0)) ||
-      $past(walk_busy && register_arrives && record_flushed));
+      $past(egress_flush && ((register_ref != 0) || walk_busy)));
 
   // A reset of the ingress port ends the walk
   a_walk_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !ingress_rst_n |=> !walk_active && !walk_fetch && !walk_loaded && (walk_count == 0));
+      !ingress_rst_n |=> !walk_active && !walk_fetch && !walk_loaded && (walk_seq == walk_end));
 
   // Neither the walk nor a record that comes in late writes a scratchpad
   a_walk_no_scratchpad :
@@ -722,7 +723,7 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
     .header_rd_addr(walk_active_reg ? walk_entry : fetch_entry),
     .walk_active  (walk_active_reg),
     .walk_seq     (walk_seq_reg),
-    .walk_count   (walk_count_reg),
+    .walk_end     (walk_end_reg),
     .walk_fetch   (walk_fetch_reg),
     .walk_loaded  (walk_loaded_reg),
     .walk_busy    (walk_busy),

@@ -506,9 +506,9 @@ module ipn_pq_harness #(
   wire walk_ok = (!dut.walk_active_reg || ((fifo_count == 0) && !dut.fetch_pending_reg)) &&
       (!dut.walk_fetch_reg || ((fifo_count == 0) && !dut.fetch_pending_reg)) &&
       (!dut.walk_loaded_reg || (fifo_count == 0)) &&
-      (dut.walk_active_reg == (dut.walk_count_reg != 0)) &&
+      (dut.walk_active_reg == (dut.walk_seq_reg != dut.walk_end_reg)) &&
       // Without a reset no record is ever late and no walk runs
-      ((PROGRESS == 0) || (!dut.walk_busy && (dut.walk_count_reg == 0) && (late_left_reg == 0)));
+      ((PROGRESS == 0) || (!dut.walk_busy && (late_left_reg == 0)));
   wire sendable_ok = (dut.sendable_count_reg -
                       {{EntryW{1'b0}}, dut.sendable_retired_reg} == sendable_ones) &&
       (dut.register_count_reg - {{EntryW{1'b0}}, dut.register_retired_reg} == register_ones) &&
