@@ -770,9 +770,12 @@ discards the data and rings queued toward it, but not the writer's writes to its
 those whose queue entry the reset flushes before they are decided, still take effect. They
 take effect in arrival order, before any later register write of that port and before a
 BAR0 read of that port that arrived after them executes. The queue goes through the
-flushed entries at one per cycle from the first cycle of the reset, so each takes effect
-no later than 72 cycles after that cycle or 8 cycles after its own decision, whichever is
-later, unless writes from an earlier reset of that port are still waiting. A scratchpad
+flushed entries at one per cycle from the first cycle of the reset, and reaches an entry
+whose record is still to come in the cycle after the record comes. A write with N flushed
+entries ahead of it therefore takes effect no later than N + 8 cycles after that first
+cycle or 8 cycles after its own decision, whichever is later, unless writes from an
+earlier reset of that port are still waiting. With at most 64 entries queued, a write that
+was queued when the reset started takes effect within 72 cycles. A scratchpad
 write whose queue entry a reset of either port flushes is discarded, because the data
 written ahead of it went toward the reset port. A discarded register write counts nowhere.
 

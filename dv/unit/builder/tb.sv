@@ -307,6 +307,7 @@ module tb;
   bit egress_low_last = 1'b0;
   bit egress_first = 1'b0;
   int walk_first = -1000;
+  int walk_seq0 = 0;
   bit walk_on = 1'b0;
   int walk_owed = 0;
   int walk_end = -1000;
@@ -1150,6 +1151,12 @@ module tb;
   endfunction
 
   // The retire count has taken the record with this seq
+  // A walked write is due once the walk has read the flushed entries ahead of it, one per
+  // cycle from the reset's first cycle. The retire count may still lack one retirement.
+  function automatic int walk_due(input int seq);
+    return walk_first + ((seq - walk_seq0) & 255) + DECISION_BOUND;
+  endfunction
+
   function automatic bit retired(input int seq);
     int distance = (int'(retire_count) - seq) & 255;
     return distance != 0 && distance <= 128;
@@ -1204,8 +1211,8 @@ module tb;
     late_register_last = cycle;
     // One that comes in the reset's first cycle may be taken into the walk
     if (egress_first) walk_on = 1'b1;
-    if (walk_on && (walk_owed != 0 || cycle <= walk_end || egress_first)) begin
-      write.due = later(walk_first + WALK_BOUND, cycle + DECISION_BOUND);
+    if (walk_on) begin
+      write.due = later(walk_due(record.seq), cycle + DECISION_BOUND);
       walk_end = later(walk_end, write.due);
     end else begin
       write.due = cycle + 1;
@@ -1224,7 +1231,7 @@ module tb;
       if (!write.flushed) begin
         walk_on = 1'b1;
         write.flushed = 1'b1;
-        write.due = walk_first + WALK_BOUND;
+        write.due = walk_due(write.seq);
         if (write.scratch) begin
           drop_scratch(write);
           walk_end = later(walk_end, write.due);
@@ -1236,6 +1243,8 @@ module tb;
       kept.push_back(write);
     end
     expected_registers = kept;
+    // The walk also reads every flushed entry behind the last register record
+    if (walk_on) walk_end = later(walk_end, walk_due(int'(arrival_count)));
     if (walk_on) walks++;
   endtask
 
@@ -1318,7 +1327,7 @@ module tb;
     bit sendable_record = rec_wr_valid &&
         (rec_wr_kind == `IPN_PREC_FORWARD || rec_wr_kind == `IPN_PREC_DOORBELL);
     bit quiet = !owed && !out && !(rec_wr_valid && rec_wr_kind == `IPN_PREC_REGISTER) &&
-        cycle > walk_first + WALK_BOUND + DECISION_BOUND &&
+        cycle > walk_first + WALK_BOUND + DECISION_BOUND && cycle > walk_end + DECISION_BOUND &&
         cycle > late_register_last + DECISION_BOUND + 1 && ingress_rst_n && ingress_alive_last;
 
     if ((owed || out) && !register_pending) begin
@@ -1484,6 +1493,7 @@ module tb;
       egress_low_last = !egress_rst_n;
       if (egress_first) begin
         walk_first = cycle;
+        walk_seq0 = int'(retire_count);
         walk_on = 1'b0;
         walk_owed = 0;
         walk_end = -1000;
@@ -1626,6 +1636,8 @@ module tb;
         if (record.dropped || !ingress_rst_n || !egress_rst_n || egress_tail) begin
           late_record = (record.kind == `IPN_PREC_FORWARD) || (record.kind == `IPN_PREC_DOORBELL);
           late_records += late_record;
+          // The walk runs on to the last flushed entry, so every late record can keep it
+          if (walk_on && ingress_rst_n) walk_end = later(walk_end, cycle + DECISION_BOUND);
         end else if ((record.kind == `IPN_PREC_FORWARD) || (record.kind == `IPN_PREC_DOORBELL)) begin
           foreach (outstanding[index]) begin
             if (outstanding[index].seq == record.seq) outstanding[index].sendable = 1'b1;
