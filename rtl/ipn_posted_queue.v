@@ -672,8 +672,9 @@ module ipn_posted_queue (
     end
   end
 
-  // A flushed scratchpad write is discarded, since the data written ahead of it is gone
-  assign walk_write = walk_loaded_reg &&
+  // A flushed scratchpad write is discarded, since the data written ahead of it is gone, and
+  // a reset of the ingress port discards what the walk still holds
+  assign walk_write = walk_loaded_reg && ingress_rst_n &&
       !((walk_offset_reg >= ScratchFirstDw[OffsetWidth-1:0]) &&
         (walk_offset_reg <= ScratchLastDw[OffsetWidth-1:0]));
 

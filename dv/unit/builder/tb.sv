@@ -383,9 +383,9 @@ module tb;
     logic [`IPN_DATA_W-1:0] row_data;
 
     // Entries allocated while the egress port is in reset are flushed, so more of them are
-    // register writes
+    // register writes, and most of them in a reset that starts no walk
     kind_draw = $urandom_range(99);
-    if ((!egress_rst_n || egress_tail) && $urandom_range(3) == 0) kind_draw = 99;
+    if ((!egress_rst_n || egress_tail) && $urandom_range(3) < (walk_on ? 1 : 3)) kind_draw = 99;
     record.kind = (kind_draw < 84) ? `IPN_PREC_FORWARD : (kind_draw < 90) ? `IPN_PREC_SKIP :
         (kind_draw < 95) ? `IPN_PREC_DOORBELL : `IPN_PREC_REGISTER;
     if (record.kind == `IPN_PREC_FORWARD) begin
@@ -1209,8 +1209,8 @@ module tb;
     end
 
     late_register_last = cycle;
-    // One that comes in the reset's first cycle may be taken into the walk
-    if (egress_first) walk_on = 1'b1;
+    // One that comes in the reset's first cycle joins the walk that starts in that cycle
+    if (egress_first && registers_queued() != 0) walk_on = 1'b1;
     if (walk_on) begin
       write.due = later(walk_due(record.seq), cycle + DECISION_BOUND);
       walk_end = later(walk_end, write.due);
