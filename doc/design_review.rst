@@ -10,7 +10,8 @@ coverage, mutants, tests and layout) added RF9 to RF19, and its closing work add
 RF23. The proof of the entry into one-way mode added RF24, and the isolation runs' reach added
 RF25. A review of the tag rules and of the 512-piece tracker added DR13 to DR17, and a review
 of the order of BAR0 register writes, which now travel in the writer's posted queue, added
-DR18 to DR26. The parts
+DR18 to DR26, and the repair of their order at one-way entries, exits and resets added DR27
+to DR29. The parts
 that concern the bridge as a completer and the Extended Tag Field Enable are built, and
 DR13 and DR14, which concern the 512-piece tracker, are covered so far by its protocol
 model alone. The last column names the test or run that covers each finding, and every one named
@@ -565,8 +566,8 @@ exists.
        write was lost and counted nowhere.
      - high
      - A register write decided while its queue is flushed by the other port's reset has
-       nothing ahead of it and takes effect when decided. Writes already queued when that
-       reset starts are discarded with the data ahead of them.
+       nothing ahead of it and takes effect when decided. DR27 extends this to the writes
+       already queued when that reset starts.
      - ``top_msix_entry_flushed_1`` (both directions: table writes during the other port's
        reset take effect, and the MSI-X write after it uses the new entry).
    * - DR20
@@ -574,9 +575,10 @@ exists.
        behind its data, and then ``SCRATCH0`` = 2, which took effect at once because the
        filter was up. The queued write then reached the head and left 1 in the scratchpad.
      - high
-     - Before the flip, a port's register write takes effect when decided only once none of
-       that port's register writes is queued. The count then stays at zero, so the flip
-       condition that the queue from the sender holds no register write stays true.
+     - Before the flip, a port's register write takes effect when decided only when nothing
+       of its port is ahead in its queue, so the first write waits behind the data and the
+       second behind the first (DR26 replaced the earlier fix, which applied the second
+       write once no register write of the port was queued).
      - ``top_scratch_oneway_entry_1`` and ``_2`` (each port as the new sender: after the
        flip it reads 2).
    * - DR21
@@ -627,8 +629,9 @@ exists.
      - A register record reached the head of its queue in the first cycle of a reset of
        either port, and the specification did not say whether it takes effect.
      - low
-     - It is discarded, as a ring is: a record takes effect only if it reached the head
-       before the first cycle of the reset.
+     - It does not take effect at the head, as a ring does not: a record takes effect there
+       only if it reached the head before the first cycle of the reset. At a reset of the
+       other port the walk of DR27 then applies it, unless it is a scratchpad write.
      - The proof ``pq_order`` (``a_drop_no_retire``, ``a_drop_no_head_register`` and
        ``a_drop_no_ring``: nothing retires, no register write leaves the head and no ring
        sets bits while the queue drops) and the same assertions in the posted queue's
@@ -636,12 +639,60 @@ exists.
        trip when a retirement during the drop is planted.
    * - DR26
      - During the first phase of a commit entering one-way mode, the host wrote 64 bytes
-       toward the secure side, which waited for credits, and then ``SCRATCH7``. The write
-       took effect when decided, the host port was reset, and the data was discarded while
-       the scratchpad kept the new value.
+       toward the secure side, which waited for credits, and then ``SCRATCH10``. The write
+       took effect when decided, because no register write of the host was queued, the host
+       port was reset, and the data was discarded while the scratchpad kept the new value.
+     - high
+     - A register write in that phase takes effect when decided only if nothing of its port
+       (no write, ring or register write) is queued or on its way, and otherwise waits in
+       the queue, so a reset of the port discards it with the data. The flip waits for the
+       new sender's register writes, and the receiver's cannot hold it, because its writes
+       toward the sender are dropped, so its queue stays clear once it is.
+     - ``top_scratch_oneway_entry_reset_1`` and ``_2``, ``top_scratch_oneway_behind_data_*``
+       and ``top_scratch_oneway_behind_data_reset_*`` (both ports as the sender), the
+       translator's checker (``a_registers_now_rule``) and unit bench.
+   * - DR27
+     - The host wrote an MSI-X entry and ``DB_MASK`` behind data that waited for the secure
+       side's credits, and the secure port was reset. The flush dropped the register records
+       with the data, so the host's own vector kept its old message data and mask with no
+       count, record or error. A ``DB_STATUS`` clear was lost the same way.
+     - high
+     - After a reset of the egress port alone, the queue walks the flushed records at one
+       per cycle and applies the writer's writes to its own ``DB_STATUS``, ``DB_MASK`` and
+       MSI-X table in arrival order. Flushed scratchpad writes are discarded at a reset of
+       either port, because the data ahead of them went toward the reset port. A BAR0 read
+       does not settle on its stamp while the walk runs.
+     - ``top_reg_reset_filed_*``, ``_status_clear_*``, ``_order_*``, ``_scratch_*``,
+       ``_bound_*`` and ``_own_*`` (both ports as the writer), ``top_msix_entry_reset_1``,
+       ``builder_random_*``, the bounded proof ``pq_walk`` and the posted queue checker's
+       ``a_register_in_order``, ``a_register_none_lost`` and ``a_walk_*``, and
+       ``a_read_after_register`` in ``bar0_read_wait``.
+   * - DR28
+     - A sender's register write that found no room in its queue in one-way mode had no
+       record and took effect when decided. Decided just after the flip of a commit leaving
+       the mode, it passed an earlier write of the same port that had room and had become a
+       record under the new live set.
      - medium
-     - Accepted and listed as a known issue of the README. A register write in that phase
-       takes effect when decided once no register write of its port is queued, so that new
-       writes cannot hold the flip. The specification states it.
-     - ``top_scratch_oneway_entry_reset_1`` and ``_2`` (the new value with the entry, the
-       old one without).
+     - The parser keeps the port's role at the start beat in the record, and a write whose
+       start beat arrived while its port was the live sender takes effect when decided,
+       with or without room. Start beats and decisions come in arrival order, so the first
+       write that waits in the queue again comes after every write applied at once.
+     - The translator's checker (``a_registers_now_rule``) and unit bench (a write with the
+       sender bit takes effect now), the parser's bench (the bit is the role at the start
+       beat), and ``top_oneway_exit_scratch_1`` to ``_6``, whose final values are right but
+       which cannot show that a write was decided after the flip.
+   * - DR29
+     - With writes of the new sender kept in order, a BAR0 write of the sender decided in
+       the two cycles between the flip condition and the flip became a register record
+       behind its data under the old live set, and stayed queued while the mode was live.
+     - high
+     - The flip condition also waits until no posted BAR0 write of the new sender is in the
+       translator's last three stages. A sender that keeps register writes queued behind
+       held data, or sends a BAR0 write every third cycle, can therefore delay its own entry,
+       which is listed in the README's known issues.
+     - The top-level checker (``a_sender_clear_at_flip`` and no register record pending
+       while the mode is live), the translator's unit bench (``bar0_write_pending`` over
+       exactly three stages), ``top_scratch_oneway_behind_data_1`` and ``_2`` (the commit
+       stays busy while the write waits), and ``top_commit_random_oneway_1`` and
+       ``top_perf_reconfig_oneway`` (entries and exits under traffic with register writes,
+       ``make perf-reconfig-oneway``).
