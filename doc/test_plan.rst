@@ -694,7 +694,12 @@ Test                          What it drives
 ``commit_back_to_back``       A second commit written in the first cycle the first one
                               allows, with reads and writes through the window both change
 ``commit_random``             Random commits under reads and writes both ways: moves,
-                              resizes, policy changes, enables and disables, 40 per run
+                              resizes, policy changes, enables and disables, 40 per run.
+                              With ``+oneway=1`` (``top_commit_random_oneway_1``, 60 commits)
+                              a quarter of the commits also enter, leave or turn one-way
+                              mode, and each port sends a BAR0 register write every 20 to 50
+                              TLPs, half of them read back. Each commit must go live within
+                              2,000 cycles of its last affected read draining
 ``remap_half_completed``      The test plays the completer. A 2 KB read in one piece has 128
                               bytes back when its window is remapped. The flip must wait for
                               the rest, which follows the old translation, a read after the
@@ -710,6 +715,9 @@ Test                          What it drives
                               Prints the worst number of cycles from the last affected read
                               draining to the flip, and fails when a commit is later than
                               2,000 cycles or a TLP is lost, duplicated or misrouted
+``perf_reconfig_oneway``      The same with ``+oneway=1``: 500 commits, about a quarter of
+                              them one-way entries, exits or turns, with register writes in
+                              the traffic (``make perf-reconfig-oneway``)
 ============================  ==============================================================
 
 Doorbell, MSI-X and audit log tests
