@@ -589,17 +589,28 @@ class ipn_env extends ipn_env_base;
     end
   endfunction
 
-  // Cycle of the last beat of the posted write to target on the port's TX, -1 if none left
-  function automatic longint write_left(int port, bit [63:0] target);
+  // Entry of the posted write to target in the port's TX word log, -1 if none left
+  function automatic int write_index(int port, bit [63:0] target);
     ipn_port_monitor out = monitor.ports[port];
     foreach (out.word_head[i]) begin
       bit [127:0] head = out.word_head[i];
       bit [31:0] dw0 = head[31:0];
       bit [63:0] addr = dw0[29] ? {head[95:64], head[127:96]} : {32'h0, head[95:64]};
-      if (dw0[31:30] == 2'b01 && dw0[28:24] == 5'b00000 && (addr & ~64'h3) == target)
-        return out.word_end[i];
+      if (dw0[31:30] == 2'b01 && dw0[28:24] == 5'b00000 && (addr & ~64'h3) == target) return i;
     end
     return -1;
+  endfunction
+
+  // Cycle of the last beat of the posted write to target on the port's TX, -1 if none left
+  function automatic longint write_left(int port, bit [63:0] target);
+    int index = write_index(port, target);
+    return (index < 0) ? -1 : monitor.ports[port].word_end[index];
+  endfunction
+
+  // Cycle of the first beat of the posted write to target on the port's TX, -1 if none left
+  function automatic longint write_started(int port, bit [63:0] target);
+    int index = write_index(port, target);
+    return (index < 0) ? -1 : monitor.ports[port].word_start[index];
   endfunction
 
   // Cycle of the first beat of the probe's completion on its port's TX, -1 if none came

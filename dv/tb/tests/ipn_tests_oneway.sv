@@ -807,19 +807,6 @@ class ipn_tests_oneway extends ipn_env;
     min_tx = 2 * 66;
   endtask
 
-  // Cycle of the first beat of the posted write to target on the port's TX, -1 if none left
-  function automatic longint write_started(int port, bit [63:0] target);
-    ipn_port_monitor out = monitor.ports[port];
-    foreach (out.word_head[i]) begin
-      bit [127:0] head = out.word_head[i];
-      bit [31:0] dw0 = head[31:0];
-      bit [63:0] addr = dw0[29] ? {head[95:64], head[127:96]} : {32'h0, head[95:64]};
-      if (dw0[31:30] == 2'b01 && dw0[28:24] == 5'b00000 && (addr & ~64'h3) == target)
-        return out.word_start[i];
-    end
-    return -1;
-  endfunction
-
   // Cases scratch_oneway_behind_data and scratch_oneway_behind_data_reset. The sender X writes
   // SCRATCH10 behind its own 64-byte write, which Y's partner holds, while a commit into
   // one-way mode from X filters Y. Y's 64-byte write toward X holds the flip as well. The

@@ -152,11 +152,9 @@ class ipn_tests_registers extends ipn_tests_doorbell;
   // The writer sets entry 5's data and DB_MASK, then writes both again behind its 64-byte write
   // toward the other port, whose partner keeps its credits. The other port's reset discards the
   // 64 bytes, and both writes take effect.
-  task automatic test_reg_reset_filed();
-    int other = 1 - writer;
-    string what = $sformatf("entry 5 data and DB_MASK of %s at the reset of %s",
-                            port_name(writer), port_name(other));
-    ipn_tlp block;
+  // Entry 5's data and DB_MASK written behind the writer's held data, then a 4-cycle reset
+  // of the port given
+  task automatic filed_writes(int reset_port, string what, output ipn_tlp block);
     longint first;
     doorbell_bring_up();
     log_words(1);
@@ -169,8 +167,16 @@ class ipn_tests_registers extends ipn_tests_doorbell;
     wait_idle_for(writer, 2000, what);
     cycles(60);
     expect_block_waiting(block, what);
-    reset_for(other, 4, first);
-    sink[other].withhold[CLASS_P] = 0;
+    reset_for(reset_port, 4, first);
+    sink[1 - writer].withhold[CLASS_P] = 0;
+  endtask
+
+  task automatic test_reg_reset_filed();
+    int other = 1 - writer;
+    string what = $sformatf("entry 5 data and DB_MASK of %s at the reset of %s",
+                            port_name(writer), port_name(other));
+    ipn_tlp block;
+    filed_writes(other, what, block);
 
     ask(writer, ENTRY5_DATA, 32'hDA7A_1100);
     ask(writer, BAR0_DB_MASK, 32'hFFFF_00FF);
@@ -418,24 +424,10 @@ class ipn_tests_registers extends ipn_tests_doorbell;
   // As the filed case, but the writer's own port resets. Its queued writes are discarded, and
   // the entry and the mask read their reset values right after the reset and later.
   task automatic test_reg_reset_own();
-    int other = 1 - writer;
     string what = $sformatf("entry 5 data and DB_MASK of %s at its own reset",
                             port_name(writer));
     ipn_tlp block;
-    longint first;
-    doorbell_bring_up();
-    log_words(1);
-    set_register(ENTRY5_DATA, 32'hDA7A_0000, what);
-    set_register(BAR0_DB_MASK, 32'hFFFF_FFFF, what);
-
-    hold_data(block);
-    send(writer, bar0_write(writer, ENTRY5_DATA, 32'hDA7A_1100));
-    send(writer, bar0_write(writer, BAR0_DB_MASK, 32'hFFFF_00FF));
-    wait_idle_for(writer, 2000, what);
-    cycles(60);
-    expect_block_waiting(block, what);
-    reset_for(writer, 4, first);
-    sink[other].withhold[CLASS_P] = 0;
+    filed_writes(writer, what, block);
 
     for (int round = 0; round < 2; round++) begin
       for (int word = 0; word < 4; word++) ask(writer, entry_word(5, word), word == 3 ? 1 : 0);
