@@ -123,6 +123,22 @@ static int axi_write(int addr, uint32_t data) {
   return response;
 }
 
+/* Commit of a new MODE with the commit interrupt enabled and its status clear */
+static void commit_mode(uint32_t mode) {
+  axi_write(0x0044, 1);
+  axi_write(0x0040, 1);
+  axi_write(0x0480, mode);
+  axi_write(0x0010, 1);
+}
+
+/* The commit's flip as irq shows it, and the status cleared again */
+static void see_flip(void) {
+  ipn_model_irq(now, 1);
+  now++;
+  axi_write(0x0040, 1);
+  ipn_model_irq(now, 0);
+}
+
 static uint32_t axi_read(int addr, uint32_t returned, int *ok) {
   int data;
   int mask;

@@ -44,15 +44,9 @@ static void test_one_way(void) {
 /* One-way mode, host sending. The flip shows on irq, so the pacer's ticks are known. */
 
 static void irq_commit(uint32_t mode, long long flip) {
-  axi_write(0x0044, 1);
-  axi_write(0x0040, 1);
-  axi_write(0x0480, mode);
-  axi_write(0x0010, 1);
+  commit_mode(mode);
   now = flip + 1;
-  ipn_model_irq(now, 1);
-  now++;
-  axi_write(0x0040, 1);
-  ipn_model_irq(now, 0);
+  see_flip();
   now++;
 }
 
@@ -307,10 +301,7 @@ static void test_entry_filter(void) {
   ipn_model_rx_tlp(SECURE, now, now, in, n, 2, 0);
   ipn_model_rx_release(SECURE, now + 10, 1, 1, 0, 0);
   now = 1001;
-  ipn_model_irq(now, 1);
-  now++;
-  axi_write(0x0040, 1);
-  ipn_model_irq(now, 0);
+  see_flip();
   now += 60;
   check(accepts(0x028C, 1) && accepts(0x0290, 0),
         "receiver write under the old window dropped by rule 7 at the entry");

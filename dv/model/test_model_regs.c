@@ -453,10 +453,7 @@ static void test_entry_order(void) {
     host_data(100);
     bar0_write(HOST, 0x0100, 1, 101);
     now += 10;
-    axi_write(0x0044, 1);
-    axi_write(0x0040, 1);
-    axi_write(0x0480, 1);
-    axi_write(0x0010, 1);
+    commit_mode(1);
     now += 60;
     bar0_write(HOST, 0x0100, 2, 102);
     now += 60;
@@ -464,10 +461,7 @@ static void test_entry_order(void) {
     release_posted(HOST, 1);
     release_posted(HOST, 1);
     now += 100;
-    ipn_model_irq(now, 1);
-    now++;
-    axi_write(0x0040, 1);
-    ipn_model_irq(now, 0);
+    see_flip();
     now += 20;
     if (fault)
       check(bar0_read(HOST, 0x0100, 0x7C, 10, 1) == IPN_MODEL_MISMATCH,
@@ -504,10 +498,7 @@ static void test_entry_reset(void) {
     ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
     now += 4;
     if (entering) {
-      axi_write(0x0044, 1);
-      axi_write(0x0040, 1);
-      axi_write(0x0480, 1);
-      axi_write(0x0010, 1);
+      commit_mode(1);
     }
     now += 60;
     bar0_write(HOST, 0x0100, 2, 112);
@@ -516,10 +507,7 @@ static void test_entry_reset(void) {
     set_port(HOST, 0, 1, now);
     now += 20;
     if (entering) {
-      ipn_model_irq(now, 1);
-      now++;
-      axi_write(0x0040, 1);
-      ipn_model_irq(now, 0);
+      see_flip();
       now += 20;
     }
 
@@ -546,18 +534,12 @@ static void test_entry_held(void) {
   now = 900;
   before = ipn_model_error_count();
   host_data(120);
-  axi_write(0x0044, 1);
-  axi_write(0x0040, 1);
-  axi_write(0x0480, 1);
-  axi_write(0x0010, 1);
+  commit_mode(1);
   now += 60;
   bar0_write(HOST, 0x0104, 7, 121);
   now += 100;
-  ipn_model_irq(now, 1);
   flip = now;
-  now++;
-  axi_write(0x0040, 1);
-  ipn_model_irq(now, 0);
+  see_flip();
   now += 20;
   {
     uint32_t out[32];
@@ -581,15 +563,9 @@ static void test_exit_order(void) {
   start_registers();
   axi_write(0x002C, 30000);
   now = 900;
-  axi_write(0x0044, 1);
-  axi_write(0x0040, 1);
-  axi_write(0x0480, 1);
-  axi_write(0x0010, 1);
+  commit_mode(1);
   now = 1001;
-  ipn_model_irq(now, 1);
-  now++;
-  axi_write(0x0040, 1);
-  ipn_model_irq(now, 0);
+  see_flip();
   before = ipn_model_error_count();
 
   now = 1003;
@@ -603,10 +579,7 @@ static void test_exit_order(void) {
   now = 1240;
   bar0_write(HOST, 0x0108, 0x11110002u, 132);
   now = 1251;
-  ipn_model_irq(now, 1);
-  now++;
-  axi_write(0x0040, 1);
-  ipn_model_irq(now, 0);
+  see_flip();
   now = 1260;
   bar0_write(HOST, 0x0108, 0x11110003u, 133);
 
