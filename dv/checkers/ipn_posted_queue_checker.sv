@@ -425,6 +425,15 @@ module ipn_posted_queue_checker (
   logic                walk_underflow;
   logic                register_missing;
 
+  // Register records the walk knows of in this cycle, before it reads one
+  wire walk_read_register = walk_read && (kind_ref[walk_entry] == `IPN_PREC_REGISTER);
+  int walk_known;
+
+  always_comb begin
+    walk_known = walk_left + (egress_flush ? $countones(register_ref) : 0) +
+        int'(walk_join && (rec_wr_kind == `IPN_PREC_REGISTER));
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expected.delete();
@@ -462,13 +471,9 @@ module ipn_posted_queue_checker (
       if (!ingress_rst_n) begin
         walk_left <= 0;
       end else begin
-        walk_left <= walk_left + (egress_flush ? $countones(register_ref) : 0) +
-            int'(walk_join && (rec_wr_kind == `IPN_PREC_REGISTER)) -
-            int'(walk_read && (kind_ref[walk_entry] == `IPN_PREC_REGISTER));
+        walk_left <= walk_known - int'(walk_read_register);
       end
-      walk_underflow <= walk_read && (kind_ref[walk_entry] == `IPN_PREC_REGISTER) &&
-          (walk_left + (egress_flush ? $countones(register_ref) : 0) +
-           int'(walk_join && (rec_wr_kind == `IPN_PREC_REGISTER)) == 0);
+      walk_underflow <= walk_read_register && (walk_known == 0);
     end
     expected_count <= (!rst_n || !ingress_rst_n) ? 0 : expected.size();
   end
