@@ -302,8 +302,8 @@ module tb;
   int resume_checks = 0;
   bit register_valid_last = 1'b0;
 
-  // Walk of the last egress reset. The walk has surely ended by walk_end once walk_owed is
-  // zero, and a flushed record that arrives later finds no walk.
+  // Walk of the last egress reset. It runs to the last flushed entry, so every flushed record
+  // of a reset that started one joins it, and walk_end is the latest cycle it can still run.
   bit egress_low_last = 1'b0;
   bit egress_first = 1'b0;
   int walk_first = -1000;
