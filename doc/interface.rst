@@ -183,9 +183,10 @@ any of its beats. On TX, ``m_*_tx_poison`` is high on every beat of a TLP that m
 poisoned, and EP in the header is zero, because the bridge may only find out after the
 start beat that the data is bad.
 
-``s_*_rx_ready`` is low only while the logic behind the port is in reset and high
-otherwise, so the controller never has to hold a TLP. A beat offered while ready is low is
-not taken.
+``s_*_rx_ready`` is low while the logic behind the port is in reset, and while a commit
+that makes the port the one-way sender waits only for the port's own register writes (see
+`Entering and leaving`_). It is high otherwise. A beat offered while ready is low is not
+taken, and the controller holds it until ready is high.
 
 Requests and their decode
 -------------------------
@@ -558,7 +559,13 @@ Latency and throughput
 ----------------------
 
 With the egress port idle, the header of a forwarded posted write leaves no more than 32
-cycles after the start beat of the write arrives. Both directions together sustain
+cycles after the start beat of the write arrives. This holds after a reset of either port
+too, while the queue goes through the entries the reset flushed (see `BAR0 map`_), for a
+write with nothing of its port ahead of it. A forwarded write never passes an earlier
+register write or doorbell ring of its own port, so one queued behind a register write or
+ring that waits for the flushed register writes ahead of it leaves after that write has
+taken effect. With N flushed entries that can be up to N + 8 cycles after the reset's
+first cycle, more than 32 cycles after the write's start beat when N is large. Both directions together sustain
 256-byte posted writes at the link rate of Gen4 x8 (at least 14.4 GB/s of payload per
 direction) when partner credits are released at that rate.
 
@@ -775,9 +782,21 @@ whose record is still to come in the cycle after the record comes. A write with 
 entries ahead of it therefore takes effect no later than N + 8 cycles after that first
 cycle or 8 cycles after its own decision, whichever is later, unless writes from an
 earlier reset of that port are still waiting. With at most 64 entries queued, a write that
-was queued when the reset started takes effect within 72 cycles. A scratchpad
-write whose queue entry a reset of either port flushes is discarded, because the data
-written ahead of it went toward the reset port. A discarded register write counts nowhere.
+was queued when the reset started takes effect within 72 cycles. A scratchpad write is
+discarded when a reset of either port starts while it waits, that is when its start beat
+came in the reset's first cycle or before and it has not yet taken effect, because the
+data written ahead of it went toward the reset port. A scratchpad write whose start beat
+comes after the first cycle of the other port's reset takes effect when it is decided, in
+order with the other register writes of its port as above, unless a further reset starts
+before it has taken effect. A discarded register write counts nowhere.
+
+While the queue goes through flushed entries, a register write or doorbell ring of the
+port that reaches the head waits there until the last flushed entry has been gone through,
+so it keeps its order with the flushed register writes. A forwarded write that reaches the
+head waits there too while a register write whose start beat came after the reset's first
+cycle is still to take effect, so that it does not pass that write. Other forwarded writes
+of the port leave as usual, also while the queue goes through flushed entries (see
+`Latency and throughput`_).
 
 In one-way mode the register writes of both ports take effect when they are decided, from
 the flip of a commit entering the mode until the flip of a commit leaving it, because the
@@ -918,10 +937,16 @@ The flip waits until the posted queue toward X holds no write, no doorbell ring 
 register write, the posted queue from X holds no register write and none is on its way
 there, no posted BAR0 write of X is in the last three cycles before its decision, and the
 last beat of every write from Y has left X's TX stream. After the flip nothing that came
-from Y is queued toward X. X can therefore hold the flip of a commit that makes it the
-sender, by keeping register writes queued behind its own data that Y's credits hold back,
-or by sending a BAR0 write in every third cycle. A BAR0 read completion of X that was stamped
-before the flip no longer waits for its stamp after it.
+from Y is queued toward X. Once Y's requests have been filtered for 16 cycles and the flip
+waits only for X's own register writes (a register write queued in the posted queue from X
+or on its way there, a posted BAR0 write of X in the last three cycles before its decision,
+or one that the queue is still writing to X's registers), ``s_x_rx_ready`` goes low in the
+next cycle and stays low until the flip cycle, in which it is high again. X then adds nothing, its
+register writes leave its queue in order behind its data as Y's egress sends it, and the
+flip follows. With the posted queue from X full (64 entries, 16 KB) and Y's TX stream
+ready in 9 of 10 cycles, that takes about 350 cycles. Register writes of X therefore keep
+their order with X's posted writes up to the flip, and after it none is queued. A BAR0 read
+completion of X that was stamped before the flip no longer waits for its stamp after it.
 
 A commit leaves the mode when the live ``MODE`` enables it and the shadow does not, or
 names the other direction (a change of direction both leaves and enters). The pacer stops
@@ -1066,9 +1091,10 @@ that port's reset, and for the AXI4-Lite slave it is ``rst_n``.
   are empty when its credits restart. Precisely, when port Y's reset is asserted, every
   posted TLP of either direction through Y whose start beat was received in that cycle or
   earlier, and whose first beat has not yet left on the egress port, is discarded,
-  whatever stage it has reached. The same holds in every further cycle of the reset. The
-  other port's register writes to its own ``DB_STATUS``, ``DB_MASK`` and MSI-X table
-  among them still take effect (see `BAR0 map`_). The
+  whatever stage it has reached. The same holds in every further cycle of the reset.
+  Among them, the other port's register writes to its own ``DB_STATUS``, ``DB_MASK`` and
+  MSI-X table still take effect, and so do its scratchpad writes whose start beat came
+  after the first cycle of the reset (see `BAR0 map`_). The
   forwarded writes and doorbell rings among them are counted in Y's ``RESET_DISCARD`` and
   logged. A TLP that was not yet decided is counted when its decision makes it one of
   them (see `AXI register map`_). A ring has left once it reaches the head of its queue
@@ -1124,6 +1150,9 @@ H's data when H's or S's reset starts         scratchpad from either port return
 Write of port H to its own ``DB_STATUS``,     Discarded with the write when H resets. When
 ``DB_MASK`` or MSI-X table queued behind H's  S resets it takes effect, after every earlier
 data when a reset starts                      register write of H and before H's later ones
+Scratchpad write of port H whose start beat   Takes effect when decided, after every earlier
+comes while S is in reset, after the reset's  register write of H that S's reset flushed, and
+first cycle                                   before H's later writes leave or take effect
 MSI-X table write to the entry of a message   The message carries the entry as it was
 being handed to the egress in that cycle
 Port reset with doorbells set or MSI-X        Status, mask, table and PBA return to their
