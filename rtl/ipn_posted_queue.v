@@ -7,7 +7,8 @@
 // when the records came from the port that stays up. A receiver overflow has no entry, and
 // its credits wait in ipn_overflow_groups until the records ahead of it have retired.
 // After a reset of the egress port alone, a walk reads the flushed records once more and
-// applies the ingress port's writes to its own registers among them, in arrival order.
+// applies the ingress port's writes to its own registers among them, in arrival order,
+// while records written after the flush reach the prefetch from the record write port.
 
 `include "ipn_defs.vh"
 
@@ -134,6 +135,21 @@ module ipn_posted_queue (
   assign dropping = ~ingress_rst_n | ~egress_rst_n | egress_reset_seen_reg;
   assign flush    = ~ingress_rst_n;
 
+  // First cycle of a reset of the egress port, and the cycle after it, in which the
+  // parser allocates for a start beat of that first cycle
+  wire egress_reset_start;
+  reg  egress_reset_start_late_reg;
+
+  assign egress_reset_start = ~egress_rst_n & ~egress_reset_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      egress_reset_start_late_reg <= 1'b0;
+    end else begin
+      egress_reset_start_late_reg <= egress_reset_start;
+    end
+  end
+
   // Occupancy
   reg  [          `IPN_SEQ_W-1:0] arrival_count_reg;
   reg  [          `IPN_SEQ_W-1:0] arrival_count_next;
@@ -153,6 +169,9 @@ module ipn_posted_queue (
   reg  [`IPN_TLP_DATA_CRED_W-1:0] entry_credits_reg   [0:Entries-1];
   reg  [    `IPN_PREC_KIND_W-1:0] entry_kind_reg      [0:Entries-1];
   reg  [             Entries-1:0] entry_written_reg;
+  // Allocated after the first cycle of the last reset of the egress port, so a scratchpad
+  // write of the entry had nothing of its port ahead of it toward that port
+  reg  [             Entries-1:0] entry_fresh_reg;
 
   wire                            alloc_fire;
   wire [          EntryWidth-1:0] alloc_entry;
@@ -179,6 +198,8 @@ module ipn_posted_queue (
   wire [ EntryWidth-1:0] walk_entry;
   wire                   walk_read;
   wire                   walk_join;
+  wire                   walk_busy;
+  reg                    walk_fresh_reg;
 
   assign walk_entry = walk_seq_reg[EntryWidth-1:0];
 
@@ -227,20 +248,43 @@ module ipn_posted_queue (
   wire                            retire_fire;
   wire [         RecordWidth-1:0] head_rec;
 
+  // While the walk holds the header RAM's read port, the prefetch takes a record from the
+  // write port in the cycle it is written, once it has fetched every record before it
+  wire                            fetch_room;
+  wire                            fetch_bypass;
+  wire                            fetch_take;
+  reg                             fetch_bypass_reg;
+  reg  [         RecordWidth-1:0] bypass_rec_reg;
+  wire [         RecordWidth-1:0] fetch_rec;
+
   assign fetch_entry = fetch_seq_reg[EntryWidth-1:0];
+  assign fetch_room = ({1'b0, fifo_count_reg} + {{PrefetchCountWidth{1'b0}}, fetch_pending_reg}) <
+      PrefetchLimit[PrefetchCountWidth:0];
   assign fetch_fire = (fetch_seq_reg != arrival_count_reg) && entry_written_reg[fetch_entry] &&
-      (({1'b0, fifo_count_reg} + {{PrefetchCountWidth{1'b0}}, fetch_pending_reg}) <
-      PrefetchLimit[PrefetchCountWidth:0]) && !dropping && !walk_active_reg;
+      fetch_room && !dropping && !walk_active_reg;
+  assign fetch_bypass = walk_active_reg && rec_fire && (rec_wr_seq == fetch_seq_reg) && fetch_room;
+  assign fetch_take = fetch_fire || fetch_bypass;
+  assign fetch_rec = fetch_bypass_reg ? bypass_rec_reg : rec_rd_data;
 
   assign head_present = fifo_count_reg != 0;
   assign head_rec = head_rec_reg;
   assign head_kind = head_kind_reg;
 
+  // While the walk runs, a register write or ring at the head waits for it, and so does a
+  // forwarded write while the walk holds a register write whose start beat came after the
+  // first cycle of the reset, so that none passes an earlier register write of its port
+  wire head_forward_held;
+  wire head_held;
+
+  assign head_forward_held = walk_busy && walk_fresh_reg;
+  assign head_held = head_forward_held || (walk_busy && ((head_kind == `IPN_PREC_REGISTER) ||
+      (head_kind == `IPN_PREC_DOORBELL)));
+
   // Markers retire on their own, forwarded writes when the egress says so
-  assign retire_fire = head_present && !dropping &&
+  assign retire_fire = head_present && !dropping && !head_held &&
       ((head_kind != `IPN_PREC_FORWARD) || head_retire);
 
-  assign head_valid = head_present && (head_kind == `IPN_PREC_FORWARD);
+  assign head_valid = head_present && (head_kind == `IPN_PREC_FORWARD) && !head_forward_held;
   assign head_seq = head_seq_reg;
   assign head_row = head_row_reg;
   assign head_addr = head_rec[RecAddrLsb+:`IPN_ADDR_W];
@@ -377,6 +421,7 @@ module ipn_posted_queue (
   always @(posedge clk) begin
     if (!rst_n) begin
       entry_written_reg <= 0;
+      entry_fresh_reg   <= 0;
       for (index = 0; index < Entries; index = index + 1) begin
         entry_rows_reg[index]    <= 0;
         entry_credits_reg[index] <= 0;
@@ -391,6 +436,11 @@ module ipn_posted_queue (
       if (rec_store) begin
         entry_kind_reg[rec_wr_seq[EntryWidth-1:0]]    <= rec_wr_kind;
         entry_written_reg[rec_wr_seq[EntryWidth-1:0]] <= 1'b1;
+      end
+      if (egress_reset_start) begin
+        entry_fresh_reg <= 0;
+      end else if (alloc_fire) begin
+        entry_fresh_reg[alloc_entry] <= ~egress_reset_start_late_reg;
       end
     end
   end
@@ -414,8 +464,8 @@ module ipn_posted_queue (
       fifo_rd_ptr_reg   <= 0;
       fifo_count_reg    <= 0;
     end else begin
-      fetch_pending_reg <= fetch_fire;
-      if (fetch_fire) begin
+      fetch_pending_reg <= fetch_take;
+      if (fetch_take) begin
         fetch_seq_reg <= fetch_seq_reg + 1'b1;
         fetch_row_reg <= fetch_row_reg +
             {{(`IPN_PQ_ROW_W - `IPN_MAX_ROWS_W) {1'b0}}, entry_rows_reg[fetch_entry]};
@@ -434,10 +484,24 @@ module ipn_posted_queue (
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_bypass_reg <= 1'b0;
+    end else begin
+      fetch_bypass_reg <= fetch_bypass;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_bypass) begin
+      bypass_rec_reg <= rec_data;
+    end
+  end
+
+  always @(posedge clk) begin
     if (fetch_pending_reg) begin
       fifo_seq_reg[fifo_wr_ptr_reg] <= pending_seq_reg;
       fifo_row_reg[fifo_wr_ptr_reg] <= pending_row_reg;
-      fifo_rec_reg[fifo_wr_ptr_reg] <= rec_rd_data;
+      fifo_rec_reg[fifo_wr_ptr_reg] <= fetch_rec;
       // The side fields ride along, so the head needs no lookup into the 64 entries
       fifo_kind_reg[fifo_wr_ptr_reg] <= entry_kind_reg[pending_seq_reg[EntryWidth-1:0]];
       fifo_rows_reg[fifo_wr_ptr_reg] <= entry_rows_reg[pending_seq_reg[EntryWidth-1:0]];
@@ -467,7 +531,7 @@ module ipn_posted_queue (
     if (fifo_emptying) begin
       head_seq_reg     <= pending_seq_reg;
       head_row_reg     <= pending_row_reg;
-      head_rec_reg     <= rec_rd_data;
+      head_rec_reg     <= fetch_rec;
       head_rows_reg    <= entry_rows_reg[pending_entry];
       head_credits_reg <= entry_credits_reg[pending_entry];
     end else if (retire_fire) begin
@@ -587,9 +651,10 @@ module ipn_posted_queue (
   wire                register_at_head;
   wire [EntryWidth:0] registers_queued;
 
-  assign register_record  = rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER);
+  assign register_record = rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER);
   assign register_written = rec_fire && (rec_wr_kind == `IPN_PREC_REGISTER);
-  assign register_at_head = head_present && !dropping && (head_kind == `IPN_PREC_REGISTER);
+  assign register_at_head = head_present && !dropping && !head_held &&
+      (head_kind == `IPN_PREC_REGISTER);
   assign registers_queued = register_count_reg - {{EntryWidth{1'b0}}, register_retired_reg};
 
   always @(posedge clk) begin
@@ -615,7 +680,6 @@ module ipn_posted_queue (
   // it, moves the end further.
   wire                   egress_flush;
   wire                   walk_start;
-  wire                   walk_busy;
   wire                   walking;
   wire                   late_record_any;
   wire                   walk_read_register;
@@ -627,7 +691,10 @@ module ipn_posted_queue (
   reg  [OffsetWidth-1:0] walk_offset_reg;
   reg  [           63:0] walk_data_reg;
   reg  [            7:0] walk_be_reg;
+  reg                    walk_keep_fetch_reg;
+  reg                    walk_keep_reg;
   wire                   walk_write;
+  wire                   late_fresh;
 
   assign egress_flush = dropping && ingress_rst_n;
   assign walk_start = egress_flush && !walk_active_reg && (registers_queued != 0);
@@ -638,6 +705,7 @@ module ipn_posted_queue (
   // pointer. A port in reset writes no records, so a late one always follows an egress flush.
   assign late_record_any = rec_wr_valid && ingress_rst_n && (dropping || rec_offset[`IPN_SEQ_W-1]);
   assign walk_join = late_record_any && walking;
+  assign late_fresh = entry_fresh_reg[rec_wr_seq[EntryWidth-1:0]] && !egress_reset_start;
 
   assign walk_read = walk_active_reg && entry_written_reg[walk_entry];
   assign walk_read_register = walk_read && (entry_kind_reg[walk_entry] == `IPN_PREC_REGISTER);
@@ -654,6 +722,7 @@ module ipn_posted_queue (
       walk_end_reg    <= 0;
       walk_fetch_reg  <= 1'b0;
       walk_loaded_reg <= 1'b0;
+      walk_fresh_reg  <= 1'b0;
     end else begin
       walk_active_reg <= (walk_active_reg || walk_start || (egress_flush && walk_busy)) &&
           (walk_seq_next != walk_end_next);
@@ -661,7 +730,16 @@ module ipn_posted_queue (
       walk_end_reg <= walk_end_next;
       walk_fetch_reg <= walk_read_register;
       walk_loaded_reg <= walk_fetch_reg;
+      walk_fresh_reg <= (walk_fresh_reg && walk_busy) ||
+          (walk_join && (rec_wr_kind == `IPN_PREC_REGISTER) && late_fresh);
     end
+  end
+
+  // A scratchpad write is kept when its entry was allocated after the first cycle of the
+  // last reset of the egress port and no further reset has started since
+  always @(posedge clk) begin
+    walk_keep_fetch_reg <= entry_fresh_reg[walk_entry] && !egress_reset_start;
+    walk_keep_reg <= walk_keep_fetch_reg && !egress_reset_start;
   end
 
   always @(posedge clk) begin
@@ -672,11 +750,12 @@ module ipn_posted_queue (
     end
   end
 
-  // A flushed scratchpad write is discarded, since the data written ahead of it is gone, and
-  // a reset of the ingress port discards what the walk still holds
+  // A scratchpad write that waited when a reset started is discarded, since the data written
+  // ahead of it is gone, and a reset of the ingress port discards what the walk still holds
   assign walk_write = walk_loaded_reg && ingress_rst_n &&
-      !((walk_offset_reg >= ScratchFirstDw[OffsetWidth-1:0]) &&
-        (walk_offset_reg <= ScratchLastDw[OffsetWidth-1:0]));
+      (!((walk_offset_reg >= ScratchFirstDw[OffsetWidth-1:0]) &&
+         (walk_offset_reg <= ScratchLastDw[OffsetWidth-1:0])) ||
+       (walk_keep_reg && !egress_reset_start));
 
   // A late record that finds no walk has no register record left ahead of it
   wire late_register;
@@ -686,7 +765,7 @@ module ipn_posted_queue (
   assign late_register = late_record_any && !walking && (rec_wr_kind == `IPN_PREC_REGISTER);
   assign late_scratch = (rec_wr_offset >= ScratchFirstDw[OffsetWidth-1:0]) &&
       (rec_wr_offset <= ScratchLastDw[OffsetWidth-1:0]);
-  assign late_write = late_register && !late_scratch;
+  assign late_write = late_register && (!late_scratch || late_fresh);
 
   // Output register
   reg                   register_valid_reg;
