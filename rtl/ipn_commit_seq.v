@@ -5,7 +5,9 @@
 // a held write stops the partner's posted credits and with them the completions the
 // drain waits for. Entering one-way mode also waits for both read paths, filters the
 // future receiver's posted requests and waits until the queue toward the new sender is
-// empty. Leaving it stops the pacer until the old sender's credits allow the flip.
+// empty. Once only the new sender's own register writes hold the flip, its RX stream is
+// held until the flip, so that they drain. Leaving it stops the pacer until the old
+// sender's credits allow the flip.
 
 `include "ipn_defs.vh"
 
@@ -46,11 +48,15 @@ module ipn_commit_seq (
     input  wire       s2h_reads_empty,
     input  wire       to_host_send_empty,
     input  wire       to_secure_send_empty,
+    input  wire       to_host_others_quiet,
+    input  wire       to_secure_others_quiet,
     input  wire       host_exit_ready,
     input  wire       secure_exit_ready,
     output wire       host_posted_filter,
     output wire       secure_posted_filter,
     output wire       pacer_stop,
+    output wire       host_rx_hold,
+    output wire       secure_rx_hold,
 
     // hold of new non-posted requests per window of each side
     output wire [`IPN_WINDOWS-1:0] host_hold,
@@ -445,6 +451,29 @@ module ipn_commit_seq (
       endcase
     end
   end
+
+  // RX hold of the new sender
+  // The queue toward the new sender and the register writes of the receiver are quiet, so
+  // only the new sender's own register writes keep the flip waiting. Holding its RX stream
+  // stops it from queueing more behind its data, and the hold ends with the flip step, so
+  // the stream takes beats again in the flip cycle.
+  wire sender_others_quiet;
+  reg  rx_hold_reg;
+
+  assign sender_others_quiet = (new_sender_reg == `IPN_SIDE_SECURE) ? to_secure_others_quiet :
+      to_host_others_quiet;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_hold_reg <= 1'b0;
+    end else begin
+      rx_hold_reg <= entering_reg && (state_reg == StateCopy) &&
+          (rx_hold_reg || (reads_empty && sender_others_quiet && !sender_send_empty));
+    end
+  end
+
+  assign host_rx_hold   = rx_hold_reg && (new_sender_reg == `IPN_SIDE_HOST);
+  assign secure_rx_hold = rx_hold_reg && (new_sender_reg == `IPN_SIDE_SECURE);
 
   // Pacer stop, from the cycle after the COMMIT write of a leaving commit to its end
   reg pacer_stop_reg;

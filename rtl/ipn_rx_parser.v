@@ -15,6 +15,7 @@ module ipn_rx_parser (
     input  wire [   `IPN_DATA_W-1:0] s_rx_data,
     input  wire                      s_rx_valid,
     output wire                      s_rx_ready,
+    input  wire                      rx_hold,
     input  wire                      s_rx_sop,
     input  wire                      s_rx_eop,
     input  wire [     `IPN_BV_W-1:0] s_rx_byte_valid,
@@ -138,13 +139,14 @@ module ipn_rx_parser (
   reg                          in_poison_reg;
   reg                          in_mps256_reg;
 
-  assign s_rx_ready = rst_n;
+  // A commit that makes the port the one-way sender may hold the stream until its flip
+  assign s_rx_ready = rst_n & ~rx_hold;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       in_valid_reg <= 1'b0;
     end else begin
-      in_valid_reg <= s_rx_valid;
+      in_valid_reg <= s_rx_valid && !rx_hold;
     end
   end
 

@@ -527,6 +527,8 @@ module ipn_top #(
   wire                         exit_ready       [0:Ports-1];
   wire                         send_empty       [0:Ports-1];
   wire                         sender_quiet     [0:Ports-1];
+  wire                         others_quiet     [0:Ports-1];
+  wire                         rx_hold          [0:Ports-1];
   wire                         posted_idle      [0:Ports-1];
 
   // Commit hold and the lookup-table windows
@@ -552,8 +554,9 @@ module ipn_top #(
       // An entry that makes this port the sender flips once the queue toward it holds
       // nothing, neither port has a register record queued or on its way, and no BAR0
       // write of this port can still be decided under the old live set
-      assign sender_quiet[side] = send_empty[Far] & ~registers_pending[Far] &
-          ~registers_pending[side] & ~bar0_write_pending[side];
+      assign others_quiet[side] = send_empty[Far] & ~registers_pending[Far];
+      assign sender_quiet[side] = others_quiet[side] & ~registers_pending[side] &
+          ~bar0_write_pending[side];
 
       ipn_port #(
           .SIDE         (side),
@@ -630,6 +633,7 @@ module ipn_top #(
           .posted_filter                (posted_filter[side]),
           .peer_posted_filter           (posted_filter[Far]),
           .pacer_stop                   (pacer_stop),
+          .rx_hold                      (rx_hold[side]),
           .pacer_credits                (pacer_credits),
           .pacer_interval               (pacer_interval),
           .exit_ready                   (exit_ready[side]),
@@ -1003,11 +1007,15 @@ module ipn_top #(
       .s2h_reads_empty         (reads_empty[S2h]),
       .to_host_send_empty      (sender_quiet[Host]),
       .to_secure_send_empty    (sender_quiet[Secure]),
+      .to_host_others_quiet    (others_quiet[Host]),
+      .to_secure_others_quiet  (others_quiet[Secure]),
       .host_exit_ready         (exit_ready[Host]),
       .secure_exit_ready       (exit_ready[Secure]),
       .host_posted_filter      (posted_filter[Host]),
       .secure_posted_filter    (posted_filter[Secure]),
       .pacer_stop              (pacer_stop),
+      .host_rx_hold            (rx_hold[Host]),
+      .secure_rx_hold          (rx_hold[Secure]),
       .cpl_timeout_us          (cpl_timeout_us),
       .tick_div                (tick_div),
       .pacer_credits           (pacer_credits),
