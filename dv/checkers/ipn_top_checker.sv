@@ -84,8 +84,12 @@ module ipn_top_checker #(
   longint oldest_register;
   logic   register_waits;
 
+  // The distance back from the arrival count is taken in IPN_SEQ_W bits first, because a
+  // cast would widen the subtraction and a wrapped count would come out negative
   function automatic longint unwrap(input logic [`IPN_SEQ_W-1:0] number);
-    return arrivals - longint'(arrival_count - number);
+    logic [`IPN_SEQ_W-1:0] behind;
+    behind = arrival_count - number;
+    return arrivals - longint'(behind);
   endfunction
 
   wire register_arrives = rec_wr_valid && (rec_wr_kind == `IPN_PREC_REGISTER);
