@@ -6,6 +6,7 @@ module ipn_rx_parser_checker (
     input wire                            clk,
     input wire                            rst_n,
     input wire                            s_rx_ready,
+    input wire                            rx_hold,
     input wire                            alloc_valid,
     input wire [    `IPN_MAX_ROWS_W-1:0] alloc_rows,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] alloc_data_credits,
@@ -34,8 +35,8 @@ module ipn_rx_parser_checker (
   // Failures are counted so that a testbench can refuse to pass
   int failures = 0;
 
-  // Ready follows reset only
-  a_ready_is_reset: assert property (@(posedge clk) s_rx_ready == rst_n)
+  // Ready follows reset and the hold of a one-way entry only
+  a_ready_is_reset: assert property (@(posedge clk) s_rx_ready == (rst_n && !rx_hold))
   else begin
     failures++;
     $error("a_ready_is_reset");
@@ -149,6 +150,7 @@ bind ipn_rx_parser ipn_rx_parser_checker u_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .s_rx_ready            (s_rx_ready),
+    .rx_hold               (rx_hold),
     .alloc_valid           (alloc_valid),
     .alloc_rows            (alloc_rows),
     .alloc_data_credits    (alloc_data_credits),

@@ -185,6 +185,7 @@ module tb;
       .s_rx_data             (s_rx_data),
       .s_rx_valid            (s_rx_valid),
       .s_rx_ready            (s_rx_ready),
+      .rx_hold               (1'b0),
       .s_rx_sop              (s_rx_sop),
       .s_rx_eop              (s_rx_eop),
       .s_rx_byte_valid       (s_rx_byte_valid),
