@@ -10,6 +10,7 @@ dv/tb/ipn_tb_tag_checker.sv
 dv/coverage/ipn_cov_pkg.sv
 dv/tb/env/ipn_tb_env_pkg.sv
 dv/tb/tests/ipn_tests_pkg.sv
+dv/tb/ipn_tb_entry_watch.sv
 dv/tb/ipn_tb_port_checker.sv
 dv/tb/ipn_tb_mgmt_checker.sv
 dv/tb/tb.sv

@@ -1,7 +1,10 @@
 // Protocol checks at one port of ipn_top
 module ipn_tb_port_checker (
     input logic clk,
-    ipn_port_if port
+    ipn_port_if port,
+    // A commit that makes this port the one-way sender is pending, up to the cycle before
+    // its flip
+    input logic entry_pending
 );
   logic in_reset;
   // Reset in the last cycle. Properties that compare cycles start only once it is low,
@@ -29,10 +32,12 @@ module ipn_tb_port_checker (
     end
   end
 
-  // Ready follows the reset inputs in the same cycle. The other outputs are quiet from the
-  // cycle after the first edge of a reset, when the reset state shows.
+  // Ready follows the reset inputs in the same cycle. Out of reset it may only fall while the
+  // new sender's entry waits for its own register writes, and it is high again in the flip
+  // cycle. The other outputs are quiet from the cycle after the first edge of a reset, when
+  // the reset state shows.
   rx_ready_out_of_reset :
-  assert property (@(posedge clk) !in_reset |-> port.rx_ready);
+  assert property (@(posedge clk) !in_reset && !entry_pending |-> port.rx_ready);
   rx_ready_in_reset :
   assert property (@(posedge clk) in_reset |-> !port.rx_ready);
   tx_quiet_in_reset :

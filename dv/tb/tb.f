@@ -11,6 +11,7 @@ dv/tb/ipn_tb_pkg.sv
 dv/tb/ipn_tb_tag_checker.sv
 dv/tb/env/ipn_tb_env_pkg.sv
 dv/tb/tests/ipn_tests_pkg.sv
+dv/tb/ipn_tb_entry_watch.sv
 dv/tb/ipn_tb_port_checker.sv
 dv/tb/ipn_tb_mgmt_checker.sv
 dv/tb/tb.sv

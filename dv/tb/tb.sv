@@ -42,14 +42,24 @@ module tb;
       .mgmt     (mgmt)
   );
 
+  logic [1:0] entry_pending;
+
+  ipn_tb_entry_watch entry_watch (
+      .clk          (clk),
+      .mgmt         (mgmt),
+      .entry_pending(entry_pending)
+  );
+
   ipn_tb_port_checker host_check (
-      .clk (clk),
-      .port(host_if)
+      .clk          (clk),
+      .port         (host_if),
+      .entry_pending(entry_pending[0])
   );
 
   ipn_tb_port_checker secure_check (
-      .clk (clk),
-      .port(secure_if)
+      .clk          (clk),
+      .port         (secure_if),
+      .entry_pending(entry_pending[1])
   );
 
   ipn_tb_tag_checker #(
