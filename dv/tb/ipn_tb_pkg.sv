@@ -662,6 +662,11 @@ package ipn_tb_pkg;
     bit log_reads;
     bit [127:0] read_log[$];
 
+    // RX TLPs with their start beat cycles and first four DWs, while enabled
+    bit log_rx;
+    longint rx_log_start[$];
+    bit [127:0] rx_log_head[$];
+
     // TX TLPs with their first and last beat cycles and first four DWs, while enabled
     bit log_words;
     longint word_start[$];
@@ -726,6 +731,10 @@ package ipn_tb_pkg;
         $display("%0d: %s RX %08h %08h %08h %08h poison %0d", cycle, port_name(port), words[0],
                  words[1], words[2], count > 3 ? words[3] : 0, rx_poisoned);
       ipn_model_rx_tlp(port, rx_start, cycle, words, count, rx_bar, rx_poisoned);
+      if (log_rx) begin
+        rx_log_start.push_back(rx_start);
+        rx_log_head.push_back({words[3], words[2], words[1], words[0]});
+      end
       if (words[0][31:30] == 2'b00 && words[0][28:24] == 5'b00000 && reader_rid >= 0 &&
           words[1][31:16] == 16'(reader_rid)) begin
         int tag = int'(header_tag(words[0], words[1]));
