@@ -8,7 +8,7 @@ class ipn_tests_oneway extends ipn_env;
                         "oneway_overflow_drained", "model_oneway_weak_drain",
                         "oneway_entry_reads_open", "scratch_oneway_entry_reset",
                         "scratch_oneway_behind_data", "scratch_oneway_behind_data_reset",
-                        "oneway_exit_scratch"};
+                        "oneway_exit_scratch", "oneway_entry_traffic", "oneway_entry_mask_stream"};
   endfunction
 
   virtual task automatic run_test(string name);
@@ -30,6 +30,8 @@ class ipn_tests_oneway extends ipn_env;
       "scratch_oneway_behind_data": scratch_behind_data(0);
       "scratch_oneway_behind_data_reset": scratch_behind_data(1);
       "oneway_exit_scratch": test_oneway_exit_scratch();
+      "oneway_entry_traffic": test_oneway_entry_traffic();
+      "oneway_entry_mask_stream": test_oneway_entry_mask_stream();
       default: super.run_test(name);
     endcase
   endtask
@@ -1043,5 +1045,264 @@ class ipn_tests_oneway extends ipn_env;
     $display("COVER oneway_exit_scratch_near_flip %0d", near);
     log_words(0);
     min_tx = 64;
+  endtask
+
+
+  // Entries that the new sender's register writes must not hold
+
+  // Shared with the traffic processes of these tests
+  int stream_writes;
+  longint stream_until;
+  int mask_writes;
+  ipn_tlp mask_check;
+  bit [63:0] mask_ahead;
+
+  // The sender's DB_MASK set to a value and read back, with the bridge idle before and after.
+  // The TX word log is on from here.
+  task automatic mask_baseline(int x, bit [31:0] value);
+    ipn_tlp check;
+    log_words(1);
+    send(x, bar0_write(x, BAR0_DB_MASK, value));
+    check = probe(x, BAR0_DB_MASK);
+    send(x, check);
+    wait_all_idle();
+    cycles(200);
+    expect_scratch(check, x, value, $sformatf("DB_MASK of %s before the entry", port_name(x)));
+  endtask
+
+  // MODE and COMMIT for an entry from x. The COMMIT write is offered right after a falling
+  // edge with no write response pending, so it is accepted in the cycle returned. With every
+  // above zero, x writes its DB_MASK in every that many cycles for length cycles from that
+  // cycle on.
+  task automatic entry_start(int x, int every, int length, output longint accepted,
+                             output int commits_before);
+    int status;
+    axil.read(REG_COMMIT_STATUS, status);
+    commits_before = (status >> 16) & 'hFFFF;
+    axil.write_reg(REG_MODE, int'({x == PORT_SECURE, 1'b1}));
+    axil.write_reg(REG_IRQ_STATUS, 1);
+    @(negedge mgmt.clk);
+    accepted = tb_cycle;
+    if (every > 0) begin
+      longint first = accepted;
+      generators = 1;
+      fork
+        begin
+          for (longint at = first; at < first + length; at += every) begin
+            while (tb_cycle < at) @(negedge mgmt.clk);
+            send(x, bar0_write(x, BAR0_DB_MASK, 32'hFFFF_FFFF));
+            mask_writes++;
+          end
+          generators--;
+        end
+      join_none
+    end
+    axil.write_reg(REG_COMMIT, 1);
+  endtask
+
+  // The flip is the first cycle with irq high (only the commit-done interrupt is enabled). The
+  // sender's cycles with RX ready low up to then are counted.
+  task automatic entry_finish(int x, longint accepted, int commits_before, int limit,
+                              output longint flip, output int held);
+    int status;
+    int waited = 0;
+    held = 0;
+    while (mgmt.irq !== 1'b1 && waited < limit) begin
+      if (vif[x].rst_n && mgmt.rst_n && vif[x].rx_ready !== 1'b1) held++;
+      @(negedge mgmt.clk);
+      waited++;
+    end
+    flip = mgmt.irq === 1'b1 ? tb_cycle : -1;
+    if (flip < 0) begin
+      tb_fail($sformatf("entry from %s: not live %0d cycles after the COMMIT write of cycle %0d",
+                        port_name(x), waited, accepted));
+    end else begin
+      $display("PERF oneway_entry sender=%s accepted=%0d flip=%0d cycles=%0d rx_held=%0d",
+               port_name(x), accepted, flip, flip - accepted, held);
+      if (flip - accepted > 2000)
+        tb_fail($sformatf("entry from %s went live %0d cycles after its COMMIT write, expected 2000 at most",
+                          port_name(x), flip - accepted));
+      if (vif[x].rx_ready !== 1'b1)
+        tb_fail($sformatf("%s RX ready low in the flip cycle", port_name(x)));
+    end
+    commit_wait(status);
+    if (status[1] || ((status >> 16) & 'hFFFF) != ((commits_before + 1) & 'hFFFF))
+      tb_fail($sformatf("entry from %s: COMMIT_STATUS reads %08h after the flip, %0d commits before",
+                        port_name(x), status, commits_before));
+  endtask
+
+  // X's window writes whose start beat came before the flip must lead Y's posted writes, in
+  // their order
+  function automatic void expect_sent_before(int x, longint flip);
+    int y = 1 - x;
+    bit [63:0] expected[$];
+    bit [63:0] seen[$];
+    foreach (monitor.ports[x].rx_log_head[i]) begin
+      bit [127:0] head = monitor.ports[x].rx_log_head[i];
+      bit [31:0] dw0 = head[31:0];
+      bit [63:0] addr = dw0[29] ? {head[95:64], head[127:96]} : {32'h0, head[95:64]};
+      if (monitor.ports[x].rx_log_start[i] >= flip) break;
+      if (dw0[31:30] == 2'b01 && dw0[28:24] == 5'b00000 && bar_decode(x, addr) == 3'b010)
+        expected.push_back(direct_target(x, addr));
+    end
+    foreach (monitor.ports[y].word_head[i]) begin
+      bit [127:0] head = monitor.ports[y].word_head[i];
+      bit [31:0] dw0 = head[31:0];
+      if (dw0[31:30] == 2'b01 && dw0[28:24] == 5'b00000)
+        seen.push_back(dw0[29] ? {head[95:64], head[127:96]} : {32'h0, head[95:64]});
+    end
+    $display("%s sent %0d window writes before the flip, %s sent %0d writes", port_name(x),
+             expected.size(), port_name(y), seen.size());
+    if (expected.size() == 0) tb_fail($sformatf("%s sent no write before the flip", port_name(x)));
+    if (seen.size() < expected.size())
+      tb_fail($sformatf("%0d of the %0d writes %s sent before the flip left %s", seen.size(),
+                        expected.size(), port_name(x), port_name(y)));
+    foreach (expected[i]) begin
+      if (i >= seen.size()) break;
+      if (seen[i] != expected[i]) begin
+        tb_fail($sformatf("write %0d on %s went to %h, expected %h", i, port_name(y), seen[i],
+                          expected[i]));
+        break;
+      end
+    end
+  endfunction
+
+  // Case oneway_entry_traffic: the new sender X sends 256-byte writes toward Y through its direct
+  // window as fast as its credits allow, so its queue fills, and writes its own DB_MASK every 200
+  // cycles, so a register write always waits behind its data. Both TX streams are ready in 9 of
+  // 10 cycles and no read is open. A commit into one-way mode from X 1,500 cycles in must go live
+  // within 2,000 cycles of its COMMIT write, and X goes on for 4,500 cycles after that write.
+  task automatic test_oneway_entry_traffic();
+    localparam int BEFORE = 1500;
+    localparam int AFTER = 4500;
+    localparam int MASK_PERIOD = 200;
+    int x = sender;
+    int y = 1 - sender;
+    int commits_before;
+    int held;
+    longint accepted;
+    longint flip;
+    longint answer_at;
+    longint ahead_at;
+    bit [31:0] data;
+    ipn_tlp check;
+
+    bring_up(layout);
+    mask_baseline(x, 32'h0);
+    for (int p = 0; p < 2; p++) sink[p].ready_percent = 90;
+    rx[x].paced = 0;
+    monitor.ports[x].log_rx = 1;
+    monitor.ports[x].rx_log_start.delete();
+    monitor.ports[x].rx_log_head.delete();
+    stream_writes = 0;
+    stream_until = -1;
+    mask_writes = 0;
+    generators = 1;
+
+    fork
+      begin
+        longint next_mask = tb_cycle + MASK_PERIOD;
+        ipn_tlp last_write;
+        while (stream_until < 0 || tb_cycle < stream_until) begin
+          if (tb_cycle >= next_mask) begin
+            send(x, bar0_write(x, BAR0_DB_MASK, 32'hFFFF_FFFF));
+            mask_writes++;
+            next_mask += MASK_PERIOD;
+
+            // A read right behind the fourth mask write, with the queue nearly full
+            if (mask_writes == 4) begin
+              mask_check = probe(x, BAR0_DB_MASK);
+              send(x, mask_check);
+              mask_ahead = direct_target(x, last_write.addr);
+            end
+          end
+          if (rx[x].pending.size() == 0) begin
+            last_write = mem_write(x, bar2_base[x] + 64'(256 * (stream_writes % 4096)), 64, 4'hF,
+                                   4'hF);
+            send(x, last_write);
+            stream_writes++;
+          end
+          @(negedge mgmt.clk);
+        end
+        generators--;
+      end
+    join_none
+
+    cycles(BEFORE);
+    entry_start(x, 0, 0, accepted, commits_before);
+    stream_until = accepted + AFTER;
+    entry_finish(x, accepted, commits_before, AFTER + 3000, flip, held);
+    if (flip >= 0 && held == 0)
+      tb_fail($sformatf("entry from %s never held its RX stream, with its register writes queued",
+                        port_name(x)));
+    while (generators != 0) @(negedge mgmt.clk);
+    wait_idle_for(x, 40000, test_name);
+    cycles(400);
+    check = probe(x, BAR0_DB_MASK);
+    send(x, check);
+    wait_all_idle();
+    cycles(300);
+    expect_scratch(check, x, 32'hFFFF_FFFF, "DB_MASK after the flip");
+    $display("oneway_entry_traffic: %0d window writes and %0d mask writes", stream_writes,
+             mask_writes);
+
+    // The read behind the fourth mask write returns it, and only after the data ahead of it
+    expect_scratch(mask_check, x, 32'hFFFF_FFFF, "DB_MASK read behind the fourth mask write");
+    answer_at = answered(mask_check, x, data);
+    ahead_at = write_started(y, mask_ahead);
+    if (ahead_at < 0)
+      tb_fail("the write ahead of the fourth mask write never left");
+    else if (answer_at >= 0 && answer_at <= ahead_at)
+      tb_fail($sformatf("DB_MASK read answered in cycle %0d, before the write ahead of the mask write started in %0d",
+                        answer_at, ahead_at));
+
+    expect_sent_before(x, flip >= 0 ? flip : tb_cycle);
+    monitor.ports[x].log_rx = 0;
+    log_words(0);
+    rx[x].paced = 1;
+    for (int p = 0; p < 2; p++) sink[p].ready_percent = 100;
+    set_mode(0, x);
+    wait_credits_home(x, 20000, "after one-way mode");
+    min_tx = 200;
+  endtask
+
+  // Case oneway_entry_mask_stream: from the COMMIT write of an entry into one-way mode from X on,
+  // X writes its DB_MASK in every +mask_every= cycle (4 by default) for 3,500 cycles, with no other
+  // traffic. The commit must go live within 2,000 cycles, and the value must read back.
+  task automatic test_oneway_entry_mask_stream();
+    localparam int STREAM = 3500;
+    int x = sender;
+    int every = 4;
+    int commits_before;
+    int held;
+    longint accepted;
+    longint flip;
+    ipn_tlp check;
+    void'($value$plusargs("mask_every=%d", every));
+    if (every < 1) every = 1;
+    bring_up(layout);
+    mask_baseline(x, 32'h0);
+    mask_writes = 0;
+
+    // After the flip the pacer lets one write in 4 cycles through. Writes in every cycle then
+    // wait at the controller, which keeps the writes the register model must track within its
+    // 1,024 entries.
+    set_pacer(1, 1, 4);
+    entry_start(x, every, STREAM, accepted, commits_before);
+    entry_finish(x, accepted, commits_before, STREAM + 3000, flip, held);
+    $display("COVER oneway_entry_mask_stream every=%0d rx_held=%0d", every, held);
+    while (generators != 0) @(negedge mgmt.clk);
+    wait_idle_for(x, 40000, test_name);
+    cycles(300);
+    check = probe(x, BAR0_DB_MASK);
+    send(x, check);
+    wait_all_idle();
+    cycles(300);
+    expect_scratch(check, x, 32'hFFFF_FFFF, "DB_MASK after the stream");
+    $display("oneway_entry_mask_stream: %0d mask writes, one every %0d cycles", mask_writes, every);
+    log_words(0);
+    set_mode(0, x);
+    wait_credits_home(x, 20000, "after one-way mode");
+    min_rx = mask_writes;
   endtask
 endclass
