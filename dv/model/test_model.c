@@ -256,6 +256,7 @@ int main(void) {
   test_overflow_drops();
   test_entry_drain();
   test_entry_filter();
+  test_entry_bound();
   test_poisoned_request();
   test_read_forward();
   test_read_stamp();

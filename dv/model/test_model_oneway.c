@@ -318,3 +318,33 @@ static void test_entry_filter(void) {
   check(!accepts(0x028C, 2), "rule 7 drop after the flip found");
   check(accepts(0x0290, 1), "receiver write outside the new window refused by rule 4");
 }
+
+/* A commit enters the mode with H sending while H writes its DB_MASK in every fourth cycle
+ * and no read has to drain. The flip must still come within 2,000 cycles of the COMMIT write,
+ * because H's RX stream is held once only its own register writes hold the flip. The flip is
+ * placed 2,000 cycles after the write, and 2,001 with the fault. */
+static int entry_bound_run(int fault) {
+  long long accepted;
+  long long rise;
+  int before;
+
+  start_registers();
+  now = 900;
+  commit_mode(1);
+  accepted = now - 2;
+  before = ipn_model_error_count();
+  rise = accepted + 2001 + fault;
+  for (now = accepted; now < rise - 40; now += 4) {
+    bar0_write(HOST, 0x0004, 0xFFFFFFFFu, 0x40 + (uint32_t)now % 64);
+    ipn_model_rx_release(HOST, now + 3, 1, 1, 0, 0);
+  }
+  now = rise;
+  see_flip();
+  now += 100;
+  return ipn_model_final_check(now) - before;
+}
+
+static void test_entry_bound(void) {
+  check(entry_bound_run(0) == 0, "entry live 2,000 cycles after its COMMIT write");
+  check(entry_bound_run(1) > 0, "entry held by the sender's register writes found");
+}
