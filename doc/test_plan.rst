@@ -52,7 +52,8 @@ File                         Tests (``+test=`` names)
                              ``oneway_after_overflow``, ``oneway_overflow_drained``,
                              ``model_oneway_weak_drain``, ``oneway_entry_reads_open``,
                              ``scratch_oneway_entry_reset``, ``scratch_oneway_behind_data``,
-                             ``scratch_oneway_behind_data_reset``, ``oneway_exit_scratch``
+                             ``scratch_oneway_behind_data_reset``, ``oneway_exit_scratch``,
+                             ``oneway_entry_traffic``, ``oneway_entry_mask_stream``
 ``ipn_tests_lut.sv``         ``lut_segments``, ``lut_sizes``, ``lut_invalid``, ``lut_boundary``,
                              ``lut_remap``, ``lut_traffic``, ``lut_direct``, ``lut_lock``,
                              ``lut_regs``
@@ -391,6 +392,14 @@ count directly: the class window after the enable falls with TX ready high and l
 completion whose start beat came before a piece but was reported after it, the cap of each
 class, and the cap reached exactly after containment and after a reset of Y with the enable
 clear and set.
+
+The protocol checker of each port allows ``s_*_rx_ready`` low outside reset only while a
+commit that makes that port the one-way sender is pending. A watcher on the management port
+(``dv/tb/ipn_tb_entry_watch.sv``) follows the shadow and live ``MODE`` through the AXI writes and
+marks the port a taken ``COMMIT`` write makes the sender. The mark ends in the first cycle with
+``irq`` high when ``IRQ_ENABLE`` was exactly 1 and ``irq`` low at the ``COMMIT`` write, so ready
+must be high again in the flip cycle. Otherwise it ends at the ``COMMIT_STATUS`` read that shows
+the commit done, or at the next ``COMMIT`` write that is taken.
 
 Each port of the testbench also has a tag checker (``dv/tb/ipn_tb_tag_checker.sv``), which
 runs in every top-level test as a second check that needs nothing but the ports. It checks
@@ -934,6 +943,21 @@ Test                           What it drives
                                both ports read the last value at the end (DR28). Whether a write
                                of these runs was decided after the flip cannot be seen at the
                                ports
+``oneway_entry_traffic``       The sender-to-be sends 256-byte writes through its direct window as
+                               fast as its credits allow, so its queue fills, and writes its own
+                               ``DB_MASK`` every 200 cycles. Both TX streams are ready in 9 of 10
+                               cycles and no read is open. After 1,500 cycles a commit enters the
+                               mode, and the sender goes on for 4,500 cycles after the ``COMMIT``
+                               write. The flip (``irq``) must come within 2,000 cycles of that
+                               write, the sender's RX stream must have been held, every write it
+                               sent before the flip must leave the receiver in order, a ``DB_MASK``
+                               read right behind a mask write must return the new value only after
+                               the write ahead of it started on the receiver, and ``DB_MASK`` must
+                               read back after the flip
+``oneway_entry_mask_stream``   From the ``COMMIT`` write of an entry on, the sender-to-be writes
+                               its ``DB_MASK`` in every cycle, third, fourth, fifth or sixth cycle
+                               (``+mask_every=``) for 3,500 cycles, with no other traffic. The flip
+                               must come within 2,000 cycles and the value must read back
 ``oneway_withheld``            The receiver's credits withheld; the sender's writes beyond the
                                room are dropped, its BAR0 writes take effect and its errors are
                                reported (R2)
