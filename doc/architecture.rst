@@ -535,17 +535,39 @@ data ahead went toward the reset port, but the writer's own registers must still
 writes. Without this, the secure side could not keep its MSI-X table and mask while the
 host port restarts. The queue therefore walks the flushed records once more. In the first
 cycle of the flush, if register records are queued, the walk starts at the oldest record
-that had not retired and reads the header RAM at one entry per cycle, while the prefetch
-waits. A register record read this way goes through two registers and then to the port,
-unless it is a scratchpad write, which is discarded because the data written ahead of it is
-gone. Records that the translator writes for flushed entries while the walk runs (the
-parser and translator still hold the last few TLPs) are stored in the RAM as usual, so the
-walk meets them in order. The walk ends when it has read every register record it knows
-of. A late register record that finds no walk has nothing left ahead of it and is applied at
-once, again unless it is a scratchpad write. The flushed entries can be allocated again
-while the walk runs, but it stays ahead of the allocations, because it had at most 64
-entries to read and reads one per cycle from the first cycle, while allocations start no
-earlier than the second. A 64-entry walk takes 66 cycles.
+that had not retired and reads the header RAM at one entry per cycle. A register record
+read this way goes through two registers and then to the port. Records that the translator
+writes for flushed entries while the walk runs (the parser and translator still hold the
+last few TLPs, and the port may send more while the other port is in reset) are stored in
+the RAM as usual, so the walk meets them in order. The walk runs to the last entry the
+flush took. A late register record that finds no walk has nothing left ahead of it and is
+applied at once. The flushed entries can be allocated again while the walk runs, but it
+stays ahead of the allocations, because it had at most 64 entries to read and reads one per
+cycle from the first cycle, while allocations start no earlier than the second. A 64-entry
+walk takes 66 cycles.
+
+A scratchpad write among the flushed records is discarded only if it waited when the reset
+started, because the data written ahead of it went toward the reset port. Each entry has a
+flag (``entry_fresh_reg``) that is cleared for every entry in the first cycle of a reset of
+the egress port and set when an entry is allocated later than the cycle after it, which
+takes the start beats of that first cycle. The walk and the late record keep a scratchpad
+write whose flag is set, and drop it if a further reset starts before it leaves. For example,
+the host writes ``SCRATCH6`` ten cycles into a reset of the secure port: its entry is
+flushed at once, since the queue drops for the whole reset, but the flag is set, so the
+write takes effect when its record comes in, or in its turn in the walk.
+
+The prefetch cannot read the header RAM while the walk does, and a 64-entry walk would hold
+the first writes queued after a short reset past the 32-cycle latency. While the walk reads,
+the prefetch therefore takes the record that the translator writes for the next entry it
+would fetch straight from the write port (``fetch_bypass``) and keeps it in a register for
+the FIFO or the head, in place of the RAM's read data. Once it has fallen behind the
+writes it waits for the walk to end. The walk decides the order of the writer's register
+writes, so a register record or ring at the head waits while the walk is busy. A forwarded
+write at the head waits as well, but only while the walk holds a register write whose
+start beat came after the reset's first cycle (``walk_fresh_reg``), because data written
+after that write must not reach the other port before the write takes effect. A forwarded
+write behind a waiting register record waits with it, which is the one case in which a
+write after a reset can take longer than 32 cycles.
 
 Every register write leaves the queue through one output register, whatever its source
 (head, walk or late record), which keeps the retire pointer and the head's flops off the
@@ -585,9 +607,17 @@ new sender's register records do hold the flip until they have retired, and sinc
 follows its condition by two cycles (the condition is registered, then the copy and the
 flip take a cycle each), the condition also covers the sender's posted BAR0 writes in the
 translator's last three stages (``bar0_write_pending``), which could otherwise be queued
-under the old live set after the flip was decided. A sender that keeps its queue full of
-data that the receiver's credits hold back, with register writes behind it, or that sends a
-BAR0 write every third cycle, therefore delays its own entry. Because the translator
+under the old live set after the flip was decided. A sender that keeps register writes
+behind data that the receiver's credits hold back, or sends a BAR0 write every few
+cycles, would hold the flip for as long as it goes on. Once the sequencer is in its copy
+step and only the new sender's own register writes keep the flip waiting, it therefore
+holds the sender's RX stream (``rx_hold``, which drops ``s_*_rx_ready`` and makes the parser
+take no beat) until the flip step. The sender's queue then drains at the receiver's pace
+with nothing added, its register records retire in order behind its data, and the flip
+follows. With a full queue of 256-byte writes and the receiver's TX ready in 9 of 10
+cycles that takes about 350 cycles. The hold ends with the flip step, so the sender's
+stream takes beats again in the flip cycle, and nothing of the hold reaches the mode.
+Because the translator
 applies a write at once only while its port has nothing queued, and no register record is
 queued while the mode is live, the two sources of the doorbell unit's write port are never
 valid in the same cycle, and the checker asserts it.
@@ -686,7 +716,8 @@ the receiver-to-be's translator decides its posted writes by the receiver's rule
 and the flip waits for the queue toward the sender to report that it holds no write, no
 doorbell marker and no register record (``send_empty``), for neither queue to have a
 register record pending, and for no BAR0 write of the new sender to be in the translator's
-last three stages (`Register writes in order`_). The plan first held these writes at
+last three stages (`Register writes in order`_). If only the new sender's register writes
+are left, its RX stream is held until the flip. The plan first held these writes at
 the translator input instead. Every one of them is dropped by rule 7 after the flip anyway,
 and a hold would have needed a FIFO of up to 96 full requests per port beside the non-posted
 hold, so we decide them at once. The receiver also gets its credits back sooner.

@@ -27,8 +27,9 @@ Port                       Width  Meaning
 =========================  =====  ======================================================
 ``s_host_rx_data``         512    Beat data
 ``s_host_rx_valid``        1      Beat valid
-``s_host_rx_ready``        1      Bridge accepts a beat. Low only while the port's logic
-                                  is in reset (global or port reset), high otherwise
+``s_host_rx_ready``        1      Bridge accepts a beat. Low while the port's logic is
+                                  in reset (global or port reset) and during the RX hold
+                                  of a one-way entry (see `TLP streams`_), high otherwise
 ``s_host_rx_sop``          1      First beat of a TLP
 ``s_host_rx_eop``          1      Last beat of a TLP
 ``s_host_rx_byte_valid``   64     Bit b qualifies ``data[8b+7:8b]``
@@ -940,8 +941,8 @@ last beat of every write from Y has left X's TX stream. After the flip nothing t
 from Y is queued toward X. Once Y's requests have been filtered for 16 cycles and the flip
 waits only for X's own register writes (a register write queued in the posted queue from X
 or on its way there, a posted BAR0 write of X in the last three cycles before its decision,
-or one that the queue is still writing to X's registers), ``s_x_rx_ready`` goes low in the
-next cycle and stays low until the flip cycle, in which it is high again. X then adds nothing, its
+or one that the queue is still writing to X's registers), X's ``s_*_rx_ready`` goes low in
+the next cycle and stays low until the flip cycle, in which it is high again. X then adds nothing, its
 register writes leave its queue in order behind its data as Y's egress sends it, and the
 flip follows. With the posted queue from X full (64 entries, 16 KB) and Y's TX stream
 ready in 9 of 10 cycles, that takes about 350 cycles. Register writes of X therefore keep
