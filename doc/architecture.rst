@@ -615,7 +615,7 @@ holds the sender's RX stream (``rx_hold``, which drops ``s_*_rx_ready`` and make
 take no beat) until the flip step. The sender's queue then drains at the receiver's pace
 with nothing added, its register records retire in order behind its data, and the flip
 follows. With a full queue of 256-byte writes and the receiver's TX ready in 9 of 10
-cycles that takes about 350 cycles. The hold ends with the flip step, so the sender's
+cycles that takes about 400 cycles. The hold ends with the flip step, so the sender's
 stream takes beats again in the flip cycle, and nothing of the hold reaches the mode.
 Because the translator
 applies a write at once only while its port has nothing queued, and no register record is

@@ -945,7 +945,7 @@ or one that the queue is still writing to X's registers), X's ``s_*_rx_ready`` g
 the next cycle and stays low until the flip cycle, in which it is high again. X then adds nothing, its
 register writes leave its queue in order behind its data as Y's egress sends it, and the
 flip follows. With the posted queue from X full (64 entries, 16 KB) and Y's TX stream
-ready in 9 of 10 cycles, that takes about 350 cycles. Register writes of X therefore keep
+ready in 9 of 10 cycles, that takes about 400 cycles. Register writes of X therefore keep
 their order with X's posted writes up to the flip, and after it none is queued. A BAR0 read
 completion of X that was stamped before the flip no longer waits for its stamp after it.
 
