@@ -77,7 +77,13 @@ module ipn_posted_queue_checker (
     input wire [      `IPN_PQ_ENTRY_W-1:0] walk_entry,
     input wire                              register_at_head,
     input wire                              late_write,
-    input wire                              walk_write
+    input wire                              walk_write,
+    input wire                              egress_rst_n,
+    input wire [     `IPN_PQ_ENTRIES-1:0] entry_fresh,
+    input wire                              fetch_bypass,
+    input wire [            `IPN_SEQ_W-1:0] fetch_seq,
+    input wire [            `IPN_SEQ_W-1:0] pending_seq,
+    input wire [`IPN_BAR0_OFFSET_W-2+`IPN_ADDR_W+`IPN_LEN_W+2*`IPN_BE_W+`IPN_TC_W+`IPN_ATTR_W-1:0] fetch_rec
 );
 
   // rst_n in the cycle before. A property that compares cycles starts only once it is high,
@@ -85,6 +91,17 @@ module ipn_posted_queue_checker (
   logic past_valid;
 
   always_ff @(posedge clk) past_valid <= rst_n;
+
+  // First cycle of a reset of the egress port, and the cycle after it, in which the parser
+  // allocates for a start beat of that first cycle
+  logic egress_low_past;
+  logic egress_start_past;
+  wire  egress_start = !egress_rst_n && !egress_low_past;
+
+  always_ff @(posedge clk) begin
+    egress_low_past   <= rst_n && !egress_rst_n;
+    egress_start_past <= rst_n && egress_start;
+  end
 
   localparam int OffsetW = `IPN_BAR0_OFFSET_W - 2;
   localparam int RecordW = OffsetW + `IPN_ADDR_W + `IPN_LEN_W + 2 * `IPN_BE_W + `IPN_TC_W +
@@ -181,6 +198,23 @@ module ipn_posted_queue_checker (
       end
     end
   end
+
+  // Entries whose start beat came after the first cycle of the last egress reset. A flushed
+  // scratchpad write of such an entry had nothing of its port ahead of it toward that port,
+  // so it is kept, unless a further egress reset starts before it takes effect.
+  reg [`IPN_PQ_ENTRIES-1:0] fresh_ref;
+  wire record_fresh = fresh_ref[rec_wr_seq[`IPN_PQ_ENTRY_W-1:0]] && !egress_start;
+
+  always @(posedge clk) begin
+    if (!rst_n || egress_start) begin
+      fresh_ref <= {`IPN_PQ_ENTRIES{1'b0}};
+    end else if (alloc_fire) begin
+      fresh_ref[arrival_count[`IPN_PQ_ENTRY_W-1:0]] <= !egress_start_past;
+    end
+  end
+
+  a_fresh_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_fresh == fresh_ref);
 
   a_send_empty_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -343,6 +377,32 @@ module ipn_posted_queue_checker (
       ((head_kind == `IPN_PREC_SKIP) || (head_kind == `IPN_PREC_DOORBELL) ||
        (head_rec == record_ref[head_seq[`IPN_PQ_ENTRY_W-1:0]])));
 
+  // Prefetch in arrival order from the last drop. While the walk holds the header RAM, the
+  // record written for the next entry is taken from the write port in its own cycle when the
+  // FIFO has room, and no other record is.
+  logic [`IPN_SEQ_W-1:0] fetch_next;
+  wire fetch_room = ({1'b0, fifo_count} + {3'd0, fetch_pending}) < 3;
+  wire next_record = rec_fire && (rec_wr_seq == fetch_next);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fetch_next <= '0;
+    else if (dropping) fetch_next <= arrival_count + alloc_fire;
+    else if (fetch_fire || fetch_bypass) fetch_next <= fetch_next + 1'b1;
+  end
+
+  a_fetch_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fetch_fire || fetch_bypass) |-> (fetch_seq == fetch_next) && !(fetch_fire && fetch_bypass));
+  a_bypass_in_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_bypass |-> walk_active && next_record && fetch_room);
+  a_bypass_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_active && next_record && fetch_room |-> fetch_bypass);
+  a_prefetch_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_pending |-> fetch_rec == record_ref[pending_seq[`IPN_PQ_ENTRY_W-1:0]]);
+
   // A register write carries the fields its record was written with, a cycle after the
   // record retires or comes in
   localparam int FieldsW = OffsetW + 64 + 8;
@@ -385,32 +445,47 @@ module ipn_posted_queue_checker (
   a_late_retire_counted :
   assert property (@(posedge clk) disable iff (!rst_n) retire_counted |-> entries_used != 0);
 
+  // A register record with a fresh entry joined the walk that still runs
+  logic walk_fresh_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !ingress_rst_n) walk_fresh_seen <= 1'b0;
+    else walk_fresh_seen <= (walk_fresh_seen && walk_busy) ||
+        (walk_join && (rec_wr_kind == `IPN_PREC_REGISTER) && record_fresh);
+  end
+
   // Progress: the oldest record, once written, leaves within the bound while the egress
-  // takes every forwarded head. The walk after an egress reset holds the prefetch, so the
-  // wait counts from its end.
+  // takes every forwarded head. The wait counts from the end of the walk for a record the
+  // prefetch has not taken while the walk runs, and from the end of its hold for a head the
+  // walk holds.
   wire oldest_written = (entries_exact != 0) &&
       entry_written[retire_exact[`IPN_PQ_ENTRY_W-1:0]];
+  wire head_walk_held = walk_busy && head_present && (walk_fresh_seen ||
+      (head_kind == `IPN_PREC_REGISTER) || (head_kind == `IPN_PREC_DOORBELL));
   logic [3:0] head_wait;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || dropping || walk_active || !oldest_written || retire_fire ||
-        (head_valid && !head_retire))
+    if (!rst_n || dropping || (walk_active && (fetch_seq == retire_exact)) || head_walk_held ||
+        !oldest_written || retire_fire || (head_valid && !head_retire))
       head_wait <= '0;
     else if (head_wait != '1) head_wait <= head_wait + 4'd1;
   end
 
   a_head_progress:
   assert property (@(posedge clk) disable iff (!rst_n) head_wait <= HeadBound);
+
   // Walk after an egress reset
   // The register records queued at a reset of the egress port alone, and those that come in
   // for its flushed entries, are read once more in arrival order, and the writes among them
   // that are not scratchpad writes are applied. The model keeps every register record not
-  // yet applied, in arrival order, marked once a flush has taken its entry. A flushed
-  // scratchpad write is discarded. Each write that the queue decides must be the oldest
-  // record left, with its fields, and once nothing is pending none is left.
+  // yet applied, in arrival order, marked once a flush has taken its entry and while its
+  // entry is fresh. A flushed scratchpad write is discarded unless it is fresh. Each write
+  // that the queue decides must be the oldest record left, with its fields, and once nothing
+  // is pending none is left.
   typedef struct packed {
     logic [FieldsW-1:0] fields;
     logic               flushed;
+    logic               fresh;
   } register_rec_t;
 
   wire egress_flush = dropping && ingress_rst_n;
@@ -424,6 +499,7 @@ module ipn_posted_queue_checker (
   logic [`IPN_SEQ_W-1:0] walk_next;
   logic                walk_underflow;
   logic                register_missing;
+  int                  fresh_waiting;
 
   // Register records the walk knows of in this cycle, before it reads one
   wire walk_read_register = walk_read && (kind_ref[walk_entry] == `IPN_PREC_REGISTER);
@@ -435,6 +511,7 @@ module ipn_posted_queue_checker (
   end
 
   always_ff @(posedge clk) begin
+    int waiting;
     if (!rst_n) begin
       expected.delete();
       inflight_valid   <= 1'b0;
@@ -447,10 +524,14 @@ module ipn_posted_queue_checker (
       if (egress_flush) begin
         foreach (expected[index]) expected[index].flushed = 1'b1;
       end
-      if (register_arrives && ingress_rst_n) begin
-        expected.push_back('{fields: fields_of(rec_data), flushed: record_flushed});
+      if (egress_start) begin
+        foreach (expected[index]) expected[index].fresh = 1'b0;
       end
-      while (expected.size() != 0 && expected[0].flushed &&
+      if (register_arrives && ingress_rst_n) begin
+        expected.push_back('{fields: fields_of(rec_data), flushed: record_flushed,
+                             fresh: record_fresh});
+      end
+      while (expected.size() != 0 && expected[0].flushed && !expected[0].fresh &&
              scratch_offset(expected[0].fields[FieldsW-1-:OffsetW])) begin
         void'(expected.pop_front());
       end
@@ -476,6 +557,9 @@ module ipn_posted_queue_checker (
       walk_underflow <= walk_read_register && (walk_known == 0);
     end
     expected_count <= (!rst_n || !ingress_rst_n) ? 0 : expected.size();
+    waiting = 0;
+    foreach (expected[index]) waiting += int'(expected[index].flushed && expected[index].fresh);
+    fresh_waiting <= (!rst_n || !ingress_rst_n) ? 0 : waiting;
   end
 
   // The next entry the walk must read: the oldest that had not retired when the walk began
@@ -525,11 +609,31 @@ module ipn_posted_queue_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       !ingress_rst_n |=> !walk_active && !walk_fetch && !walk_loaded && (walk_seq == walk_end));
 
-  // Neither the walk nor a record that comes in late writes a scratchpad
-  a_walk_no_scratchpad :
+  // The walk or a record that comes in late writes a scratchpad only for a fresh entry, and
+  // only if no egress reset has started since the walk read it or in the cycle it comes
+  logic walk_keep_fetch;
+  logic walk_keep_loaded;
+  wire  walk_keep = walk_keep_loaded && !egress_start;
+
+  always_ff @(posedge clk) begin
+    walk_keep_fetch  <= fresh_ref[walk_entry] && !egress_start;
+    walk_keep_loaded <= walk_keep_fetch && !egress_start;
+  end
+
+  a_scratchpad_kept_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-      register_valid && $past(walk_write || late_write) |->
-      !scratch_offset(register_offset));
+      past_valid && register_valid && scratch_offset(register_offset) |->
+      $past(register_at_head || (walk_write && walk_keep) || (late_write && record_fresh)));
+
+  // Head holds while the walk runs: a register write or ring at the head waits until the
+  // walk has gone through every flushed entry, and a forwarded write waits while a register
+  // write of a fresh entry that joined the walk is still to take effect
+  a_walk_holds_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_busy |-> !register_at_head && !(retire_fire && (head_kind == `IPN_PREC_DOORBELL)));
+  a_fresh_holds_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fresh_waiting != 0 |-> !head_valid && !(retire_fire && (head_kind == `IPN_PREC_FORWARD)));
 
   // Nothing of the port is ahead of a record decided under records_clear
   a_records_clear :
@@ -736,5 +840,11 @@ bind ipn_posted_queue ipn_posted_queue_checker u_checker (
     .walk_entry   (walk_entry),
     .register_at_head(register_at_head),
     .late_write   (late_write),
-    .walk_write   (walk_write)
+    .walk_write   (walk_write),
+    .egress_rst_n (egress_rst_n),
+    .entry_fresh  (entry_fresh_reg),
+    .fetch_bypass (fetch_bypass),
+    .fetch_seq    (fetch_seq_reg),
+    .pending_seq  (pending_seq_reg),
+    .fetch_rec    (fetch_rec)
 );
