@@ -11,6 +11,7 @@ module ipn_top_checker #(
     input logic oneway_live,
     input logic oneway_dir_live,
     input logic port_rst_n,
+    input logic egress_rst_n,
 
     // translator writes and queue writes at the port's doorbell unit
     input logic xlate_reg_wr_valid,
@@ -65,16 +66,21 @@ module ipn_top_checker #(
   // A BAR0 read executes only once every register write of its port that arrived before it
   // and waited as a record is in the registers, or has been discarded. A reset of the port
   // discards them all. A reset of the other port discards only the scratchpad writes among
-  // them, and the others still leave the queue in arrival order, a cycle after each has been
-  // decided. Posted TLPs are numbered from reset without wrapping, and a record or a read
-  // takes the number that its 8-bit sequence or stamp stands for among the last 256 arrivals.
+  // them that were not fresh, and the others still leave the queue in arrival order, a cycle
+  // after each has been decided. A scratchpad write is fresh when its start beat came after
+  // the first cycle of the other port's last reset, so that it was allocated after the cycle
+  // after that first cycle, and no further reset of the other port has started since.
+  // Posted TLPs are numbered from reset without wrapping, and a record or a read takes the
+  // number that its 8-bit sequence or stamp stands for among the last 256 arrivals.
   localparam int OffsetW = `IPN_BAR0_OFFSET_W - 2;
   localparam int ScratchFirstDw = {18'd0, `IPN_BAR0_SCRATCH} >> 2;
+  localparam longint NoneFresh = longint'(1) << 62;
 
   typedef struct {
     longint mark;
     logic   flushed;
     logic   scratch;
+    logic   fresh;
   } register_rec_t;
 
   longint arrivals;
@@ -83,6 +89,10 @@ module ipn_top_checker #(
   longint read_marks[$];
   longint oldest_register;
   logic   register_waits;
+  longint fresh_from;
+  logic   egress_low_past;
+  logic   egress_start_past;
+  wire    egress_start = !egress_rst_n && !egress_low_past;
 
   // The distance back from the arrival count is taken in IPN_SEQ_W bits first, because a
   // cast would widen the subtraction and a wrapped count would come out negative
@@ -96,7 +106,17 @@ module ipn_top_checker #(
   wire arriving_scratch = (rec_wr_offset >= ScratchFirstDw[OffsetW-1:0]) &&
       (rec_wr_offset < ScratchFirstDw[OffsetW-1:0] + `IPN_SCRATCHPADS);
 
+  // First arrival that is fresh, known from the cycle after the first cycle of the reset
   always_ff @(posedge clk) begin
+    egress_low_past   <= rst_n && !egress_rst_n;
+    egress_start_past <= rst_n && egress_start;
+    if (!rst_n) fresh_from <= 0;
+    else if (egress_start) fresh_from <= NoneFresh;
+    else if (egress_start_past) fresh_from <= arrivals + longint'(alloc_fire);
+  end
+
+  always_ff @(posedge clk) begin
+    longint mark;
     if (!rst_n) begin
       arrivals <= 0;
       queued_registers.delete();
@@ -111,12 +131,17 @@ module ipn_top_checker #(
         if (queue_dropping) begin
           foreach (queued_registers[index]) queued_registers[index].flushed = 1'b1;
         end
+        if (egress_start) begin
+          foreach (queued_registers[index]) queued_registers[index].fresh = 1'b0;
+        end
         if (register_arrives) begin
-          queued_registers.push_back('{unwrap(rec_wr_seq), !rec_fire, arriving_scratch});
+          mark = unwrap(rec_wr_seq);
+          queued_registers.push_back('{mark, !rec_fire, arriving_scratch,
+                                       (mark >= fresh_from) && !egress_start});
         end
       end
       while ((queued_registers.size() != 0) && queued_registers[0].flushed &&
-             queued_registers[0].scratch) begin
+             queued_registers[0].scratch && !queued_registers[0].fresh) begin
         void'(queued_registers.pop_front());
       end
     end
@@ -172,6 +197,7 @@ bind ipn_top ipn_top_checker #(
     .oneway_live       (oneway_enable[live_epoch]),
     .oneway_dir_live   (oneway_dir[live_epoch]),
     .port_rst_n        (logic_rst_n[0]),
+    .egress_rst_n      (port_rst_n[1]),
     .xlate_reg_wr_valid(g_side[0].u_port.reg_wr_valid),
     .queue_reg_wr_valid(register_valid[0]),
     .req_valid         (g_side[0].u_port.req_valid),
@@ -201,6 +227,7 @@ bind ipn_top ipn_top_checker #(
     .oneway_live       (oneway_enable[live_epoch]),
     .oneway_dir_live   (oneway_dir[live_epoch]),
     .port_rst_n        (logic_rst_n[1]),
+    .egress_rst_n      (port_rst_n[0]),
     .xlate_reg_wr_valid(g_side[1].u_port.reg_wr_valid),
     .queue_reg_wr_valid(register_valid[1]),
     .req_valid         (g_side[1].u_port.req_valid),
