@@ -7,6 +7,7 @@ module ipn_rx_parser_checker (
     input wire                            rst_n,
     input wire                            s_rx_ready,
     input wire                            rx_hold,
+    input wire                            in_valid,
     input wire                            alloc_valid,
     input wire [    `IPN_MAX_ROWS_W-1:0] alloc_rows,
     input wire [`IPN_TLP_DATA_CRED_W-1:0] alloc_data_credits,
@@ -40,6 +41,14 @@ module ipn_rx_parser_checker (
   else begin
     failures++;
     $error("a_ready_is_reset");
+  end
+
+  // A beat offered while the hold is up is not taken
+  a_hold_takes_no_beat:
+  assert property (@(posedge clk) disable iff (!rst_n) rx_hold |=> !in_valid)
+  else begin
+    failures++;
+    $error("a_hold_takes_no_beat");
   end
 
   // Nothing leaves while in reset
@@ -151,6 +160,7 @@ bind ipn_rx_parser ipn_rx_parser_checker u_checker (
     .rst_n                 (rst_n),
     .s_rx_ready            (s_rx_ready),
     .rx_hold               (rx_hold),
+    .in_valid              (in_valid_reg),
     .alloc_valid           (alloc_valid),
     .alloc_rows            (alloc_rows),
     .alloc_data_credits    (alloc_data_credits),

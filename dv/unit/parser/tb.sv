@@ -125,6 +125,7 @@ module tb;
   reg  [      `IPN_BV_W-1:0] s_rx_byte_valid = '0;
   reg  [ `IPN_BAR_HIT_W-1:0] s_rx_bar_hit = '0;
   reg                        s_rx_poison = 1'b0;
+  reg                        rx_hold = 1'b0;
   reg  [     `IPN_MPS_W-1:0] cfg_mps = `IPN_MPS_256;
 
   wire                            alloc_valid;
@@ -185,7 +186,7 @@ module tb;
       .s_rx_data             (s_rx_data),
       .s_rx_valid            (s_rx_valid),
       .s_rx_ready            (s_rx_ready),
-      .rx_hold               (1'b0),
+      .rx_hold               (rx_hold),
       .s_rx_sop              (s_rx_sop),
       .s_rx_eop              (s_rx_eop),
       .s_rx_byte_valid       (s_rx_byte_valid),
@@ -340,6 +341,9 @@ module tb;
   int poisoned_seen = 0;
   int refusals_seen = 0;
   int resets_done = 0;
+  // Beats offered while the RX hold was up, and holds of a beat inside a TLP
+  int held_offers = 0;
+  int held_inside = 0;
   // Cumulative credits per class (PH, PD, NPH, NPD): driven, driven one and two edges ago, seen
   longint credits_driven[4];
   longint credits_delayed[4];
@@ -425,7 +429,8 @@ module tb;
         row_written[r] = 1'b0;
       end
     end else begin
-      if (!s_rx_ready) error("s_rx_ready low out of reset");
+      if (s_rx_ready == rx_hold) error("s_rx_ready does not follow the RX hold out of reset");
+      if (s_rx_valid && rx_hold) held_offers++;
 
       // Allocation
       if (alloc_valid) begin
@@ -564,6 +569,7 @@ module tb;
   int poison_beat;
   int truncate_beats;
   int gap_percent = 0;
+  int hold_percent = 0;
   int mps_limit_dw;
 
   function automatic int unsigned random_be();
@@ -766,6 +772,7 @@ module tb;
     int count;
     int bad_beat;
     bit eop;
+    bit held;
     reg [`IPN_DATA_W-1:0] beat;
     reg [`IPN_BV_W-1:0] valid;
 
@@ -777,6 +784,16 @@ module tb;
         s_rx_valid <= 1'b0;
         s_rx_sop   <= $urandom % 2;
         s_rx_eop   <= $urandom % 2;
+        @(negedge clk);
+      end
+      // A gap under the RX hold offers beats of noise, which must not be taken
+      while (($urandom % 100) < hold_percent / 2) begin
+        rx_hold         <= 1'b1;
+        s_rx_valid      <= 1'b1;
+        s_rx_sop        <= $urandom % 2;
+        s_rx_eop        <= $urandom % 2;
+        s_rx_data       <= {16{$urandom}};
+        s_rx_byte_valid <= {$urandom, $urandom};
         @(negedge clk);
       end
       count = tlp.size() - 16 * b;
@@ -802,6 +819,15 @@ module tb;
       s_rx_byte_valid <= valid;
       s_rx_bar_hit    <= $urandom % 8;
       s_rx_poison     <= (b == poison_beat);
+      // The hold keeps the beat on offer, untaken, for a few cycles
+      held = ($urandom % 100) < hold_percent;
+      if (held && b != 0) held_inside++;
+      rx_hold <= held;
+      while (held) begin
+        @(negedge clk);
+        held = ($urandom % 3) != 0;
+        rx_hold <= held;
+      end
       @(negedge clk);
     end
   endtask
@@ -847,13 +873,15 @@ module tb;
 
   task automatic port_reset(input int cycles);
     rst_n <= 1'b0;
-    // Beats offered in reset must not be taken
+    // Beats offered in reset must not be taken, whatever the RX hold
     for (int k = 0; k < cycles; k++) begin
       s_rx_valid <= $urandom % 2;
       s_rx_sop   <= $urandom % 2;
       s_rx_eop   <= $urandom % 2;
+      rx_hold    <= $urandom % 2;
       @(negedge clk);
     end
+    rx_hold <= 1'b0;
     rst_n <= 1'b1;
     resets_done++;
   endtask
@@ -873,6 +901,12 @@ module tb;
     if (np_overflows_seen == 0) begin
       errors++;
       $display("tb: no non-posted record went without room");
+    end
+    $display("tb: %0d beats offered under the RX hold, %0d holds inside a TLP", held_offers,
+             held_inside);
+    if (held_offers < 200 || held_inside < 50) begin
+      errors++;
+      $display("tb: fewer than 200 beats offered under the RX hold or 50 holds inside a TLP");
     end
     $display("tb: %0d payload rows compared, %0d malformed, %0d poisoned, %0d refusals (%0d to the one-way sender), %0d resets",
              rows_checked, malformed_seen, poisoned_seen, refusals_seen, sender_full_seen,
@@ -967,6 +1001,7 @@ module tb;
       if ((n % 500) == 0) begin
         gap_percent = $urandom % 40;
         refuse_percent = $urandom % 30;
+        hold_percent = ((n / 500) % 2 == 1) ? 5 + $urandom % 20 : 0;
         np_release_percent = ((n / 500) % 3 == 1) ? 2 : 100;
       end
       if (($urandom % 200) == 0) set_mps($urandom % 8);
@@ -977,7 +1012,9 @@ module tb;
     np_release_percent = 100;
     idle(8);
 
-    // Port resets in the middle of TLPs, then a TLP in the first cycle after each
+    // Port resets in the middle of TLPs, then a TLP in the first cycle after each. A reset
+    // may come while the RX hold is up.
+    hold_percent = 10;
     for (int n = 0; n < 40; n++) begin
       gap_percent = 10;
       build_tlp(random_kind(), F_NONE);
