@@ -162,6 +162,7 @@ module tb;
     int ticket;
     int delay;
     bit dropped;
+    bit fresh;
   } record_t;
 
   // Queue entry from allocation until its credits come back. Sendable entries hold a written
@@ -213,6 +214,8 @@ module tb;
 
   // A register write from its record until it leaves on register_*. A write whose entry an
   // egress reset flushed has a last cycle (due), which it must meet exactly when exact is set.
+  // A fresh write had its start beat after the first cycle of the last egress reset, and one
+  // that joins a walk holds the forwarded writes at the head until it has left.
   typedef logic [`IPN_BAR0_OFFSET_W-3+64+8:0] register_fields_t;
 
   typedef struct {
@@ -224,12 +227,23 @@ module tb;
     bit flushed;
     bit walked;
     bit exact;
+    bit fresh;
+    bit holds;
   } register_t;
 
   typedef struct {
     int seq;
     int out;
   } register_out_t;
+
+  // A forwarded write that must reach the head by the cycle due
+  typedef struct {
+    int seq;
+    int due;
+    bit in_walk;
+  } head_wait_t;
+
+  localparam int HEAD_CYCLES = 3;
 
   write_t expected_writes[$];
   read_t expected_reads[$];
@@ -240,6 +254,7 @@ module tb;
   register_t expected_registers[$];
   register_fields_t dropped_scratch[$];
   register_out_t registers_out[$];
+  head_wait_t head_waits[$];
   int retire_order[$];
   record_t pending_records[$];
   row_write_t pending_rows[$];
@@ -298,6 +313,15 @@ module tb;
   int registers_walked = 0;
   int registers_joined = 0;
   int scratch_discards = 0;
+  int scratch_kept_walked = 0;
+  int scratch_kept_at_once = 0;
+  int fresh_joins = 0;
+  int forward_holds = 0;
+  int register_heads_held = 0;
+  bit register_head_now = 1'b0;
+  bit register_head_last = 1'b0;
+  int head_checks = 0;
+  int bypass_checks = 0;
   int walks = 0;
   int resume_checks = 0;
   bit register_valid_last = 1'b0;
@@ -306,6 +330,15 @@ module tb;
   // of a reset that started one joins it, and walk_end is the latest cycle it can still run.
   bit egress_low_last = 1'b0;
   bit egress_first = 1'b0;
+  bit egress_second = 1'b0;
+  bit fresh_joined = 1'b0;
+
+  // What comes in around the last egress reset
+  localparam int ResetWalkForward = 0;
+  localparam int ResetWalkRegisters = 2;
+  int reset_kind = ResetWalkRegisters;
+  bit forward_walk = 1'b0;
+  int walk_forwards = 0;
   int walk_first = -1000;
   int walk_seq0 = 0;
   bit walk_on = 1'b0;
@@ -372,6 +405,14 @@ module tb;
     return (value == 0) ? 0 : 1;
   endfunction
 
+  // Writes go on past WRITES, up to twice as many, until every case around the walks has
+  // been met twice
+  function automatic bit writes_wanted();
+    bit lacking = scratch_kept_walked < 2 || scratch_kept_at_once < 2 || fresh_joins < 2 ||
+        forward_holds < 2 || register_heads_held < 2 || bypass_checks < 2;
+    return writes_made < (lacking ? 2 * WRITES : WRITES);
+  endfunction
+
   // Posted writes and markers from the ingress side
   task automatic make_record();
     record_t record;
@@ -380,12 +421,34 @@ module tb;
     int page_offset;
     int kind_draw;
     int index;
+    bit in_reset;
+    bit walk_window;
+    bit scratch;
     logic [`IPN_DATA_W-1:0] row_data;
 
-    // Entries allocated while the egress port is in reset are flushed, so more of them are
-    // register writes, and most of them in a reset that starts no walk
+    // Entries allocated while the egress port is in reset are flushed. In a reset that starts
+    // no walk most of them are register writes, and those of its first two cycles go to the
+    // scratchpads, so they are dropped. A walk of the first kind sees only forwarded writes
+    // flushed, so none is held, and after two more forwarded writes a third of the records
+    // that come while it runs are register writes or rings, which wait for it at the head.
+    // In a walk of the second kind every flushed entry is a register write, half of them to
+    // the scratchpads, and the fresh ones join the walk and hold the forwarded writes behind
+    // them. A third of the other register writes go to the scratchpads.
+    in_reset = !egress_rst_n || egress_tail;
+    walk_window = walk_on && cycle <= walk_end;
     kind_draw = $urandom_range(99);
-    if ((!egress_rst_n || egress_tail) && $urandom_range(3) < (walk_on ? 1 : 3)) kind_draw = 99;
+    scratch = $urandom_range(2) == 0;
+    if (reset_kind == ResetWalkForward && (in_reset || walk_window)) begin
+      kind_draw = (!in_reset && walk_forwards >= 2 && $urandom_range(2) == 0) ?
+          ($urandom_range(1) == 0 ? 99 : 94) : $urandom_range(83);
+      if (!in_reset && kind_draw < 84) walk_forwards++;
+    end else if (reset_kind == ResetWalkRegisters && in_reset) begin
+      kind_draw = 99;
+      scratch = $urandom_range(1) == 0;
+    end else if (in_reset && !walk_on) begin
+      if ($urandom_range(3) != 0) kind_draw = 99;
+      scratch = egress_first || egress_second || $urandom_range(1) == 0;
+    end
     record.kind = (kind_draw < 84) ? `IPN_PREC_FORWARD : (kind_draw < 90) ? `IPN_PREC_SKIP :
         (kind_draw < 95) ? `IPN_PREC_DOORBELL : `IPN_PREC_REGISTER;
     if (record.kind == `IPN_PREC_FORWARD) begin
@@ -416,9 +479,8 @@ module tb;
     if (record.kind == `IPN_PREC_DOORBELL) begin
       record.addr[31:0] = $urandom();
     end
-    // A register record carries the write's data in place of the address. A third of them
-    // go to the scratchpads.
-    record.offset = ($urandom_range(2) == 0) ? $urandom_range('h40, 'h4F) : $urandom_range(4095);
+    // A register record carries the write's data in place of the address
+    record.offset = scratch ? $urandom_range('h40, 'h4F) : $urandom_range(4095);
     if (record.kind == `IPN_PREC_REGISTER) begin
       record.addr = {$urandom(), $urandom()};
     end
@@ -435,6 +497,7 @@ module tb;
 
     record.seq = alloc_seq;
     record.dropped = 1'b0;
+    record.fresh = !egress_first && !egress_second;
     alloc_total++;
     alloc_credit_total += credits;
     outstanding.push_back('{seq: alloc_seq, credits: credits, cycle: cycle, sendable: 1'b0});
@@ -1015,6 +1078,7 @@ module tb;
     expected_doorbells.delete();
     expected_registers.delete();
     registers_out.delete();
+    head_waits.delete();
     walk_on = 1'b0;
     walk_owed = 0;
   endtask
@@ -1034,7 +1098,11 @@ module tb;
     retire_order.delete();
     expected_doorbells.delete();
     expected_cpls.delete();
-    foreach (pending_records[index]) pending_records[index].dropped = 1'b1;
+    head_waits.delete();
+    foreach (pending_records[index]) begin
+      pending_records[index].dropped = 1'b1;
+      if (egress_first) pending_records[index].fresh = 1'b0;
+    end
     ph_used = 0;
     pd_used = 0;
     cplh_used = 0;
@@ -1191,7 +1259,8 @@ module tb;
   endfunction
 
   // A record whose entry an egress reset flushed joins the walk while it may still run, and
-  // otherwise leaves in the next cycle. Flushed scratchpad writes are dropped.
+  // otherwise leaves in the next cycle. Flushed scratchpad writes are dropped unless they are
+  // fresh, and a reset that starts in the record's own cycle makes none fresh.
   task automatic take_register_record(input record_t record, input bit flushed);
     register_t write;
     write.fields = {record.offset[`IPN_BAR0_OFFSET_W-3:0], record.addr, record.last_be[3:0],
@@ -1203,6 +1272,8 @@ module tb;
     write.flushed = flushed;
     write.walked = 1'b0;
     write.exact = 1'b0;
+    write.fresh = record.fresh && !egress_first;
+    write.holds = 1'b0;
     if (!flushed) begin
       expected_registers.push_back(write);
       return;
@@ -1214,20 +1285,31 @@ module tb;
     if (walk_on) begin
       write.due = later(walk_due(record.seq), cycle + DECISION_BOUND);
       walk_end = later(walk_end, write.due);
+      write.holds = write.fresh;
     end else begin
       write.due = cycle + 1;
       write.exact = 1'b1;
     end
-    if (write.scratch) drop_scratch(write);
+    if (write.holds) begin
+      fresh_joins++;
+      fresh_joined = 1'b1;
+    end
+    if (write.scratch && !write.fresh) drop_scratch(write);
     else expected_registers.push_back(write);
   endtask
 
   // First cycle of an egress reset: every queued register record is walked, and the
-  // scratchpad writes among them are dropped
+  // scratchpad writes among them are dropped, with any fresh one of an earlier reset that
+  // is still to leave
   task automatic start_walk();
     register_t kept[$];
     foreach (expected_registers[index]) begin
       register_t write = expected_registers[index];
+      write.fresh = 1'b0;
+      if (write.flushed && write.scratch) begin
+        drop_scratch(write);
+        continue;
+      end
       if (!write.flushed) begin
         walk_on = 1'b1;
         write.flushed = 1'b1;
@@ -1274,6 +1356,10 @@ module tb;
     end
 
     write = pop_register();
+    if (write.flushed && write.scratch) begin
+      if (write.exact) scratch_kept_at_once++;
+      else scratch_kept_walked++;
+    end
     if (!write.flushed) begin
       registers_seen++;
       registers_out.push_back('{seq: write.seq, out: cycle});
@@ -1342,13 +1428,24 @@ module tb;
     end
   endtask
 
-  // The prefetch is held while walked writes are owed, and traffic that waited behind the
-  // walk reaches the head within RESUME_CYCLES of its end
+  // While walked writes are owed the queue is not empty. A forwarded write is kept off the
+  // head from the cycle after a fresh register write joins the walk until that write has
+  // left, and traffic that waited behind the walk reaches the head within RESUME_CYCLES of
+  // its end.
   task automatic check_walk();
+    bit holding = 1'b0;
     if (!walk_on) return;
+    foreach (expected_registers[index]) begin
+      if (expected_registers[index].holds && expected_registers[index].arrival < cycle) begin
+        holding = 1'b1;
+      end
+    end
+    if (holding) begin
+      if (retire_order.size() != 0) forward_holds++;
+      if (head_valid) fail("forwarded write offered while a fresh register write is in the walk");
+    end
     if (walk_owed != 0) begin
       if (cycle > walk_first) begin
-        if (head_valid) fail("head shown while the walk runs");
         if (send_empty) fail("send_empty set while the walk runs");
         if (!register_walk) fail("register_walk low while the walk runs");
       end
@@ -1367,6 +1464,33 @@ module tb;
         end
       end
     end
+  endtask
+
+  // A forwarded write whose record comes with every earlier entry retired reaches the head
+  // within HEAD_CYCLES, also while a walk runs, since the prefetch then takes the record from
+  // the write port. A fresh register write in the walk may hold it until the walk's end.
+  task automatic expect_head(input int seq);
+    // The queue's own walk flag only sorts the cases for the counts
+    head_waits.push_back('{seq: seq, due: cycle + HEAD_CYCLES,
+                           in_walk: u_queue.walk_active_reg});
+  endtask
+
+  task automatic check_heads();
+    head_wait_t waiting[$];
+    foreach (head_waits[index]) begin
+      if (head_valid && int'(head_seq) == head_waits[index].seq) begin
+        head_checks++;
+        bypass_checks += head_waits[index].in_walk;
+      end else if (fresh_joined && cycle <= walk_end + RESUME_CYCLES) begin
+        continue;
+      end else if (cycle >= head_waits[index].due) begin
+        fail($sformatf("forwarded write of seq %0d with nothing ahead not at the head by cycle %0d",
+                       head_waits[index].seq, head_waits[index].due));
+      end else begin
+        waiting.push_back(head_waits[index]);
+      end
+    end
+    head_waits = waiting;
   endtask
 
   // Main loop: inputs at the falling edge, results half a cycle later
@@ -1476,22 +1600,32 @@ module tb;
       // goes on allocating, and the queue drops for one more cycle after the reset.
       egress_tail = !egress_rst_n;
       if (egress_timer > 0) egress_timer--;
-      // Resets alternate between a walk of two register records or more and no walk
+      // Resets alternate between a walk of two register records or more through 24 entries or
+      // more, so that it runs well past the reset, and no walk. One walk in two sees only
+      // forwarded writes come in, the other register writes as well. Most resets run past
+      // their second cycle, so that entries allocated in them are fresh.
       if (egress_timer == 0 && egress_reset_left == 0 && flush_left == 0 && egress_rst_n &&
-          writes_made < WRITES &&
-          ((egress_resets % 2 == 0) ? registers_queued() >= 2 : registers_queued() == 0) &&
+          writes_wanted() &&
+          ((egress_resets % 2 == 0) ?
+           registers_queued() >= 2 && ((arrival_count - retire_count) & 255) >= 24 :
+           registers_queued() == 0) &&
           (((rx_active || head_valid) && $urandom_range(19) == 0) ||
            $urandom_range(999) == 0)) begin
-        egress_reset_left = $urandom_range(1, 6);
-        egress_timer = $urandom_range(1000, 3000);
+        reset_kind = egress_resets % 4;
+        egress_reset_left = (reset_kind == ResetWalkForward || $urandom_range(3) == 0) ?
+            $urandom_range(1, 6) : $urandom_range(3, 8);
+        egress_timer = $urandom_range(250, 700);
         egress_resets++;
         if (rx_active || outstanding.size() != 0) egress_hits++;
       end
       egress_rst_n = (egress_reset_left == 0);
       egress_tail = egress_tail && egress_rst_n;
+      egress_second = egress_first;
       egress_first = !egress_rst_n && !egress_low_last;
       egress_low_last = !egress_rst_n;
       if (egress_first) begin
+        fresh_joined = 1'b0;
+        walk_forwards = 0;
         walk_first = cycle;
         walk_seq0 = int'(retire_count);
         walk_on = 1'b0;
@@ -1499,6 +1633,11 @@ module tb;
         walk_end = -1000;
         resume_armed = 1'b0;
       end
+      // While a walk of the first kind runs after its reset, writes come slowly and the TX
+      // stream is ready, so that most have nothing ahead of them and reach the head in time
+      forward_walk = reset_kind == ResetWalkForward && walk_on && cycle <= walk_end &&
+          egress_rst_n && !egress_tail;
+      if (forward_walk) tx_ready = 1'b1;
       if (!egress_rst_n) tx_ready = 1'b0;
 
       if (flush_left == 0) begin
@@ -1612,9 +1751,9 @@ module tb;
       end
 
       // New ingress writes
-      if (flush_left == 0 && ((stimulus_on && source_on[0] && writes_made < WRITES) ||
+      if (flush_left == 0 && ((stimulus_on && source_on[0] && writes_wanted()) ||
                               (burst_running && burst_phase == 6 && burst_left > 0)) &&
-          $urandom_range(2) != 0 &&
+          $urandom_range(forward_walk ? 5 : 2) == 1 &&
           pending_rows.size() < 12) begin
         make_record();
       end else begin
@@ -1647,6 +1786,10 @@ module tb;
           expected_writes.push_back('{id: id_of_seq[record.seq], seq: record.seq,
                                       length: record.length, offset: 0, discarded: 1'b0});
           retire_order.push_back(record.seq);
+          if (ingress_rst_n && egress_rst_n && !egress_tail &&
+              int'(retire_count) == record.seq) begin
+            expect_head(record.seq);
+          end
         end else if (record.kind == `IPN_PREC_DOORBELL && !record.dropped) begin
           expected_doorbells.push_back(record.addr[31:0]);
         end else if (record.kind == `IPN_PREC_REGISTER && ingress_rst_n) begin
@@ -1702,13 +1845,21 @@ module tb;
       if (bme_discard != (head_retire && head_discard)) fail("BME discard pulse mismatch");
       if (doorbell_valid) begin
         doorbells_seen++;
+        if (walk_owed != 0) fail("doorbell rung while walked register writes are owed");
         if (expected_doorbells.size() == 0) fail("doorbell without a marker");
         else if (expected_doorbells.pop_front() != doorbell_bits) fail("doorbell bits differ");
       end
+      // The queue's own flags only count the register writes and rings held at the head
+      register_head_now = u_queue.walk_busy && u_queue.head_present &&
+          (u_queue.head_kind_reg == `IPN_PREC_REGISTER ||
+           u_queue.head_kind_reg == `IPN_PREC_DOORBELL);
+      if (register_head_now && !register_head_last) register_heads_held++;
+      register_head_last = register_head_now;
       if (register_valid) take_register_write();
       check_register_times();
       check_register_flags();
       check_walk();
+      check_heads();
       if (egress_first) start_walk();
       register_valid_last = register_valid;
       if (release_valid) begin
@@ -1743,7 +1894,7 @@ module tb;
       // Stop the stimulus, wait for everything to drain, then run the three bursts (read
       // pieces, returned completions of one beat, and a mix with MSI-X writes) and the three
       // edge phases
-      if (writes_made >= WRITES && cpls_made >= CPLS && reads_made >= READS &&
+      if (!writes_wanted() && cpls_made >= CPLS && reads_made >= READS &&
           returns_made >= RETURNS && msixs_made >= MSIXS) begin
         stimulus_on = 1'b0;
       end
@@ -1804,6 +1955,14 @@ module tb;
                       "%0d scratchpad writes dropped, %0d walks followed by traffic"},
                      registers_seen, registers_walked, registers_at_once, scratch_discards,
                      resume_checks));
+    end
+    if (scratch_kept_walked == 0 || scratch_kept_at_once == 0 || fresh_joins == 0 ||
+        forward_holds == 0 || register_heads_held == 0 || bypass_checks == 0) begin
+      fail($sformatf({"fresh scratchpad writes kept %0d through a walk and %0d alone, ",
+                      "%0d fresh register writes joined a walk and held a write %0d cycles, ",
+                      "%0d register writes and rings held at the head, %0d heads in a walk"},
+                     scratch_kept_walked, scratch_kept_at_once, fresh_joins, forward_holds,
+                     register_heads_held, bypass_checks));
     end
     if (expected_cpls.size() != 0) fail("completions never sent");
     if (release_ph_total + unreleased_ph_total != alloc_total) begin
@@ -1866,6 +2025,12 @@ module tb;
              "in a walk after a flush");
     $display("flushed scratchpad writes dropped %0d, walks followed by traffic %0d",
              scratch_discards, resume_checks);
+    $display("fresh scratchpad writes kept %0d through a walk and %0d alone after a flush",
+             scratch_kept_walked, scratch_kept_at_once);
+    $display("fresh register writes in a walk %0d, holding a forwarded write %0d cycles",
+             fresh_joins, forward_holds);
+    $display("register writes and rings held by a walk %0d, heads in time %0d (%0d in a walk)",
+             register_heads_held, head_checks, bypass_checks);
     $display("egress resets %0d (%0d with traffic), %0d allocations dropped, %0d lumps of %0d",
              egress_resets, egress_hits, egress_drop_allocs, lumps, dropped_records);
     $display("discards %0d, of which %0d came with a record after the flush", discard_total,
