@@ -108,18 +108,28 @@ module tb;
   localparam int FlagS2hReads = 1;
   localparam int FlagSendEmpty = 2;  // + side of the queue's destination
   localparam int FlagExitReady = 4;  // + side of the port
+  localparam int FlagOthersQuiet = 6;  // + side of the queue's destination
+  localparam int Flags = 8;
 
-  logic [5:0] flag_level = '1;
-  logic [5:0] flag_pulse = '0;
+  // The others-quiet flags follow the send-empty flags unless a commit drives them apart, so
+  // that only those commits can raise the RX hold
+  logic [Flags-1:0] flag_level = '1;
+  logic [Flags-1:0] flag_pulse = '0;
+  bit quiet_follow = 1'b1;
   wire h2s_reads_empty = flag_level[FlagH2sReads];
   wire s2h_reads_empty = flag_level[FlagS2hReads];
   wire to_host_send_empty = flag_level[FlagSendEmpty];
   wire to_secure_send_empty = flag_level[FlagSendEmpty+1];
+  wire to_host_others_quiet = quiet_follow ? to_host_send_empty : flag_level[FlagOthersQuiet];
+  wire to_secure_others_quiet = quiet_follow ? to_secure_send_empty :
+      flag_level[FlagOthersQuiet+1];
   wire host_exit_ready = flag_level[FlagExitReady];
   wire secure_exit_ready = flag_level[FlagExitReady+1];
   logic host_posted_filter;
   logic secure_posted_filter;
   logic pacer_stop;
+  logic host_rx_hold;
+  logic secure_rx_hold;
 
   wire host_logic_rst_n = rst_n & host_port_rst_n;
   wire secure_logic_rst_n = rst_n & secure_port_rst_n;
@@ -175,10 +185,10 @@ module tb;
       .s2h_reads_empty         (s2h_reads_empty),
       .to_host_send_empty      (to_host_send_empty),
       .to_secure_send_empty    (to_secure_send_empty),
-      .to_host_others_quiet    (to_host_send_empty),
-      .to_secure_others_quiet  (to_secure_send_empty),
-      .host_rx_hold            (),
-      .secure_rx_hold          (),
+      .to_host_others_quiet    (to_host_others_quiet),
+      .to_secure_others_quiet  (to_secure_others_quiet),
+      .host_rx_hold            (host_rx_hold),
+      .secure_rx_hold          (secure_rx_hold),
       .host_exit_ready         (host_exit_ready),
       .secure_exit_ready       (secure_exit_ready),
       .host_posted_filter      (host_posted_filter),
@@ -1602,6 +1612,7 @@ module tb;
     expect_equal({what, ": host posted filter"}, host_posted_filter, 0);
     expect_equal({what, ": secure posted filter"}, secure_posted_filter, 0);
     expect_equal({what, ": pacer stop"}, pacer_stop, 0);
+    expect_equal({what, ": RX holds"}, {host_rx_hold, secure_rx_hold}, 2'b00);
   endtask
 
   task automatic test_reset_mid_commit();
@@ -1631,6 +1642,23 @@ module tb;
     global_reset();
     flags_ready();
     expect_oneway_quiet("after a reset during an entry");
+    check_live_outputs();
+
+    // An entry with the host's RX hold up, cut by the reset
+    write_shadow('h80, 32'h1);
+    flag_level[FlagSendEmpty] = 0;
+    quiet_follow = 0;
+    write_expect(`IPN_REG_COMMIT, 32'h1);
+    waited = 0;
+    while (!host_rx_hold && waited < 1000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    expect_equal("RX hold of the host alone before the reset", {host_rx_hold, secure_rx_hold},
+                 2'b10);
+    global_reset();
+    flags_ready();
+    expect_oneway_quiet("after a reset during an RX hold");
     check_live_outputs();
 
     // An exit with the pacer stopped, cut by the reset
@@ -1871,16 +1899,58 @@ module tb;
   int watch_refusals = 0;
   int watch_entries = 0;
   int watch_exits = 0;
+  int watch_rx_hold_rise = -1;
+  int watch_rx_holds = 0;
+  logic [1:0] watch_rx_hold_before = '0;
+  logic [1:0] watch_rx_cause_before = '0;
 
   always @(posedge clk) begin
     logic [1:0] filter;
+    logic [1:0] rx_hold;
+    logic [1:0] rx_cause;
     bit hold_now;
+    bit ours;
     filter   = {secure_posted_filter, host_posted_filter};
     hold_now = (host_hold | secure_hold) != 0;
+    rx_hold  = {secure_rx_hold, host_rx_hold};
+    // What raises the RX hold of a side in the copy step: both read paths empty, the others
+    // quiet toward the side, and its queue not empty
+    for (int side = 0; side < 2; side++) begin
+      rx_cause[side] = h2s_reads_empty && s2h_reads_empty &&
+          (side == 0 ? to_host_others_quiet && !to_host_send_empty :
+                       to_secure_others_quiet && !to_secure_send_empty);
+    end
+    if (rx_hold == 2'b11) fail("RX holds of both sides at once");
     if (!rst_n || !oneway_watch) begin
       watch_running = 0;
       watch_end = -1;
     end else begin
+      // RX hold: only for the new sender of an entry, in its copy step, which starts
+      // FilterGuard cycles after the filter rose. It rises in the cycle after its cause, stays
+      // up until the flip step, and is down in the cycle that shows the flip.
+      for (int side = 0; side < 2; side++) begin
+        ours = watch_running && watch_entering && !watch_refuse && side == watch_new_sender &&
+            watch_filter_rise >= 0;
+        if (rx_hold[side] && !(ours && cycle > watch_filter_rise + FilterGuard))
+          fail($sformatf("RX hold of side %0d outside the copy step of an entry onto it", side));
+        if (rx_hold[side] && !watch_rx_hold_before[side]) begin
+          checks++;
+          watch_rx_holds++;
+          if (watch_rx_hold_rise < 0) watch_rx_hold_rise = cycle;
+          if (!watch_rx_cause_before[side])
+            fail($sformatf("RX hold of side %0d rose without its cause in the cycle before", side));
+        end
+        if (watch_running && irq) begin
+          if (rx_hold[side]) fail($sformatf("RX hold of side %0d still up at the flip", side));
+        end else begin
+          if (watch_rx_hold_before[side] && !rx_hold[side])
+            fail($sformatf("RX hold of side %0d dropped before the flip", side));
+          if (ours && cycle > watch_filter_rise + FilterGuard && watch_rx_cause_before[side] &&
+              !rx_hold[side])
+            fail($sformatf("RX hold of side %0d not raised in the copy step", side));
+        end
+      end
+
       // Filters: only the receiver-to-be of a running entry, dropping with the hold
       for (int side = 0; side < 2; side++) begin
         if (filter[side] && !(watch_running && watch_entering && side != watch_new_sender))
@@ -1949,6 +2019,7 @@ module tb;
         watch_end = -1;
         watch_filter_rise = -1;
         watch_pacer_rise = -1;
+        watch_rx_hold_rise = -1;
       end
 
       if (h2s_reads_empty && s2h_reads_empty) last_reads_empty = cycle;
@@ -1959,17 +2030,20 @@ module tb;
     end
     watch_filter_before = filter;
     watch_hold_before   = hold_now;
+    watch_rx_hold_before = rx_hold;
+    watch_rx_cause_before = rx_cause;
   end
 
   task automatic flags_ready();
     flag_pulse = '0;
     flag_level = '1;
+    quiet_follow = 1;
   endtask
 
   // Flags marked in flag_pulse show ready in about one cycle of four
   always @(posedge clk) begin
     #2;
-    for (int i = 0; i < 6; i++) if (flag_pulse[i]) flag_level[i] = $urandom_range(0, 3) == 0;
+    for (int i = 0; i < Flags; i++) if (flag_pulse[i]) flag_level[i] = $urandom_range(0, 3) == 0;
   end
 
   // Releases a group of flags after the delay, if it was held, and notes the cycle
@@ -1983,15 +2057,20 @@ module tb;
     end
   endtask
 
-  // One commit that writes MODE. Every group of flags (read paths, send empty, exit ready)
-  // with a delay goes low and is released that many cycles after the COMMIT write. The flags
-  // the commit depends on are held, or pulse with pulse_held. The others are held with them
-  // (other 0), ready throughout (other 1) or pulse (other 2), so a commit that looked at the
-  // wrong port would flip early.
+  // One commit that writes MODE. Every group of flags (read paths, send empty, exit ready,
+  // others quiet) with a delay goes low and is released that many cycles after the COMMIT
+  // write. The flags the commit depends on are held, or pulse with pulse_held. The others are
+  // held with them (other 0), ready throughout (other 1) or pulse (other 2), so a commit that
+  // looked at the wrong port would flip early. The others-quiet flags, which only raise the
+  // RX hold, have their delay in quiet_delay, and follow the send-empty flags while it is
+  // negative.
+  int quiet_delay = -1;
+
   typedef struct {
     int duration;
-    int release_cycle[3];
+    int release_cycle[4];
     int filter_rise;
+    int rx_hold_rise;
     int pacer_rise;
     int end_cycle;
     bit entering;
@@ -2004,8 +2083,8 @@ module tb;
                                input int exit_delay, input int other, input bit pulse_held,
                                output oneway_result_t result);
     logic [31:0] status;
-    logic [5:0] matter;
-    int delay[3];
+    logic [Flags-1:0] matter;
+    int delay[4];
     int new_sender = mode[1];
     int old_sender = live_model.mode[1];
     int polls = 0;
@@ -2024,8 +2103,11 @@ module tb;
     matter[FlagSendEmpty+1] = result.entering && new_sender == 1;
     matter[FlagExitReady+0] = result.leaving && old_sender == 0;
     matter[FlagExitReady+1] = result.leaving && old_sender == 1;
-    delay = '{reads_delay, send_delay, exit_delay};
-    for (int i = 0; i < 6; i++) begin
+    matter[FlagOthersQuiet+0] = result.entering && new_sender == 0;
+    matter[FlagOthersQuiet+1] = result.entering && new_sender == 1;
+    delay = '{reads_delay, send_delay, exit_delay, (quiet_delay < 0) ? 0 : quiet_delay};
+    quiet_follow = quiet_delay < 0;
+    for (int i = 0; i < Flags; i++) begin
       flag_pulse[i] = 0;
       if (delay[i/2] == 0) begin
         flag_level[i] = 1;
@@ -2037,7 +2119,7 @@ module tb;
         flag_pulse[i] = other == 2;
       end
     end
-    for (int group = 0; group < 3; group++)
+    for (int group = 0; group < 4; group++)
       result.release_cycle[group] = (flag_level[2*group+:2] == 2'b11) ? -1 : 0;
 
     write_expect(`IPN_REG_COMMIT, 32'h1);
@@ -2045,6 +2127,7 @@ module tb;
       release_group(0, delay[0], result.release_cycle[0]);
       release_group(1, delay[1], result.release_cycle[1]);
       release_group(2, delay[2], result.release_cycle[2]);
+      release_group(3, delay[3], result.release_cycle[3]);
       begin
         // Shadow writes are still refused while the commit waits
         write_expect(`IPN_REG_MODE, 32'h0, `IPN_AXI_RESP_SLVERR);
@@ -2076,6 +2159,7 @@ module tb;
     result.end_cycle = watch_end;
     result.filter_rise = watch_filter_rise;
     result.pacer_rise = watch_pacer_rise;
+    result.rx_hold_rise = watch_rx_hold_rise;
   endtask
 
   // Cycles from the COMMIT write to the flip of a commit that stays, measured first
@@ -2191,6 +2275,33 @@ module tb;
     oneway_commit(2'b00, 300, 300, 200, 2, 0, result);
     expect_order("exit of the host, other port pulsing", result);
 
+    // The others quiet toward the new sender while its queue is not empty: its RX hold rises
+    // in the copy step and stays up until the flip, which still waits for the queue
+    quiet_delay = 0;
+    oneway_commit(2'b01, 100, 400, 0, 1, 0, result);
+    expect_order("entry of the host, others quiet", result);
+    checks++;
+    if (result.rx_hold_rise < 0) fail("entry of the host, others quiet: no RX hold");
+    $display("RX hold: up %0d cycles after the filter, flip %0d cycles after the queue",
+             result.rx_hold_rise - result.filter_rise, result.end_cycle - result.release_cycle[1]);
+
+    // Quiet only late, the other side's flag up throughout: the hold waits for the new
+    // sender's own flag
+    quiet_delay = 250;
+    oneway_commit(2'b11, 50, 500, 0, 1, 0, result);
+    expect_order("host to secure, others quiet late", result);
+    checks++;
+    if (result.rx_hold_rise <= result.release_cycle[3])
+      fail($sformatf("host to secure: RX hold at %0d, the others quiet at %0d",
+                     result.rx_hold_rise, result.release_cycle[3]));
+
+    // A commit that only leaves raises no hold
+    quiet_delay = 0;
+    oneway_commit(2'b00, 0, 300, 0, 0, 0, result);
+    expect_order("exit of the secure port, others quiet", result);
+    expect_equal("no RX hold when leaving", result.rx_hold_rise, -1);
+    quiet_delay = -1;
+
     oneway_watch_off();
   endtask
 
@@ -2200,22 +2311,29 @@ module tb;
     oneway_result_t result;
     int entries = watch_entries;
     int exits = watch_exits;
+    int rx_holds = watch_rx_holds;
     oneway_watch_on();
-    for (int round = 0; round < 60; round++) begin
+    for (int round = 0; round < 80; round++) begin
       logic [1:0] mode = 2'($urandom_range(0, 3));
       int delay[3];
       foreach (delay[group]) delay[group] = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 300);
+      quiet_delay = ($urandom_range(0, 3) == 0) ? -1 :
+          ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 300);
+      // An entry with the others quiet mostly keeps its queue busy past the copy step
+      if (quiet_delay >= 0 && mode_enters(live_model.mode, mode) && $urandom_range(0, 3) != 0)
+        delay[1] = delay[0] + $urandom_range(40, 300);
       if ($urandom_range(0, 4) == 0) mode = live_model.mode;
       if ($urandom_range(0, 3) == 0) write_shadow('h08, $urandom);
       oneway_commit(mode, delay[0], delay[1], delay[2], $urandom_range(0, 2),
                     $urandom_range(0, 2) == 0, result);
       expect_order($sformatf("random round %0d", round), result, 0);
     end
-    $display("one-way random: %0d entries and %0d exits", watch_entries - entries,
-             watch_exits - exits);
+    quiet_delay = -1;
+    $display("one-way random: %0d entries and %0d exits, %0d RX holds", watch_entries - entries,
+             watch_exits - exits, watch_rx_holds - rx_holds);
     checks++;
-    if (watch_entries - entries < 10 || watch_exits - exits < 10)
-      fail("too few entries or exits in the random phase");
+    if (watch_entries - entries < 10 || watch_exits - exits < 10 || watch_rx_holds - rx_holds < 5)
+      fail("too few entries, exits or RX holds in the random phase");
     oneway_watch_off();
   endtask
 
