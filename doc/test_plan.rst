@@ -1247,7 +1247,9 @@ Cover points
 The cover points are ``cover property`` statements in ``dv/coverage``, bound by module
 name into the units that hold them, so they follow the units wherever the top level places
 them. ``make coverage`` reads their counts from Verilator's coverage database and fails
-when any of them was not hit. The test named is one that hits the point.
+when any of them was not hit. The egress, control, splitter and read path unit testbenches
+compile the cover modules of the units they hold, so their tests count too. The test named
+is one that hits the point.
 
 ===================================  ===========================================================  ==================================
 Cover point                          Meaning                                                      Hit by
@@ -1301,6 +1303,17 @@ Cover point                          Meaning                                    
                                      runs and joins it
 ``register_flushed_scratch``         A scratchpad write whose entry a reset flushed is dropped,   ``top_reg_reset_scratch_1``
                                      by the walk or as it arrives
+``register_walk_scratch_kept``       The walk applies a scratchpad write whose entry was          ``builder_random_1``
+                                     allocated after the cycle after the reset's first cycle
+``register_late_scratch_kept``       Such a scratchpad write is applied as its record arrives,    ``builder_random_1``
+                                     with no walk running
+``posted_queue_fetch_bypass``        While the walk holds the header RAM, the prefetch takes a    ``builder_random_1``
+                                     record from the record write port
+``register_head_walk_held``          A register write waits at the head while the walk runs       ``builder_random_1``
+``forward_head_walk_held``           A forwarded write waits at the head while the walk holds a   ``builder_random_1``
+                                     register write of a fresh entry
+``oneway_entry_rx_hold``             The RX stream of the new sender is held in the last step of  ``ctrl_unit_commit``
+                                     an entry into one-way mode
 ``np_queue_full``                    A non-posted queue holds every read its header credits       ``top_dr11_1``
                                      allow besides the one being split
 ``tracker_full``                     A tracker has no free piece entry                            ``top_dr9_1``

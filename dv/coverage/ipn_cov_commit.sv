@@ -14,7 +14,8 @@ module ipn_cov_commit (
     input wire                    commit_start,
     input wire [`IPN_SCOPE_W-1:0] dirty,
     input wire                    mode_enters,
-    input wire                    shadow_sender
+    input wire                    shadow_sender,
+    input wire                    rx_hold
 );
 
   // The top-level cover module crosses the state with the port resets
@@ -24,6 +25,9 @@ module ipn_cov_commit (
 
   // The receiver of the new mode can no longer send, so its reads are the ones left behind
   wire blocked_reads = (new_sender == `IPN_SIDE_HOST) ? !s2h_reads_empty : !h2s_reads_empty;
+
+  // The new sender's RX stream is held in the last step of an entry
+  oneway_entry_rx_hold: cover property (@(posedge clk) rst_n && rx_hold);
 
   commit_drain_waits_on_read: cover property (
       @(posedge clk) rst_n && state == StateDrain && !drained);
@@ -72,5 +76,6 @@ bind ipn_commit_seq ipn_cov_commit u_cov (
     .commit_start   (commit_start),
     .dirty          (dirty_reg),
     .mode_enters    (mode_enters),
-    .shadow_sender  (shadow_mode[1])
+    .shadow_sender  (shadow_mode[1]),
+    .rx_hold        (rx_hold_reg)
 );

@@ -14,4 +14,6 @@ dv/checkers/ipn_commit_seq_checker.sv
 dv/checkers/ipn_ctrl_regs_checker.sv
 dv/checkers/ipn_shadow_set_checker.sv
 dv/checkers/ipn_err_contain_checker.sv
+dv/coverage/ipn_cov_pkg.sv
+dv/coverage/ipn_cov_commit.sv
 dv/unit/ctrl/tb.sv
