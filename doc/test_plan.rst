@@ -1120,7 +1120,11 @@ Unit tests
 Test                     What it checks
 =======================  =================================================================
 ``parser_random``        Every TLP kind and malformed case, back-to-back single-beat TLPs,
-                         allocation refusals and resets in mid-TLP, against a C model
+                         allocation refusals and resets in mid-TLP, against a C model. Half
+                         of the random blocks and the reset phase raise the RX hold of a
+                         one-way entry, keeping a beat on offer for a few cycles or offering
+                         noise between TLPs. Ready must be low exactly while the hold is up,
+                         and no beat offered under it may be taken
 ``builder_random``       Egress pieces, headers and payload beat by beat against a C model,
                          with credits, MPS changes, Bus Master Enable, flushes and egress
                          resets, driving the real posted queue. Before each burst phase the
@@ -1137,9 +1141,22 @@ Test                     What it checks
                          fields and never count as discards. A register write leaves one
                          cycle before the retire count takes its record. At an egress reset
                          every queued register write comes back in arrival order, within 72
-                         cycles of the reset's first cycle, and flushed scratchpad writes
-                         never do. One whose entry the reset flushed comes back in the cycle
-                         after it is written when no walk runs, and joins the walk otherwise
+                         cycles of the reset's first cycle, and the scratchpad writes among
+                         them never do. One whose entry the reset flushed comes back in the
+                         cycle after it is written when no walk runs, and joins the walk
+                         otherwise. A flushed scratchpad write whose entry was allocated
+                         after the cycle after the reset's first cycle comes back as well,
+                         unless a further reset starts first. A forwarded write whose record
+                         comes with every earlier entry retired is at the head within three
+                         cycles, also while the walk runs, unless a register write of such a
+                         fresh entry has joined the walk, which keeps forwarded writes off the
+                         head until it has left. No ring leaves while walked writes are owed.
+                         Walks alternate between ones that see only forwarded writes come in,
+                         with the TX stream ready, and ones whose flushed entries are all
+                         register writes. Writes go on, up to twice the usual count, until the
+                         bypass, fresh scratchpad writes kept through a walk and alone, fresh
+                         joins holding forwarded writes, and register writes or rings held at
+                         the head have each been met twice
 ``builder_discard``      Returned completions fill the TX stream while writes queue behind
                          them, and an egress reset, a flush or a Bus Master Enable drop comes
                          at every offset in turn. The discards reported must equal the writes
@@ -1175,7 +1192,12 @@ Test                     What it checks
                          windows do not. ``TIME_US`` is read on both sides of a wrap of its
                          lower 16 bits. A write and a read offered through a reset of one and
                          of three cycles are not taken while ``rst_n`` is low, are taken in
-                         the first cycle after it and are answered
+                         the first cycle after it and are answered. The others-quiet flags are
+                         driven apart from the send-empty flags, and the RX hold of the new
+                         sender must rise in its copy step in the cycle after the read paths
+                         are empty, the others quiet and its queue not empty, and only then,
+                         stay up until the flip step and be down in the cycle that shows the
+                         flip. The random one-way rounds must raise it five times
 ``unit_cbuf``            Random row writes to both banks of the completion buffer and
                          random reads, against an array of rows. The read data must show the
                          row of the last read in every cycle until the next read, also while
