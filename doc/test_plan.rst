@@ -852,9 +852,11 @@ Test                           What it drives
                                waits for the receiver's credits, then a commit enters one-way
                                mode. Once a write of the receiver shows up in its
                                ``DROP_POSTED``, the sender writes ``SCRATCH0`` = 2, and 300
-                               cycles later the commit must still be busy. Credits then return,
-                               and after the flip the sender reads 2, with the completion
-                               leaving after the 64-byte write. The second run has S as sender
+                               cycles later the commit must still be busy and the sender's RX
+                               ready low, so the second write waits at its controller. Credits
+                               then return, and after the flip the sender reads 2, with the
+                               completion leaving after the 64-byte write. The second run has
+                               S as sender
 ``egress_all``                 One port's TX stream stalled for 600 cycles while the other port
                                sends writes and reads toward it and rings its doorbells, and the
                                port itself sends BAR0 reads and reads, so that its posted queue,

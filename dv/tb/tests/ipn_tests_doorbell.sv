@@ -735,16 +735,21 @@ class ipn_tests_doorbell extends ipn_env;
     end
     if (dropped == drops_before)
       tb_fail($sformatf("%s: the entry never filtered %s", what, port_name(y)));
+    // Only the sender's own register write holds the flip now, so the entry holds the
+    // sender's RX stream and the second write waits at its controller until the flip
     send(x, bar0_write(x, BAR0_SCRATCH, 2));
-    wait_rx_idle(x);
     cycles(300);
     axil.read(REG_COMMIT_STATUS, status);
     if (!status[0])
       tb_fail($sformatf("%s: the commit went live while SCRATCH0 = 1 still waited behind data",
                         what));
+    if (vif[x].rx_ready !== 1'b0)
+      tb_fail($sformatf("%s: %s's RX stream was not held while only its own write held the flip",
+                        what, port_name(x)));
     sink[y].withhold[CLASS_P] = 0;
     commit_wait(status);
     if (status[1]) tb_fail($sformatf("%s: the commit was refused", what));
+    wait_rx_idle(x);
 
     read = probe(x, BAR0_SCRATCH);
     send(x, read);
