@@ -218,9 +218,12 @@ static int tx_posted(int port, long long start, long long end, const uint32_t *d
   return IPN_MODEL_MISMATCH;
 }
 
+static void regs_data_leaving(int ingress, long long start, long long cycle);
+
 /* A record leaves the posted queue once the egress has started its last piece, which may still
  * wait for TX ready, so the register writes behind it may land from the first cycle that piece
- * is on offer. Only the piece that ends a write counts. */
+ * is on offer. Only the piece that ends a write counts. The first piece on offer shows that the
+ * register writes ahead of the write have landed. */
 static void posted_offer(int port, long long cycle, const uint32_t *header) {
   queue_t *queue = &m.posted[port];
   int four = (header[0] >> 29) & 1;
@@ -235,6 +238,7 @@ static void posted_offer(int port, long long cycle, const uint32_t *header) {
     if (record->item.done || alt_state(record->item.choice, record->item.alt) == STATE_DEAD)
       continue;
     if (record->addr + (uint64_t)record->sent * 4 != addr) continue;
+    if (record->sent == 0) regs_data_leaving(record->ingress, record->start, cycle);
     if (record->len - record->sent == len && record->last_offer == NEVER) {
       record->last_offer = cycle;
       regs_write_left(record->ingress, record->start, cycle - 1);

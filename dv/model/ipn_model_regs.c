@@ -43,7 +43,9 @@ typedef struct {
 /* A BAR0 write of a port may wait behind the posted writes of that port that arrived first. A
  * marker is placed (hi known) once none of them is left. An early one may also have landed at its
  * decision, because the flip of the commit it was decided under is not yet known closely enough.
- * A DB_MASK write raises its events when it is placed. */
+ * A DB_MASK write raises its events when it is placed. A walked one lands in the walk of a reset
+ * of the other port, and a passable one was flushed by that reset, so the port's later forwarded
+ * writes may leave before it lands. */
 typedef struct {
   int used;
   int ingress;
@@ -59,6 +61,8 @@ typedef struct {
   int commit;
   int maybe;
   int waited;
+  int walked;
+  int passable;
   long long ahead_left;
   int has_mask;
   uint32_t mask_value;
@@ -573,6 +577,14 @@ static void regs_resolve(void) {
   }
 }
 
+/* A register write or ring that reaches the head while the queue still goes through the entries
+ * that a reset of the other port flushed waits there until the last of them */
+static long long walk_floor(const marker_t *marker) {
+  long long bound = r.flush_bound[1 - marker->ingress];
+
+  return marker->start <= bound ? bound : -NEVER;
+}
+
 /* A marker that waited is placed when the last write ahead of it has left, so it lands at the
  * head of the queue a little later. The write's record still has to leave the queue, which may take
  * REGS_HEAD_SLACK cycles after its last beat. */
@@ -587,6 +599,7 @@ static void regs_update(void) {
     if (!marker->used) continue;
     if (marker->hi == NEVER) {
       long long decided = marker->end + DECIDE_SLACK;
+      long long at;
 
       if (earlier_posted_open(marker->ingress, 1 - marker->ingress, marker->start)) {
         marker->waited = 1;
@@ -597,10 +610,12 @@ static void regs_update(void) {
 
         if (!marker->early && marker->ahead_left + 1 > marker->lo)
           marker_raise(i, marker->ahead_left + 1);
-        marker_place(i, (head > decided ? head : decided) + REGS_SLACK);
+        at = (head > decided ? head : decided) + REGS_SLACK;
       } else {
-        marker_place(i, (m.now > decided ? m.now : decided) + REGS_SLACK);
+        at = (m.now > decided ? m.now : decided) + REGS_SLACK;
       }
+      if (!marker->early && at < walk_floor(marker)) at = walk_floor(marker);
+      marker_place(i, at);
     }
     if (marker->hi < m.now - 2048 && !marker_referenced(i)) marker->used = 0;
   }
@@ -646,6 +661,24 @@ static void regs_write_left(int ingress, long long start, long long end) {
     if (marker->start > start && end > marker->ahead_left) marker->ahead_left = end;
   }
   regs_update();
+}
+
+/* A forwarded write of the port started on the other port's TX stream in cycle, so every earlier
+ * register write of the port that it may not pass has landed. Those flushed by a reset of the
+ * other port may be passed while its walk goes through them. */
+static void regs_data_leaving(int ingress, long long start, long long cycle) {
+  int i;
+
+  if (!r.on) return;
+  for (i = 0; i < REGS_MARKERS; i++) {
+    marker_t *marker = &r.marker[i];
+
+    if (!marker->used || marker->ingress != ingress || marker->start >= start) continue;
+    if (marker->is_ring || marker->maybe || marker->early || marker->passable) continue;
+    if (!marker->queued && !marker->walked) continue;
+    if (marker->hi == NEVER || marker->hi <= cycle) continue;
+    marker->hi = cycle;
+  }
 }
 
 static int msix_header_ok(int port, const uint32_t *dws, int ndw, int poison, uint64_t *addr,
@@ -765,6 +798,8 @@ static void flushed_own(int index, int reset_port) {
 
   marker->queued = 0;
   marker->early = 0;
+  marker->walked = 1;
+  marker->passable = 1;
   if (marker->hi == NEVER) {
     marker_place(index, bound);
     return;
@@ -805,12 +840,29 @@ static void regs_reset_port(int port, long long cycle) {
   /* Rings and queued register writes through the port that may still wait are discarded with
    * the queues, but may have landed first. Only a discarded ring counts. A register write behind a
    * write that surely has not left, or whose earliest landing is still to come, never landed. The
-   * other port's writes to its own doorbell and MSI-X registers are kept. */
+   * other port's writes to its own doorbell and MSI-X registers are kept, also those that still
+   * wait in the walk of an earlier reset. A scratchpad write in that walk is discarded by a reset
+   * of either port, and a write to the writer's own registers by the writer's reset. */
   for (i = 0; i < REGS_MARKERS; i++) {
     marker_t *marker = &r.marker[i];
     int other = marker->ingress != port;
 
     if (!marker->used || marker->start > cycle) continue;
+    if (!marker->is_ring && marker->walked) {
+      if (marker->hi < cycle) continue;
+      if (other && !marker->scratch) {
+        flushed_own(i, port);
+        continue;
+      }
+      marker->walked = 0;
+      if (marker->lo >= cycle) {
+        marker_drop(i);
+      } else {
+        marker->maybe = 1;
+      }
+      marker->hi = cycle - 1;
+      continue;
+    }
     if (!marker->is_ring) {
       if (!marker->queued || marker->hi < cycle) continue;
       if (other && !marker->scratch) {
@@ -935,6 +987,7 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
   int states = regs_prompt_states(port, tlp->start, tlp->end);
   int prompt = states == 2;
   int early = states == 3;
+  int walked = 0;
   int discarded = 0;
   long long cut = NEVER;
   int marker;
@@ -952,11 +1005,13 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
     if (offset >= BAR0_SCRATCH && offset < BAR0_SCRATCH + 64) scratch = 1;
   }
 
-  /* A reset of the writer's port, and for a scratchpad write a reset of either port, discards a
-   * write that had not landed by its first cycle. The other port's reset flushes the queue of a
-   * write to the writer's own registers, which then lands in the reset's walk. */
+  /* A reset of the writer's port discards a write that had not landed by its first cycle, and a
+   * reset of the other port does the same to a scratchpad write whose start beat came in that
+   * first cycle or before. The other port's reset flushes the queue of a later scratchpad write
+   * and of a write to the writer's own registers, which then land in the reset's walk. */
   if (m.reset_last[port] >= tlp->start) cut = m.reset_start[port];
-  if (m.reset_last[other] >= tlp->start && scratch && m.reset_start[other] < cut)
+  if (m.reset_last[other] >= tlp->start && scratch && tlp->start <= m.reset_start[other] &&
+      m.reset_start[other] < cut)
     cut = m.reset_start[other];
   if (cut != NEVER) {
     if (cut - 1 < lo || posted_surely_ahead(port, tlp->start, NULL)) discarded = 1;
@@ -965,6 +1020,7 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
     hi = cut - 1;
   } else if (m.reset_last[other] >= tlp->start) {
     prompt = 1;
+    walked = 1;
     hi = flushed_bound(other, tlp->end);
   }
   if (prompt) early = 0;
@@ -986,6 +1042,10 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
     r.marker[marker].queued = is_ring;
     r.marker[marker].early = early && !is_ring;
     r.marker[marker].commit = m.commit_tag;
+    if (walked && !is_ring) {
+      r.marker[marker].walked = 1;
+      r.marker[marker].hi = hi;
+    }
   }
   for (i = 0; i < tlp->len; i++) {
     int offset = (int)((tlp->addr & 0x3FFC) + 4u * (unsigned)i);
@@ -993,7 +1053,7 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
     uint32_t data = tlp->dw[tlp->hdr + i];
     uint32_t bits = bytes_mask(be);
     int queued = !prompt && marker >= 0;
-    int at = queued ? marker : -1;
+    int at = queued || (walked && marker >= 0) ? marker : -1;
     long long until = queued ? NEVER : hi;
     cell_t *cell = NULL;
     uint32_t value = data;

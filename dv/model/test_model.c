@@ -246,6 +246,10 @@ int main(void) {
   test_register_offer();
   test_mask_order();
   test_flushed_write();
+  test_scratch_reset_edge();
+  test_scratch_reset_data();
+  test_flushed_passed();
+  test_scratch_walk_reset();
   test_entry_order();
   test_entry_reset();
   test_entry_held();

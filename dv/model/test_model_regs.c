@@ -380,8 +380,9 @@ static void test_mask_order(void) {
 }
 
 /* S writes its MSI-X entry and SCRATCH3 while port H is in reset. The reset flushes S's queue,
- * so the entry writes take effect within 72 cycles of the reset's first cycle and the message of
- * a later ring carries the new entry, while the scratchpad write is discarded. */
+ * so the writes take effect within 72 cycles of the reset's first cycle and the message of a
+ * later ring carries the new entry. The scratchpad write started after the reset's first cycle, so
+ * it is kept as well. */
 static void test_flushed_write(void) {
   int before;
   int fault;
@@ -427,16 +428,228 @@ static void test_flushed_write(void) {
             "MSI-X write with the entry written during the reset");
     release_posted(HOST, 1);
     now += 20;
-    check(bar0_read(HOST, 0x010C, 0x7D, 10, 0) == IPN_MODEL_OK,
-          "scratchpad write flushed by the other port's reset is discarded");
-    check(bar0_read(SECURE, 0x010C, 0x7E, 10, 0x5C3A7C40u) == IPN_MODEL_MISMATCH,
-          "scratchpad write flushed by the other port's reset seen");
+    check(bar0_read(HOST, 0x010C, 0x7D, 10, 0x5C3A7C40u) == IPN_MODEL_OK,
+          "scratchpad write during the other port's reset is kept");
+    check(bar0_read(SECURE, 0x010C, 0x7E, 10, 0) == IPN_MODEL_MISMATCH,
+          "scratchpad write during the other port's reset lost");
     now += 100;
 
     /* The message with the old entry is refused, so the vector's message is still owed */
     check(ipn_model_final_check(now) == before + 2 * fault + 1,
           "write during the other port's reset ends with the planted faults");
   }
+}
+
+/* H writes SCRATCH1 = 0x5C4A7C0A with its start beat one cycle before, in or one and two cycles
+ * after the first cycle of a 30-cycle reset of S. The first two are discarded and the others
+ * kept. A write in the cycle before the reset may have landed first, so both values stay open. */
+static void test_scratch_reset_edge(void) {
+  int before;
+  int offset;
+
+  for (offset = -1; offset <= 2; offset++) {
+    long long first;
+    int i;
+
+    start_registers();
+    bar0_write(HOST, 0x0104, 0x01D0000Au, 140);
+    now += 60;
+    release_posted(HOST, 1);
+    before = ipn_model_error_count();
+
+    first = now + 1;
+    for (i = -1; i < 30; i++) {
+      if (i >= 0) ipn_model_port_reset(SECURE, now);
+      if (i == offset) {
+        bar0_write(HOST, 0x0104, 0x5C4A7C0Au, 141);
+        release_posted(HOST, 1);
+      }
+      now++;
+    }
+    set_port(SECURE, 0, 1, now);
+    now = first + 120;
+    if (offset == -1) {
+      check(bar0_read(SECURE, 0x0104, 0x40, 10, 0x01D0000Au) == IPN_MODEL_OK,
+            "write just before the reset may be discarded");
+      check(bar0_read(HOST, 0x0104, 0x41, 10, 0x5C4A7C0Au) == IPN_MODEL_OK,
+            "write just before the reset may have landed");
+    } else if (offset == 0) {
+      check(bar0_read(HOST, 0x0104, 0x42, 10, 0x01D0000Au) == IPN_MODEL_OK,
+            "write in the reset's first cycle discarded");
+      check(bar0_read(SECURE, 0x0104, 0x43, 10, 0x5C4A7C0Au) == IPN_MODEL_MISMATCH,
+            "write in the reset's first cycle seen");
+    } else {
+      check(bar0_read(HOST, 0x0104, 0x44, 10, 0x5C4A7C0Au) == IPN_MODEL_OK,
+            "write after the reset's first cycle kept");
+      check(bar0_read(SECURE, 0x0104, 0x45, 10, 0x01D0000Au) == IPN_MODEL_MISMATCH,
+            "write after the reset's first cycle lost");
+    }
+    now += 100;
+    check(ipn_model_final_check(now) == before + (offset >= 0),
+          "scratchpad write at the reset's edge ends with the planted fault");
+  }
+}
+
+/* H writes SCRATCH2 during a reset of S, and a read of S may still see the old value until the
+ * walk's bound, 72 cycles after the reset's first cycle. H's data toward S after the reset may
+ * not pass the write, so once its piece is on offer at S the write has landed. */
+static void test_scratch_reset_data(void) {
+  uint32_t in[32];
+  uint32_t out[32];
+  long long first;
+  int before;
+  int n;
+  int i;
+
+  start_registers();
+  bar0_write(HOST, 0x0108, 0x01D0000Bu, 150);
+  now += 60;
+  release_posted(HOST, 1);
+  before = ipn_model_error_count();
+
+  first = now;
+  for (i = 0; i < 10; i++) {
+    ipn_model_port_reset(SECURE, now);
+    if (i == 5) {
+      bar0_write(HOST, 0x0108, 0x5C4A7C0Bu, 151);
+      release_posted(HOST, 1);
+    }
+    now++;
+  }
+  set_port(SECURE, 0, 1, now);
+  now = first + 20;
+  check(bar0_read(SECURE, 0x0108, 0x50, 4, 0x01D0000Bu) == IPN_MODEL_OK,
+        "old value while the walk may still run");
+
+  n = build_mwr(in, HOST_BAR2 + 0x40, 16, 0xF, 0xF, HOST_RID, 152, 0, 0);
+  ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
+  now += 12;
+  n = build_piece(out, 0x12300040ull, 16, 0, 16, 0xF, 0xF, SECURE_RID, 152);
+  ipn_model_tx_offer(SECURE, now, out);
+  check(ipn_model_tx_tlp(SECURE, now, now + 1, out, n, 0) == IPN_MODEL_OK, "data leaves S");
+  release_posted(HOST, 16);
+  now += 2;
+  check(bar0_read(SECURE, 0x0108, 0x51, 4, 0x01D0000Bu) == IPN_MODEL_MISMATCH,
+        "old value after later data of the writer left found");
+  check(bar0_read(SECURE, 0x0108, 0x52, 4, 0x5C4A7C0Bu) == IPN_MODEL_OK,
+        "new value once later data of the writer left");
+  now += 100;
+  check(ipn_model_final_check(now) == before + 1, "write in the reset and data end with the planted fault");
+}
+
+/* A 4-cycle reset of S flushes up to 64 entries, and the queue from H goes through them for up to
+ * 72 cycles. H's SCRATCH3 write 10 cycles into it comes after the reset and waits for that, so S
+ * may read the old value 45 cycles after the reset's first cycle. H's SCRATCH4 write during the
+ * reset is kept, but a reset of either port before it has landed discards it, or it landed
+ * first. */
+static void test_scratch_walk_reset(void) {
+  long long first;
+  int before;
+  int further;
+  int i;
+
+  start_registers();
+  bar0_write(HOST, 0x010C, 0x01D0000Cu, 170);
+  now += 60;
+  release_posted(HOST, 1);
+  before = ipn_model_error_count();
+
+  first = now;
+  reset_port(SECURE, 4);
+  set_port(SECURE, 0, 1, now);
+  now = first + 10;
+  bar0_write(HOST, 0x010C, 0x5C4A7C0Cu, 171);
+  release_posted(HOST, 1);
+  now = first + 45;
+  check(bar0_read(SECURE, 0x010C, 0x60, 4, 0x01D0000Cu) == IPN_MODEL_OK,
+        "old value while the queue may still go through the flushed entries");
+  now = first + 100;
+  check(bar0_read(SECURE, 0x010C, 0x61, 4, 0x01D0000Cu) == IPN_MODEL_MISMATCH,
+        "old value after the bound found");
+  now += 100;
+  check(ipn_model_final_check(now) == before + 1, "write in the walk ends with the planted fault");
+
+  for (further = HOST; further <= SECURE; further++) {
+    start_registers();
+    bar0_write(HOST, 0x0110, 0x01D0000Du, 172);
+    now += 60;
+    release_posted(HOST, 1);
+    before = ipn_model_error_count();
+
+    first = now;
+    for (i = 0; i < 4; i++) {
+      ipn_model_port_reset(SECURE, now);
+      if (i == 2) {
+        bar0_write(HOST, 0x0110, 0x5C4A7C0Du, 173);
+        release_posted(HOST, 1);
+      }
+      now++;
+    }
+    set_port(SECURE, 0, 1, now);
+    now = first + 20;
+    reset_port(further, 3);
+    set_port(further, 0, 1, now);
+    now = first + 150;
+    check(bar0_read(SECURE, 0x0110, 0x62, 4, 0x01D0000Du) == IPN_MODEL_OK,
+          "write in the walk discarded by a further reset");
+    check(bar0_read(HOST, 0x0110, 0x63, 4, 0x5C4A7C0Du) == IPN_MODEL_OK,
+          "write in the walk landed before a further reset");
+    now += 100;
+    check(ipn_model_final_check(now) == before, "further reset ends clean");
+  }
+}
+
+/* H's MSI-X entry write waits behind its data toward S when S resets, so it lands in the walk.
+ * H's data after the reset may pass it there, so a message that leaves after that data may still
+ * carry the old entry. */
+static void test_flushed_passed(void) {
+  uint32_t in[32];
+  uint32_t out[32];
+  long long first;
+  int before;
+  int n;
+  int i;
+
+  start_registers();
+  ipn_model_set_cfg(HOST, now, 0x01, 0x01, (long long)HOST_BAR0, (long long)HOST_BAR2, 0, 0, 2, 1,
+                    1, 0);
+  now += 20;
+  bar0_write(HOST, 0x0004, 0, 160);
+  now += 2;
+  bar0_write(HOST, 0x2060, 0xFEE06000u, 161);
+  now += 2;
+  bar0_write(HOST, 0x2068, 0x01D00006u, 162);
+  now += 2;
+  bar0_write(HOST, 0x206C, 0, 163);
+  now += 60;
+  for (i = 0; i < 4; i++) release_posted(HOST, 1);
+  before = ipn_model_error_count();
+
+  host_data(164);
+  bar0_write(HOST, 0x2068, 0xC0DE0006u, 165);
+  now += 30;
+  first = now;
+  reset_port(SECURE, 4);
+  set_port(SECURE, 0, 1, now);
+  release_posted(HOST, 16);
+  release_posted(HOST, 1);
+  now = first + 8;
+
+  n = build_mwr(in, HOST_BAR2 + 0x80, 16, 0xF, 0xF, HOST_RID, 166, 0, 0);
+  ipn_model_rx_tlp(HOST, now, now + 1, in, n, 2, 0);
+  now += 10;
+  n = build_piece(out, 0x12300080ull, 16, 0, 16, 0xF, 0xF, SECURE_RID, 166);
+  ipn_model_tx_offer(SECURE, now, out);
+  check(ipn_model_tx_tlp(SECURE, now, now + 1, out, n, 0) == IPN_MODEL_OK, "later data leaves S");
+  release_posted(HOST, 16);
+  now += 2;
+  bar0_write(SECURE, 0x0008, 1u << 6, 167);
+  now += 6;
+  check(msix_leaves(HOST, 0xFEE06000u, 0x01D00006u) == IPN_MODEL_OK,
+        "message with the old entry while the walk may still run");
+  release_posted(SECURE, 1);
+  now += 100;
+  check(ipn_model_final_check(now) == before, "flushed write passed by later data ends clean");
 }
 
 /* H writes SCRATCH0 = 1 behind its data toward S, a commit into one-way mode with H sending
