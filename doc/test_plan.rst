@@ -875,9 +875,10 @@ Test                           What it drives
 ``reg_reset_order``            Four writes each to one entry's data word and to ``DB_MASK``
                                behind the data. BAR0 reads sent before the reset and, in a second
                                round, during a 30-cycle reset return the last values
-``reg_reset_scratch``          A scratchpad write behind the data, and another whose start beat
-                               arrives during a 300-cycle reset of the other port, are discarded,
-                               while an MSI-X entry write in that reset takes effect
+``reg_reset_scratch``          A scratchpad write behind the data is discarded by the other
+                               port's reset. Another whose start beat arrives 60 cycles into a
+                               300-cycle reset of the other port takes effect, and so does an
+                               MSI-X entry write behind it
 ``reg_reset_bound``            60 register writes behind the data (entry data words twice over
                                and ``DB_MASK``), then the reset. A ring whose start beat comes 73
                                cycles after the reset's first cycle must carry entry 0's last

@@ -294,8 +294,9 @@ class ipn_tests_registers extends ipn_tests_doorbell;
     min_tx = 2 * (32 + 2);
   endtask
 
-  // A scratchpad write behind the writer's data, and one that arrives while the other port is in
-  // reset, are both discarded. An MSI-X table write that arrives in the reset takes effect.
+  // A scratchpad write behind the writer's data is discarded by the other port's reset. One that
+  // arrives 60 cycles into a reset of the other port takes effect, and so does an MSI-X table
+  // write behind it.
   task automatic test_reg_reset_scratch();
     int other = 1 - writer;
     int pad = BAR0_SCRATCH + 4 * (4 + writer);
@@ -338,8 +339,8 @@ class ipn_tests_registers extends ipn_tests_doorbell;
     while (tb_cycle < first + 299) @(negedge mgmt.clk);
     reset_end(other);
     cycles(300);
-    ask(writer, pad, old);
-    ask(other, pad, old);
+    ask(writer, pad, 32'h5C1A_7C01);
+    ask(other, pad, 32'h5C1A_7C01);
     ask(writer, data_word, message);
     check_asked(what);
     log_words(0);
