@@ -119,10 +119,23 @@ static long long write_hi(const cell_write_t *write) {
   return write->marker >= 0 ? marker_hi(write->marker) : write->hi;
 }
 
-/* Old writes whose value can no longer be read are folded into the base */
+static int lands_after(const cell_write_t *later, const cell_write_t *write);
+
+/* The oldest write of a cell lands before every later one that surely happens */
+static int oldest_lands_first(const cell_t *cell) {
+  int j;
+
+  for (j = 1; j < cell->count; j++)
+    if (!cell->write[j].maybe && !lands_after(&cell->write[j], &cell->write[0])) return 0;
+  return 1;
+}
+
+/* Old writes whose value can no longer be read are folded into the base. A write of the other
+ * port that was decided later may still have landed first, and then neither is folded. */
 static void cell_fold(cell_t *cell) {
   while (cell->count == REGS_EVENTS ||
-         (cell->count > 0 && !cell->write[0].maybe && write_hi(&cell->write[0]) < m.now - 8192)) {
+         (cell->count > 0 && !cell->write[0].maybe && write_hi(&cell->write[0]) < m.now - 8192 &&
+          oldest_lands_first(cell))) {
     cell_write_t *oldest = &cell->write[0];
 
     if (cell->count == REGS_EVENTS && write_hi(oldest) >= m.now - 8192) {

@@ -652,6 +652,45 @@ static void test_flushed_passed(void) {
   check(ipn_model_final_check(now) == before, "flushed write passed by later data ends clean");
 }
 
+/* H and S each write SCRATCH9 behind their data toward the other port, and both data writes
+ * leave in the same cycle, so either register write may land last. 9,000 cycles later H writes
+ * the low byte, and the other bytes may still come from either write. */
+static void test_scratch_fold_order(void) {
+  uint32_t in[32];
+  uint32_t out[32];
+  int before;
+  int n;
+
+  start_registers();
+  before = ipn_model_error_count();
+  host_data(180);
+  bar0_write(HOST, 0x0124, 0x11111111u, 181);
+  now += 2;
+  n = build_mwr(in, SECURE_BAR2 + 0x40, 16, 0xF, 0xF, SECURE_RID, 182, 0, 0);
+  ipn_model_rx_tlp(SECURE, now, now + 1, in, n, 2, 0);
+  now += 4;
+  bar0_write(SECURE, 0x0124, 0x22222222u, 183);
+  now += 100;
+  host_data_leaves(180);
+  n = build_piece(out, 0x00500040ull, 16, 0, 16, 0xF, 0xF, HOST_RID, 182);
+  check(ipn_model_tx_tlp(HOST, now, now + 1, out, n, 0) == IPN_MODEL_OK, "S's data leaves H");
+  release_posted(SECURE, 16);
+  release_posted(HOST, 1);
+  release_posted(SECURE, 1);
+  now += 9000;
+  n = build_mwr(in, HOST_BAR0 + 0x0124, 1, 0x1, 0, 0x0300, 184, 0, 0);
+  in[3] = 0x44444444u;
+  ipn_model_rx_tlp(HOST, now, now, in, n, 1, 0);
+  release_posted(HOST, 1);
+  now += 100;
+  check(bar0_read(SECURE, 0x0124, 0x70, 4, 0x11111144u) == IPN_MODEL_OK, "S's write landed first");
+  check(bar0_read(SECURE, 0x0124, 0x71, 4, 0x22222244u) == IPN_MODEL_OK, "H's write landed first");
+  check(bar0_read(SECURE, 0x0124, 0x72, 4, 0x80808044u) == IPN_MODEL_MISMATCH,
+        "value that neither write explains found");
+  now += 100;
+  check(ipn_model_final_check(now) == before + 1, "fold order ends with the planted fault");
+}
+
 /* H writes SCRATCH0 = 1 behind its data toward S, a commit into one-way mode with H sending
  * starts, and H writes SCRATCH0 = 2 meanwhile. The writes land in order, so H reads 2 after the
  * flip. */
