@@ -121,21 +121,49 @@ static long long write_hi(const cell_write_t *write) {
 
 static int lands_after(const cell_write_t *later, const cell_write_t *write);
 
-/* The oldest write of a cell lands before every later one that surely happens */
-static int oldest_lands_first(const cell_t *cell) {
+/* A later write of the other port that may have landed before the oldest one would be taken as
+ * landing after it once the oldest is folded. The bits they share are split off that write as a
+ * write that may not have happened, so that both values stay open. */
+static void split_overlapping(cell_t *cell) {
+  const cell_write_t *oldest = &cell->write[0];
+  int count = cell->count;
   int j;
 
-  for (j = 1; j < cell->count; j++)
-    if (!cell->write[j].maybe && !lands_after(&cell->write[j], &cell->write[0])) return 0;
-  return 1;
+  for (j = 1; j < count && cell->count < REGS_EVENTS; j++) {
+    cell_write_t *later = &cell->write[j];
+    uint32_t shared = later->bits & oldest->bits;
+
+    if (later->maybe || !shared || lands_after(later, oldest)) continue;
+    later->bits &= ~shared;
+    cell->write[cell->count] = *later;
+    cell->write[cell->count].bits = shared;
+    cell->write[cell->count].maybe = 1;
+    cell->count++;
+  }
 }
 
-/* Old writes whose value can no longer be read are folded into the base. A write of the other
- * port that was decided later may still have landed first, and then neither is folded. */
+/* Every bit of the oldest write is written again by later writes that surely happen and land
+ * after it, all long ago */
+static int oldest_hidden(const cell_t *cell) {
+  const cell_write_t *oldest = &cell->write[0];
+  uint32_t covered = 0;
+  int j;
+
+  for (j = 1; j < cell->count; j++) {
+    const cell_write_t *later = &cell->write[j];
+
+    if (!later->maybe && write_hi(later) < m.now - 8192 && lands_after(later, oldest))
+      covered |= later->bits;
+  }
+  return (oldest->bits & ~covered) == 0;
+}
+
+/* Old writes whose value can no longer be read are folded into the base, and old writes that may
+ * not have happened are dropped once later writes have covered them */
 static void cell_fold(cell_t *cell) {
   while (cell->count == REGS_EVENTS ||
-         (cell->count > 0 && !cell->write[0].maybe && write_hi(&cell->write[0]) < m.now - 8192 &&
-          oldest_lands_first(cell))) {
+         (cell->count > 0 && write_hi(&cell->write[0]) < m.now - 8192 &&
+          (!cell->write[0].maybe || oldest_hidden(cell)))) {
     cell_write_t *oldest = &cell->write[0];
 
     if (cell->count == REGS_EVENTS && write_hi(oldest) >= m.now - 8192) {
@@ -143,6 +171,8 @@ static void cell_fold(cell_t *cell) {
       cell->folded1 |= cell->base | (oldest->value & oldest->bits);
       cell->folded0 |= ~cell->base | (~oldest->value & oldest->bits);
       if (write_hi(oldest) > cell->folded_hi) cell->folded_hi = write_hi(oldest);
+    } else if (!oldest->maybe) {
+      split_overlapping(cell);
     }
     if (!oldest->maybe) cell->base = (cell->base & ~oldest->bits) | (oldest->value & oldest->bits);
     memmove(&cell->write[0], &cell->write[1], (size_t)(cell->count - 1) * sizeof(cell_write_t));
@@ -420,16 +450,29 @@ static int marker_cells(cell_t **cells) {
   return count;
 }
 
-static int marker_referenced(int index) {
+/* A marker that landed long ago no longer moves, so its cell writes keep its window themselves,
+ * except those of a choice that a DB_STATUS read may still settle. Returns 1 while one of those
+ * still refers to it. */
+static int marker_release(int index) {
   cell_t *cells[REGS_CELLS];
   int count = marker_cells(cells);
+  int referenced = 0;
   int c;
   int k;
 
   for (c = 0; c < count; c++)
-    for (k = 0; k < cells[c]->count; k++)
-      if (cells[c]->write[k].marker == index) return 1;
-  return 0;
+    for (k = 0; k < cells[c]->count; k++) {
+      cell_write_t *write = &cells[c]->write[k];
+
+      if (write->marker != index) continue;
+      if (write->choice >= 0) {
+        referenced = 1;
+        continue;
+      }
+      write->hi = r.marker[index].hi;
+      write->marker = -1;
+    }
+  return referenced;
 }
 
 /* A queued register write that surely never landed is taken out of its cells */
@@ -630,7 +673,7 @@ static void regs_update(void) {
       if (!marker->early && at < walk_floor(marker)) at = walk_floor(marker);
       marker_place(i, at);
     }
-    if (marker->hi < m.now - 2048 && !marker_referenced(i)) marker->used = 0;
+    if (marker->hi < m.now - 2048 && !marker_release(i)) marker->used = 0;
   }
 }
 
