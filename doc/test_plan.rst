@@ -76,7 +76,10 @@ File                         Tests (``+test=`` names)
                              ``reset_one_cycle_host``, ``reset_one_cycle_secure``,
                              ``reset_one_cycle_commit``, ``reset_one_cycle_random``
 ``ipn_tests_registers.sv``   ``reg_reset_filed``, ``reg_reset_status_clear``, ``reg_reset_order``,
-                             ``reg_reset_scratch``, ``reg_reset_bound``, ``reg_reset_own``
+                             ``reg_reset_scratch``, ``reg_reset_bound``, ``reg_reset_own``,
+                             ``reg_reset_scratch_kept``, ``reg_reset_scratch_edge``,
+                             ``reg_reset_scratch_order``, ``reg_reset_scratch_random``,
+                             ``reg_reset_first_write``, ``reg_reset_write_behind``
 ``ipn_tests_perf.sv``        ``perf_throughput``, ``perf_latency``, ``perf_throughput_lut``,
                              ``perf_read``
 ``ipn_tests_tags.sv``        ``tag_reads``, ``tag_local``, ``tag_read_status``, ``tag_alias``
@@ -859,7 +862,9 @@ Register writes at a reset
 These tests (``ipn_tests_registers.sv``) hold a writer's data behind a 64-byte write that
 waits for the other port's posted credits, queue BAR0 register writes of the writer behind
 it, and reset a port. The ``_1`` runs have H as the writer and the ``_2`` runs S. The
-expected values follow from the BAR0 map's rules for register writes at a reset.
+expected values follow from the BAR0 map's rules for register writes at a reset. Writes that
+must come in a given cycle of a reset are sent with their start beat in that cycle, and a
+test fails when one comes in another.
 
 =============================  ==================================================================
 Test                           What it drives
@@ -885,6 +890,39 @@ Test                           What it drives
                                value, and every word reads its last value
 ``reg_reset_own``              As ``reg_reset_filed`` with the writer's own reset: the entry and
                                mask read their reset values, also 400 cycles later
+``reg_reset_scratch_kept``     The writer sets ``SCRATCH6`` and the other port resets for 120
+                               cycles. A new value whose start beat comes 10 (then 60) cycles
+                               into the reset reads back from the writer and then the other port
+``reg_reset_scratch_edge``     A scratchpad write whose start beat comes one cycle before an
+                               8-cycle reset or in its first cycle reads back old, one in its
+                               second or third cycle new. Then one queued behind the data is
+                               discarded and one in the second cycle of the reset is kept
+``reg_reset_scratch_order``    ``DB_MASK`` and MSI-X table writes behind the data (an unmask of a
+                               rung bit and 40 table writes), then ``SCRATCH6`` twice, a table
+                               write and an unmask in and after a 4-cycle reset. The two MSI-X
+                               writes carry the new entries and leave in order, every register
+                               reads its last value, and the other port's reads of ``SCRATCH6``,
+                               every 3 cycles, only move forward and return the last value once
+                               the second MSI-X write has started
+``reg_reset_scratch_random``   24 rounds of traffic both ways (window writes and reads, BAR0
+                               register writes and reads), each with one port reset for 1 to 120
+                               cycles, sometimes with data held toward it, while the other port
+                               writes ``SCRATCH12`` to ``SCRATCH15`` 1 to 22 cycles into the
+                               reset, later, or in its first cycle. After each round both ports
+                               read the four pads, which hold the last write that started after
+                               the reset's first cycle unless a further reset came. Also run on
+                               the posted-only build
+``reg_reset_first_write``      The other port's partner keeps its credits while the writer queues
+                               64 entries (63 64-byte writes and a ``DB_MASK`` write, or one
+                               64-byte write and 63 register writes), then a reset of 1, 4 or
+                               120 cycles. A 64-byte write sent 0 to 80 cycles after the reset
+                               must leave within 32 cycles of its start beat
+``reg_reset_write_behind``     The writer queues one 64-byte write and 61 register writes, then
+                               writes ``SCRATCH6`` in (first round) or after (second round) a
+                               4-cycle reset of the other port, and a 64-byte write after it.
+                               The other port's reads of ``SCRATCH6`` that start more than
+                               N + 8 cycles after the reset's first cycle (N = 62), or after the
+                               64-byte write has started on its TX, must return the new value
 =============================  ==================================================================
 
 One-way mode tests
