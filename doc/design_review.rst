@@ -10,8 +10,8 @@ coverage, mutants, tests and layout) added RF9 to RF19, and its closing work add
 RF23. The proof of the entry into one-way mode added RF24, and the isolation runs' reach added
 RF25. A review of the tag rules and of the 512-piece tracker added DR13 to DR17, and a review
 of the order of BAR0 register writes, which now travel in the writer's posted queue, added
-DR18 to DR26, and the repair of their order at one-way entries, exits and resets added DR27
-to DR29. The parts
+DR18 to DR26, the repair of their order at one-way entries, exits and resets added DR27
+to DR29, and a verification of that repair added DR30 to DR32. The parts
 that concern the bridge as a completer and the Extended Tag Field Enable are built, and
 DR13 and DR14, which concern the 512-piece tracker, are covered so far by its protocol
 model alone. The last column names the test or run that covers each finding, and every one named
@@ -659,9 +659,10 @@ exists.
      - high
      - After a reset of the egress port alone, the queue walks the flushed records at one
        per cycle and applies the writer's writes to its own ``DB_STATUS``, ``DB_MASK`` and
-       MSI-X table in arrival order. Flushed scratchpad writes are discarded at a reset of
-       either port, because the data ahead of them went toward the reset port. A BAR0 read
-       does not settle on its stamp while the walk runs.
+       MSI-X table in arrival order. A scratchpad write that waited when a reset of either
+       port started is discarded, because the data ahead of it went toward the reset port
+       (DR30 keeps those that start later). A BAR0 read does not settle on its stamp while
+       the walk runs.
      - ``top_reg_reset_filed_*``, ``_status_clear_*``, ``_order_*``, ``_scratch_*``,
        ``_bound_*`` and ``_own_*`` (both ports as the writer), ``top_msix_entry_reset_1``,
        ``builder_random_*``, the bounded proof ``pq_walk`` and the posted queue checker's
@@ -687,12 +688,73 @@ exists.
        behind its data under the old live set, and stayed queued while the mode was live.
      - high
      - The flip condition also waits until no posted BAR0 write of the new sender is in the
-       translator's last three stages. A sender that keeps register writes queued behind
-       held data, or sends a BAR0 write every third cycle, can therefore delay its own entry,
-       which is listed in the README's known issues.
+       translator's last three stages. A sender that kept register writes queued behind
+       held data, or sent BAR0 writes often enough, could then delay its own entry, which
+       DR32 repairs.
      - The top-level checker (``a_sender_clear_at_flip`` and no register record pending
        while the mode is live), the translator's unit bench (``bar0_write_pending`` over
        exactly three stages), ``top_scratch_oneway_behind_data_1`` and ``_2`` (the commit
        stays busy while the write waits), and ``top_commit_random_oneway_1`` and
        ``top_perf_reconfig_oneway`` (entries and exits under traffic with register writes,
        ``make perf-reconfig-oneway``).
+   * - DR30
+     - The host wrote ``SCRATCH6`` ten cycles into a 120-cycle reset of the secure port,
+       with nothing of its own queued toward the secure side. The queue drops for the whole
+       reset, so the write's entry was flushed and the walk, or the late record, discarded
+       it as a flushed scratchpad write. Both ports then read the old value, although a
+       posted write to a function's own registers has no way to be dropped without an
+       error.
+     - high
+     - Only a scratchpad write that waited when a reset started is discarded: its start
+       beat came in the reset's first cycle or before and it had not taken effect. Each
+       entry carries a flag, cleared at the first cycle of a reset of the egress port and
+       set by a later allocation, and the walk and the late record keep a scratchpad write
+       whose flag is set, in order with the port's other register writes.
+     - ``top_reg_reset_scratch_kept_*`` (10 and 60 cycles into the reset),
+       ``_scratch_edge_*`` (start beats around the first cycle), ``_scratch_order_*`` and
+       ``_scratch_random_*`` with ``top_no_read_reg_reset_scratch_random_1``, both ports as
+       the writer, the posted queue checker (``a_fresh_flags``,
+       ``a_scratchpad_kept_fresh``) and the egress bench (``builder_random_*``), the top
+       checker's register-order model, the proof ``pq_walk`` and the cover points
+       ``register_walk_scratch_kept`` and ``register_late_scratch_kept``.
+   * - DR31
+     - The secure partner withheld its posted credits while the host filled the queue with
+       64-byte writes and a ``DB_MASK`` write, and the secure port was reset for four
+       cycles. A 64-byte write sent ten cycles after the reset left 58 cycles after its start
+       beat, because the prefetch waited for the whole walk of the 64 flushed entries.
+     - medium
+     - While the walk reads the header RAM, the prefetch takes the record written for its
+       next entry from the write port. A register write or ring at the head waits for the
+       walk, and a forwarded write waits only while the walk holds a register write that
+       started after the reset's first cycle, so no write passes an earlier register write of
+       its port. A forwarded write queued behind a register write that waits for the walk
+       still waits with it, which the specification states and the README lists.
+     - ``top_reg_reset_first_write_*`` (worst 15 cycles from start beat to header, against
+       58 before), ``top_reg_reset_write_behind_*`` (a write behind a register write that
+       waits for the walk keeps its order and bound), the posted queue checker (``a_bypass_in_walk``,
+       ``a_prefetch_record``, ``a_walk_holds_register``, ``a_fresh_holds_forward``), the
+       egress bench (a forwarded write with nothing ahead reaches the head within 3 cycles,
+       also during a walk), the proofs ``pq_order`` and ``pq_walk``, and the cover points
+       ``posted_queue_fetch_bypass``, ``register_head_walk_held`` and
+       ``forward_head_walk_held``.
+   * - DR32
+     - With both TX streams ready in 9 of 10 cycles, the host sent 256-byte writes toward
+       the secure side as fast as its credits allowed and wrote its ``DB_MASK`` every 200
+       cycles, and a commit made it the one-way sender. One of its mask writes was always
+       queued behind its data, so the commit went live only 4,831 cycles after ``COMMIT``,
+       once its traffic had stopped. A mask write in every fourth cycle with no other
+       traffic held it for 3,511 cycles.
+     - high
+     - Once the sequencer is in its copy step and only the new sender's own register writes
+       keep the flip waiting, it holds the sender's RX stream (``s_*_rx_ready`` low, no beat
+       taken) until the flip step. The sender's queue drains at the receiver's pace with
+       nothing added, and the flip follows. The flip condition is unchanged, so register
+       writes keep their order with the port's posted writes up to the flip, and the hold
+       ends before the mode is live.
+     - ``top_oneway_entry_traffic_1`` and ``_2`` (live 570 cycles after ``COMMIT``, the RX
+       stream held for 399), ``top_oneway_entry_mask_stream_1`` to ``_10`` (a mask write in
+       every 1st, 3rd, 4th, 5th or 6th cycle, live within 185 cycles), both ports as the
+       sender, the port checker's ``rx_ready_out_of_reset`` (ready low only while such a
+       commit is pending), the control bench's hold monitor (``ctrl_unit_*``), the proofs
+       ``commit_flip`` and ``commit_entry``, the structural check of ``make formal``, ``make
+       isolation`` and ``make perf-reconfig-oneway``.
