@@ -672,12 +672,12 @@ module ipn_posted_queue (
   // The data ahead went toward the reset port, but the writer's own registers must still
   // see its writes. At the first cycle of the flush the walk starts at the oldest record
   // that had not retired and reads the header RAM at one entry per cycle, up to the last
-  // entry the flush took, while the prefetch waits. Records that the translator writes for
-  // flushed entries are stored as usual while the walk runs, so it meets them in order. The
-  // flushed entries can be allocated again meanwhile, but the walk keeps pace with the
-  // allocations, since it had at most 64 entries ahead of the first one, and a record always
-  // comes before its entry is allocated again. A flush in the walk's last cycles, or during
-  // it, moves the end further.
+  // entry the flush took, while the prefetch takes new records from the write port. Records
+  // that the translator writes for flushed entries are stored as usual while the walk runs,
+  // so it meets them in order. The flushed entries can be allocated again meanwhile, but the
+  // walk keeps pace with the allocations, since it had at most 64 entries ahead of the first
+  // one, and a record always comes before its entry is allocated again. A flush in the
+  // walk's last cycles, or during it, moves the end further.
   wire                   egress_flush;
   wire                   walk_start;
   wire                   walking;
