@@ -322,33 +322,61 @@ module ipn_pq_harness #(
     end
   end
 
+  // Egress resets as the writes of the ingress port see them
+  // A reset starts in the first cycle the egress port is in reset. A write waited at that
+  // start when its start beat came then or before, so when its entry was allocated in that
+  // cycle or the one after (the parser allocates a cycle after the start beat), or earlier.
+  reg egress_down_reg;
+  reg egress_start_past_reg;
+  reg [Entries-1:0] waited_reg;
+  wire egress_start = !egress_rst_n && !egress_down_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      egress_down_reg       <= 1'b0;
+      egress_start_past_reg <= 1'b0;
+      waited_reg            <= 0;
+    end else begin
+      egress_down_reg       <= !egress_rst_n;
+      egress_start_past_reg <= egress_start;
+      if (egress_start) begin
+        waited_reg <= {Entries{1'b1}};
+      end else if (alloc_fire) begin
+        waited_reg[arrived_reg[EntryW-1:0]] <= egress_start_past_reg;
+      end
+    end
+  end
+
   // Order of register writes
-  // The model keeps the register records not yet applied, in arrival order, each marked once
-  // a reset of the egress port has flushed its entry. A flushed scratchpad write is
-  // discarded, because the data written ahead of it went toward the reset port. Every write
-  // the queue decides must be the oldest record left, and it leaves a cycle later with that
-  // record's fields. Once nothing is pending, nothing is left. A reset of the ingress port
-  // discards every record, but a write already decided in its first cycle still leaves.
+  // The model keeps the register records not yet applied, in arrival order, each with its
+  // arrival number and marked once an egress reset starts while it waits. A scratchpad write
+  // so marked is discarded, because the data written ahead of it went toward the reset
+  // port, and every other one is kept. Every write the queue decides must be the oldest
+  // record left, and it leaves a cycle later with that record's fields. Once nothing is
+  // pending, nothing is left. A reset of the ingress port discards every record, but a write
+  // already decided in its first cycle still leaves.
   localparam integer ModelW = $clog2(MODEL_DEPTH);
   localparam integer ScratchFirstDw = {18'd0, `IPN_BAR0_SCRATCH} >> 2;
   localparam integer FieldsW = OffsetW + 64 + 8;
 
   reg [FieldsW-1:0] model_fields_reg [0:MODEL_DEPTH-1];
-  reg [MODEL_DEPTH-1:0] model_flushed_reg;
+  reg [SeqW-1:0] model_seq_reg [0:MODEL_DEPTH-1];
+  reg [MODEL_DEPTH-1:0] model_waited_reg;
   reg [ModelW:0] model_head_reg;
   reg [ModelW:0] model_tail_reg;
   reg model_inflight_reg;
   reg model_missing_reg;
   reg [FieldsW-1:0] model_inflight_fields_reg;
 
-  // This cycle's view: flushes marked, the arriving record added, flushed scratchpad writes
-  // at the front skipped
+  // This cycle's view: a reset start marked, the arriving record added, marked scratchpad
+  // writes at the front skipped
   wire model_push = rec_wr_valid && register_kind && ingress_rst_n;
   wire model_decide = dut.register_at_head || dut.late_write || dut.walk_write;
   wire [FieldsW-1:0] model_arriving = fields_of(rec_data);
-  reg [MODEL_DEPTH-1:0] model_flushed;
+  reg [MODEL_DEPTH-1:0] model_waited;
   reg [MODEL_DEPTH-1:0] model_scratch;
   reg [FieldsW-1:0] model_view [0:MODEL_DEPTH-1];
+  reg [SeqW-1:0] model_seq_view [0:MODEL_DEPTH-1];
   reg [ModelW:0] model_tail;
   reg [ModelW:0] model_front;
   reg [ModelW:0] model_position;
@@ -356,16 +384,19 @@ module ipn_pq_harness #(
   integer model_index;
 
   always @* begin
-    model_flushed = model_flushed_reg;
-    if (dropping && ingress_rst_n) begin
-      model_flushed = {MODEL_DEPTH{1'b1}};
+    model_waited = model_waited_reg;
+    if (egress_start) begin
+      model_waited = {MODEL_DEPTH{1'b1}};
     end
     for (model_index = 0; model_index < MODEL_DEPTH; model_index = model_index + 1) begin
       model_view[model_index] = model_fields_reg[model_index];
+      model_seq_view[model_index] = model_seq_reg[model_index];
     end
     if (model_push) begin
-      model_flushed[model_tail_reg[ModelW-1:0]] = dropping || record_late;
+      model_waited[model_tail_reg[ModelW-1:0]] =
+          egress_start || waited_reg[rec_wr_seq[EntryW-1:0]];
       model_view[model_tail_reg[ModelW-1:0]] = model_arriving;
+      model_seq_view[model_tail_reg[ModelW-1:0]] = rec_wr_seq;
     end
     model_tail = model_tail_reg + {{ModelW{1'b0}}, model_push};
     for (model_index = 0; model_index < MODEL_DEPTH; model_index = model_index + 1) begin
@@ -379,25 +410,49 @@ module ipn_pq_harness #(
     for (model_index = 0; model_index < MODEL_DEPTH; model_index = model_index + 1) begin
       model_position = model_head_reg + model_index[ModelW:0];
       model_leading = model_leading && (model_position != model_tail) &&
-          model_flushed[model_position[ModelW-1:0]] && model_scratch[model_position[ModelW-1:0]];
+          model_waited[model_position[ModelW-1:0]] && model_scratch[model_position[ModelW-1:0]];
       model_front = model_front + {{ModelW{1'b0}}, model_leading};
     end
   end
 
   wire [ModelW:0] model_count = model_tail - model_front;
 
+  // Records left that arrived before the head, any of them and those that did not wait at
+  // a reset start
+  reg [SeqW-1:0] model_distance;
+  reg [ModelW:0] model_slot;
+  reg model_before_head;
+  reg model_fresh_before_head;
+  integer list_index;
+
+  always @* begin
+    model_before_head = 1'b0;
+    model_fresh_before_head = 1'b0;
+    for (list_index = 0; list_index < MODEL_DEPTH; list_index = list_index + 1) begin
+      model_slot = model_front + list_index[ModelW:0];
+      model_distance = head_seq - model_seq_view[model_slot[ModelW-1:0]];
+      if ((list_index < model_count) && (model_distance != 0) && !model_distance[SeqW-1]) begin
+        model_before_head = 1'b1;
+        if (!model_waited[model_slot[ModelW-1:0]]) begin
+          model_fresh_before_head = 1'b1;
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       model_head_reg     <= 0;
       model_tail_reg     <= 0;
-      model_flushed_reg  <= 0;
+      model_waited_reg   <= 0;
       model_inflight_reg <= 1'b0;
       model_missing_reg  <= 1'b0;
     end else begin
       if (model_push) begin
         model_fields_reg[model_tail_reg[ModelW-1:0]] <= model_arriving;
+        model_seq_reg[model_tail_reg[ModelW-1:0]]    <= rec_wr_seq;
       end
-      model_flushed_reg  <= model_flushed;
+      model_waited_reg   <= model_waited;
       model_inflight_reg <= model_decide && (model_count != 0);
       model_missing_reg  <= model_decide && (model_count == 0);
       model_inflight_fields_reg <= model_view[model_front[ModelW-1:0]];
@@ -420,6 +475,15 @@ module ipn_pq_harness #(
       end
       if (ingress_rst_n && !register_pending) begin
         a_walk_none_lost : assert (model_count == 0);
+      end
+      // A ring leaves after every register write of its port before it, and a forwarded
+      // write is offered only once every register write before it that did not wait at a
+      // reset start has been applied
+      if (retire_fire && (head_kind == `IPN_PREC_DOORBELL)) begin
+        a_walk_ring_order : assert (!model_before_head);
+      end
+      if (head_valid) begin
+        a_walk_forward_order : assert (!model_fresh_before_head);
       end
     end
   end
@@ -491,7 +555,8 @@ module ipn_pq_harness #(
       (late_left_reg != 0 ? fetched == 0 : fetched <= written_ahead) &&
       (!dut.fetch_pending_reg || (dut.pending_seq_reg == dut.fetch_seq_reg - 8'd1)) &&
       (!dut.fetch_pending_reg || (dut.pending_seq_reg != watch_seq) ||
-       (dut.u_header_ram.g_flops.rd_data_reg == watch_rec_reg)) &&
+       (dut.fetch_rec == watch_rec_reg)) &&
+      (!dut.fetch_bypass_reg || dut.fetch_pending_reg) &&
       (fifo_count <= 3'd3) && (dut.fifo_wr_ptr_reg == fifo_rd + fifo_count[1:0]);
   wire watch_ok = (watch_written_reg == watch_live_written) &&
       (!watch_written_reg ||
@@ -501,11 +566,10 @@ module ipn_pq_harness #(
       ((dut.head_seq_reg == dut.fifo_seq_reg[fifo_rd]) &&
        (dut.head_kind_reg == dut.fifo_kind_reg[fifo_rd]) &&
        (dut.head_rec_reg == dut.fifo_rec_reg[fifo_rd]));
-  // The queue's count takes a retirement a cycle late, the ghost's at once
- // The walk holds the prefetch, and its last stages end before a prefetched head can retire
-  wire walk_ok = (!dut.walk_active_reg || ((fifo_count == 0) && !dut.fetch_pending_reg)) &&
-      (!dut.walk_fetch_reg || ((fifo_count == 0) && !dut.fetch_pending_reg)) &&
-      (!dut.walk_loaded_reg || (fifo_count == 0)) &&
+  // While the walk holds the header RAM, and in the cycle its read data comes back, the
+  // prefetch has taken a record only from the write port
+  wire walk_ok = (!(dut.walk_active_reg || dut.walk_fetch_reg) || !dut.fetch_pending_reg ||
+                  dut.fetch_bypass_reg) &&
       (dut.walk_active_reg == (dut.walk_seq_reg != dut.walk_end_reg)) &&
       // Without a reset no record is ever late and no walk runs
       ((PROGRESS == 0) || (!dut.walk_busy && (late_left_reg == 0)));
@@ -529,83 +593,100 @@ module ipn_pq_harness #(
         assert (walk_ok);
       end
 
-      // Order: records leave one by one in arrival order, each once, and only once written
-      if (retire_fire) begin
-        a_order_next : assert (head_seq == retire_expect_reg);
-        a_order_allocated : assert (retire_expect_reg != arrived_reg);
-        a_order_written : assert (written_reg != retire_expect_reg);
-      end
-
-      // Integrity: the record followed leaves with the kind and fields written for it
-      if (retire_fire && (head_seq == watch_seq)) begin
-        a_intact_written : assert (watch_written_reg);
-        a_intact_kind : assert (head_kind == watch_kind_reg);
-        a_intact_record : assert (head_kind != `IPN_PREC_FORWARD || head_rec == watch_rec_reg);
-      end
-      if (head_valid && (head_seq == watch_seq)) begin
-        a_intact_head : assert (head_rec == watch_rec_reg);
-      end
-
-      // Flush: every written write or ring is sent or counted as discarded, once
-      a_flush_discard_valid : assert (discard_valid == (discard_expect_reg != 0));
-      a_flush_discard_count :
-      assert (!discard_valid || (discard_count == {{(6 - EntryW) {1'b0}}, discard_expect_reg}));
-      a_flush_send_empty : assert (send_empty == ((sendable_reg == 0) && !dut.walk_busy));
-
-      // Reset: nothing at the head takes effect in a cycle that drops, the first one
-      // included. A register write then comes only from a record on its way in.
-      if (dropping) begin
-        a_drop_no_retire : assert (!retire_fire);
-        a_drop_no_head_register : assert (!dut.register_at_head);
-      end
-      if (dropped_reg) begin
-        a_drop_no_ring : assert (!doorbell_valid);
-      end
-
-      // Skip markers only: no head, no ring and no register write reach the egress
-      if ((SKIP_ONLY != 0) && live) begin
-        a_skip_send_empty : assert (send_empty);
-        a_skip_no_head : assert (!head_valid);
-      end
-      // The doorbell report and the register write are registered, so a ring or a write that
-      // retired in the cycle before can still show in the first one
-      if ((SKIP_ONLY != 0) && live_reg) begin
-        a_skip_no_doorbell : assert (!doorbell_valid);
-        a_skip_no_register : assert (!register_valid);
-      end
-
-      // Register records: a write leaves through the output register a cycle after its record
-      // retires at the head, with the fields it was written with, and so does one whose record
-      // comes in for an entry that an egress reset flushed while no walk runs. The walk, the
-      // head and such a record never decide a write in the same cycle. The pending flag is up
-      // while a register record is queued or on its way in, and until the cycle after a write
-      // has left.
-      if (head_register_past) begin
-        a_register_at_head : assert (register_valid);
-        if (watch_head_past) begin
-          a_register_fields : assert (register_fields == fields_of(watch_rec_reg));
+      // The walk's check asserts only its own properties, because the other modes prove
+      // these without a bound
+      if (WALK == 0) begin
+        // Order: records leave one by one in arrival order, each once, and only once written
+        if (retire_fire) begin
+          a_order_next : assert (head_seq == retire_expect_reg);
+          a_order_allocated : assert (retire_expect_reg != arrived_reg);
+          a_order_written : assert (written_reg != retire_expect_reg);
         end
-      end
-      if (late_write_past) begin
-        a_register_fields_at_once : assert (register_valid && (register_fields == late_fields_reg));
-      end
-      a_register_one_source :
-      assert ($countones({dut.register_at_head, dut.late_write, dut.walk_write}) <= 1);
-      if ((registers_reg != 0) || (rec_wr_valid && register_kind) || register_valid ||
-          register_valid_past) begin
-        a_register_pending : assert (register_pending);
-      end
-      if ((NO_REGISTER != 0) && live) begin
-        a_no_register_pending : assert (!register_pending);
-        a_no_register_walk : assert (!register_walk);
-        a_no_register_write : assert (!register_valid);
-      end
 
-      // Nothing of the port is ahead of a record decided under records_clear
-      if (records_clear) begin
-        a_records_clear :
-        assert ((sendable_reg == 0) && !register_pending &&
-                !(rec_wr_valid && (rec_wr_kind != `IPN_PREC_SKIP)));
+        // Integrity: the record followed leaves with the kind and fields written for it
+        if (retire_fire && (head_seq == watch_seq)) begin
+          a_intact_written : assert (watch_written_reg);
+          a_intact_kind : assert (head_kind == watch_kind_reg);
+          a_intact_record : assert (head_kind != `IPN_PREC_FORWARD || head_rec == watch_rec_reg);
+        end
+        if (head_valid && (head_seq == watch_seq)) begin
+          a_intact_head : assert (head_rec == watch_rec_reg);
+        end
+
+        // Flush: every written write or ring is sent or counted as discarded, once
+        a_flush_discard_valid : assert (discard_valid == (discard_expect_reg != 0));
+        a_flush_discard_count :
+        assert (!discard_valid || (discard_count == {{(6 - EntryW) {1'b0}}, discard_expect_reg}));
+        a_flush_send_empty : assert (send_empty == ((sendable_reg == 0) && !dut.walk_busy));
+
+        // Reset: nothing at the head takes effect in a cycle that drops, the first one
+        // included. A register write then comes only from a record on its way in.
+        if (dropping) begin
+          a_drop_no_retire : assert (!retire_fire);
+          a_drop_no_head_register : assert (!dut.register_at_head);
+        end
+        if (dropped_reg) begin
+          a_drop_no_ring : assert (!doorbell_valid);
+        end
+
+        // Skip markers only: no head, no ring and no register write reach the egress
+        if ((SKIP_ONLY != 0) && live) begin
+          a_skip_send_empty : assert (send_empty);
+          a_skip_no_head : assert (!head_valid);
+        end
+        // The doorbell report and the register write are registered, so a ring or a write
+        // that retired in the cycle before can still show in the first one
+        if ((SKIP_ONLY != 0) && live_reg) begin
+          a_skip_no_doorbell : assert (!doorbell_valid);
+          a_skip_no_register : assert (!register_valid);
+        end
+
+        // Register records: a write leaves through the output register a cycle after its
+        // record retires at the head, with the fields it was written with, and so does one
+        // whose record comes in for an entry that an egress reset flushed while no walk runs.
+        // The walk, the head and such a record never decide a write in the same cycle. The
+        // pending flag is up while a register record is queued or on its way in, and until the
+        // cycle after a write has left.
+        if (head_register_past) begin
+          a_register_at_head : assert (register_valid);
+          if (watch_head_past) begin
+            a_register_fields : assert (register_fields == fields_of(watch_rec_reg));
+          end
+        end
+        if (late_write_past) begin
+          a_register_fields_at_once :
+          assert (register_valid && (register_fields == late_fields_reg));
+        end
+        a_register_one_source :
+        assert ($countones({dut.register_at_head, dut.late_write, dut.walk_write}) <= 1);
+        if ((registers_reg != 0) || (rec_wr_valid && register_kind) || register_valid ||
+            register_valid_past) begin
+          a_register_pending : assert (register_pending);
+        end
+        if ((NO_REGISTER != 0) && live) begin
+          a_no_register_pending : assert (!register_pending);
+          a_no_register_walk : assert (!register_walk);
+          a_no_register_write : assert (!register_valid);
+        end
+
+        // Nothing of the port is ahead of a record decided under records_clear
+        if (records_clear) begin
+          a_records_clear :
+          assert ((sendable_reg == 0) && !register_pending &&
+                  !(rec_wr_valid && (rec_wr_kind != `IPN_PREC_SKIP)));
+        end
+
+        // While the walk runs, no register write or ring leaves the head, and while it holds
+        // a register write that did not wait at the reset's start, no forwarded write is
+        // offered or retires either
+        if (retire_fire &&
+            ((head_kind == `IPN_PREC_REGISTER) || (head_kind == `IPN_PREC_DOORBELL))) begin
+          a_walk_holds_head : assert (!dut.walk_busy);
+        end
+        if (dut.walk_busy && dut.walk_fresh_reg) begin
+          a_walk_holds_forward :
+          assert (!head_valid && !(retire_fire && (head_kind == `IPN_PREC_FORWARD)));
+        end
       end
 
       // Progress
