@@ -40,6 +40,8 @@ module ipn_commit_entry_harness #(
     input wire s2h_reads_empty,
     input wire to_host_send_empty,
     input wire to_secure_send_empty,
+    input wire to_host_others_quiet,
+    input wire to_secure_others_quiet,
     input wire host_exit_ready,
     input wire secure_exit_ready
 );
@@ -68,6 +70,8 @@ module ipn_commit_entry_harness #(
   wire [`IPN_WINDOWS-1:0] secure_hold;
   wire                    host_posted_filter;
   wire                    secure_posted_filter;
+  wire                    host_rx_hold;
+  wire                    secure_rx_hold;
 
   // Register block: one write a cycle, and set, segment and COMMIT writes only while no
   // commit runs
@@ -137,6 +141,7 @@ module ipn_commit_entry_harness #(
   end
 
   // Entry of each side as the sender
+  wire enters_now = shadow_mode[0] && (!live_mode[0] || (live_mode[1] != shadow_mode[1]));
   genvar side;
   generate
     for (side = 0; side < 2; side = side + 1) begin : g_sender
@@ -159,6 +164,48 @@ module ipn_commit_entry_harness #(
           filter_before_reg <= 6'd0;
         end else if (filter_before_reg != 6'h3F) begin
           filter_before_reg <= filter_before_reg + 6'd1;
+        end
+      end
+
+      // RX hold of the new sender
+      // The hold rises only in the last step of a commit that makes this side the sender,
+      // once the receiver has been filtered for 17 cycles, both read paths are empty and the
+      // flip waits for nothing but this side's own register writes. It stays up until the
+      // flip step and is low while no commit runs, so from the flip cycle on.
+      wire others_quiet = (side == 0) ? to_host_others_quiet : to_secure_others_quiet;
+      wire rx_hold = (side == 0) ? host_rx_hold : secure_rx_hold;
+      wire sender_of = busy && enters_now && (shadow_mode[1] == side);
+      wire last_step = sender_of && (filter_age >= FILTER_CYCLES - 1) && !done_event;
+      wire hold_due = last_step && h2s_reads_empty && s2h_reads_empty && others_quiet &&
+          !send_empty;
+
+      reg rx_hold_d1_reg;
+      reg hold_due_d1_reg;
+      reg last_step_d1_reg;
+
+      always @(posedge clk) begin
+        rx_hold_d1_reg   <= rst_n && rx_hold;
+        hold_due_d1_reg  <= rst_n && hold_due;
+        last_step_d1_reg <= rst_n && last_step;
+      end
+
+      always @(posedge clk) begin
+        if (rst_n) begin
+          if (rx_hold) begin
+            a_rx_hold_entry : assert (sender_of && last_step_d1_reg);
+          end
+          if (rx_hold && !rx_hold_d1_reg) begin
+            a_rx_hold_rise : assert (hold_due_d1_reg);
+          end
+          if (hold_due_d1_reg) begin
+            a_rx_hold_due : assert (rx_hold);
+          end
+          if (rx_hold_d1_reg && !rx_hold) begin
+            a_rx_hold_until_flip : assert (flip_d1_reg);
+          end
+          if (!busy) begin
+            a_rx_hold_idle : assert (!rx_hold);
+          end
         end
       end
 
@@ -194,7 +241,6 @@ module ipn_commit_entry_harness #(
   // hold's age against the phase of the commit
   wire affects_all = (dut.host_affected == {`IPN_WINDOWS{1'b1}}) &&
       (dut.secure_affected == {`IPN_WINDOWS{1'b1}});
-  wire enters_now = shadow_mode[0] && (!live_mode[0] || (live_mode[1] != shadow_mode[1]));
   wire [2:0] state = dut.state_reg;
   wire [6:0] guard = {2'b00, dut.guard_reg};
 
@@ -206,6 +252,8 @@ module ipn_commit_entry_harness #(
                         (dut.new_sender_reg == shadow_mode[1])));
       assert ((state != StateFlip) || (next_mode == shadow_mode));
       assert (dut.guard_reg <= 5'd16);
+      assert (!dut.rx_hold_reg ||
+              (dut.entering_reg && ((state == StateCopy) || (state == StateFlip))));
       if (affects_all) begin
         if (state == StateHold) assert (hold_age == 7'd16 - guard);
         if (state == StateDrain) assert (hold_age >= 7'd17);
@@ -266,46 +314,50 @@ module ipn_commit_entry_harness #(
 
   // The check fields stay free, because they only decide a refusal
   ipn_commit_seq dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .commit_start        (commit_start),
-      .shadow_write        (set_write || segment_write),
-      .shadow_scope        (set_write ? set_scope : segment_scope),
-      .lock                (lock),
-      .check_ctrl          (check_ctrl),
-      .check_target        (check_target),
-      .shadow_range_enable (shadow_range_enable),
-      .shadow_range_base   (shadow_range_base),
-      .shadow_range_limit  (shadow_range_limit),
-      .live_range_enable   (live_range_enable),
-      .live_range_base     (live_range_base),
-      .live_range_limit    (live_range_limit),
-      .seg_copy_start      (),
-      .seg_copy_epoch      (),
-      .seg_copy_done       (seg_copy_done),
-      .seg_scan_hit        (seg_scan_hit),
-      .host_win_busy       (host_win_busy),
-      .secure_win_busy     (secure_win_busy),
-      .live_mode           (live_mode),
-      .shadow_mode         (shadow_mode),
-      .h2s_reads_empty     (h2s_reads_empty),
-      .s2h_reads_empty     (s2h_reads_empty),
-      .to_host_send_empty  (to_host_send_empty),
-      .to_secure_send_empty(to_secure_send_empty),
-      .host_exit_ready     (host_exit_ready),
-      .secure_exit_ready   (secure_exit_ready),
-      .host_posted_filter  (host_posted_filter),
-      .secure_posted_filter(secure_posted_filter),
-      .pacer_stop          (),
-      .host_hold           (host_hold),
-      .secure_hold         (secure_hold),
-      .copy_enable         (copy_enable),
-      .live_epoch          (live_epoch),
-      .busy                (busy),
-      .refused             (),
-      .commits_done        (),
-      .done_event          (done_event),
-      .refused_event       ()
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .commit_start          (commit_start),
+      .shadow_write          (set_write || segment_write),
+      .shadow_scope          (set_write ? set_scope : segment_scope),
+      .lock                  (lock),
+      .check_ctrl            (check_ctrl),
+      .check_target          (check_target),
+      .shadow_range_enable   (shadow_range_enable),
+      .shadow_range_base     (shadow_range_base),
+      .shadow_range_limit    (shadow_range_limit),
+      .live_range_enable     (live_range_enable),
+      .live_range_base       (live_range_base),
+      .live_range_limit      (live_range_limit),
+      .seg_copy_start        (),
+      .seg_copy_epoch        (),
+      .seg_copy_done         (seg_copy_done),
+      .seg_scan_hit          (seg_scan_hit),
+      .host_win_busy         (host_win_busy),
+      .secure_win_busy       (secure_win_busy),
+      .live_mode             (live_mode),
+      .shadow_mode           (shadow_mode),
+      .h2s_reads_empty       (h2s_reads_empty),
+      .s2h_reads_empty       (s2h_reads_empty),
+      .to_host_send_empty    (to_host_send_empty),
+      .to_secure_send_empty  (to_secure_send_empty),
+      .to_host_others_quiet  (to_host_others_quiet),
+      .to_secure_others_quiet(to_secure_others_quiet),
+      .host_exit_ready       (host_exit_ready),
+      .secure_exit_ready     (secure_exit_ready),
+      .host_posted_filter    (host_posted_filter),
+      .secure_posted_filter  (secure_posted_filter),
+      .pacer_stop            (),
+      .host_rx_hold          (host_rx_hold),
+      .secure_rx_hold        (secure_rx_hold),
+      .host_hold             (host_hold),
+      .secure_hold           (secure_hold),
+      .copy_enable           (copy_enable),
+      .live_epoch            (live_epoch),
+      .busy                  (busy),
+      .refused               (),
+      .commits_done          (),
+      .done_event            (done_event),
+      .refused_event         ()
   );
 
 endmodule
