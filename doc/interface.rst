@@ -562,11 +562,13 @@ Latency and throughput
 With the egress port idle, the header of a forwarded posted write leaves no more than 32
 cycles after the start beat of the write arrives. This holds after a reset of either port
 too, while the queue goes through the entries the reset flushed (see `BAR0 map`_), for a
-write with nothing of its port ahead of it. A forwarded write never passes an earlier
-register write or doorbell ring of its own port, so one queued behind a register write or
-ring that waits for the flushed register writes ahead of it leaves after that write has
-taken effect. With N flushed entries that can be up to N + 8 cycles after the reset's
-first cycle, more than 32 cycles after the write's start beat when N is large. Both directions together sustain
+write with nothing of its port ahead of it. Such a write may leave before the register
+writes that the reset flushed have taken effect, but a forwarded write never passes a
+register write or doorbell ring of its own port that is queued ahead of it, nor one whose
+start beat came after the reset's first cycle. So a write queued behind a register write
+or ring that waits for the flushed register writes leaves after that write has taken
+effect. With N flushed entries that can be up to N + 8 cycles after the reset's first
+cycle, more than 32 cycles after the write's start beat when N is large. Both directions together sustain
 256-byte posted writes at the link rate of Gen4 x8 (at least 14.4 GB/s of payload per
 direction) when partner credits are released at that rate.
 
@@ -797,7 +799,8 @@ so it keeps its order with the flushed register writes. A forwarded write that r
 head waits there too while a register write whose start beat came after the reset's first
 cycle is still to take effect, so that it does not pass that write. Other forwarded writes
 of the port leave as usual, also while the queue goes through flushed entries (see
-`Latency and throughput`_).
+`Latency and throughput`_), so they may pass the flushed writes to the port's own
+``DB_STATUS``, ``DB_MASK`` and MSI-X table, which the other port cannot read.
 
 In one-way mode the register writes of both ports take effect when they are decided, from
 the flip of a commit entering the mode until the flip of a commit leaving it, because the
