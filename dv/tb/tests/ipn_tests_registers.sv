@@ -80,10 +80,12 @@ class ipn_tests_registers extends ipn_tests_doorbell;
 
   // Holds the port in reset for length cycles and has the writer send each write with its start
   // beat at its offset from the reset's first cycle, which may be negative. A write whose start
-  // beat comes in another cycle fails the test.
+  // beat comes in another cycle fails the test. The writer's link pacing is off meanwhile,
+  // because a long write just before could leave no budget for a write due at once.
   task automatic reset_with_writes(int port, int length, ipn_tlp writes[$], int offsets[$]);
     int earliest = 0;
     int last = length;
+    bit paced = rx[writer].paced;
     reset_first = -1;
     write_starts.delete();
     foreach (offsets[i]) begin
@@ -92,6 +94,7 @@ class ipn_tests_registers extends ipn_tests_doorbell;
       if (offsets[i] > last) last = offsets[i];
     end
     wait_rx_idle(writer);
+    rx[writer].paced = 0;
     @(negedge mgmt.clk);
     reset_first = tb_cycle - earliest;
     while (tb_cycle <= reset_first + last) begin
@@ -110,6 +113,7 @@ class ipn_tests_registers extends ipn_tests_doorbell;
         end
       @(negedge mgmt.clk);
     end
+    rx[writer].paced = paced;
   endtask
 
   // Register reads and their expected values
