@@ -523,6 +523,7 @@ static int tx_completion(int port, long long start, long long end, const uint32_
 static int window_bit(int port, int bar_hit);
 static void note_shadow_write(int offset);
 static long long held_until(const tlp_t *tlp);
+static long long drain_bound(int tag);
 static const set_t *held_set(const tlp_t *tlp);
 static int held_tag(const tlp_t *tlp);
 static int may_chain(const tlp_t *tlp);
@@ -588,6 +589,7 @@ static void audit_reset(void);
 static void audit_tally(const tally_t *tally, const event_t *event);
 static void audit_decision(const tlp_t *tlp, int choice, int alt, long long lo, long long hi);
 static void audit_completion(const tlp_t *tlp, int type, int choice, int alt, int maybe);
+static void audit_completion_lost(int port, long long seq);
 static void audit_report(int port, int type, int choice, int alt, long long lo);
 static void audit_commit(long long cycle, int refused);
 static void audit_status_read(long long cycle, uint32_t value);
@@ -805,6 +807,14 @@ static void tally_set_hi(tally_t *tally, int tag, long long hi) {
 
   for (i = 0; i < tally->count; i++)
     if (tally->event[i].tag == tag && tally->event[i].hi > hi) tally->event[i].hi = hi;
+}
+
+/* The events of one tag may not happen after all */
+static void tally_maybe_tag(tally_t *tally, int tag) {
+  int i;
+
+  for (i = 0; i < tally->count; i++)
+    if (tally->event[i].tag == tag) tally->event[i].maybe = 1;
 }
 
 /* ------------------------------------------------------------------------------------ */

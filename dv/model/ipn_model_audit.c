@@ -247,6 +247,15 @@ static void audit_completion(const tlp_t *tlp, int type, int choice, int alt, in
                 alt_state(choice, alt) == STATE_CERTAIN);
 }
 
+/* The completion's record is not written when a reset of its port lost the completion */
+static void audit_completion_lost(int port, long long seq) {
+  audit_lane_t *lane = &au.lane[2 * LANE_INTAKE + port];
+  int i;
+
+  for (i = lane->head; i < lane->count; i++)
+    if (lane->entry[i].key == seq) lane->entry[i].optional = 1;
+}
+
 /* Timeouts are walked in issue order, so the key is the issue cycle */
 static void audit_timeout(const piece_t *piece, int choice, int alt) {
   uint32_t word[5];

@@ -18,9 +18,9 @@ static void unexpected_cpl(tlp_t *tlp, int choice, int alt) {
   long long hi = tlp->end + EVENT_LATENCY;
   int contain = (int)(((m.contain_mask | (1u << 17)) >> ERR_UNEXPECTED_CPL) & 1);
 
-  count_event(tlp->port, CNT_UNEXPECTED_CPL, choice, alt, lo, hi, 0, 0);
+  count_event(tlp->port, CNT_UNEXPECTED_CPL, choice, alt, lo, hi, 0, (int)tlp->seq);
   expect_error(tlp, choice, alt, ERR_UNEXPECTED_CPL);
-  tally_add(&m.irq[IRQ_ERR_HOST + tlp->port], choice, alt, lo, hi, 1, 0, 0);
+  tally_add(&m.irq[IRQ_ERR_HOST + tlp->port], choice, alt, lo, hi, 1, 0, (int)tlp->seq);
   audit_completion(tlp, ERR_UNEXPECTED_CPL, choice, alt, 0);
   if (m.trace)
     printf("IPN_MODEL TRACE: port %s rx %lld-%lld completion tag 0x%03x is unexpected%s\n",
@@ -133,10 +133,10 @@ static int intake_take(tlp_t *tlp, piece_t *piece, int choice, int alt) {
       long long hi = tlp->end + EVENT_LATENCY;
       int maybe = read_may_have_ended(read, piece, tlp->start);
 
-      count_event(tlp->port, CNT_POISONED, choice, alt, lo, hi, maybe, 0);
+      count_event(tlp->port, CNT_POISONED, choice, alt, lo, hi, maybe, (int)tlp->seq);
       expect_error(tlp, choice, alt, ERR_POISONED)->optional |= maybe;
       audit_completion(tlp, ERR_POISONED, choice, alt, maybe);
-      tally_add(&m.irq[IRQ_ERR_HOST + tlp->port], choice, alt, lo, hi, 1, maybe, 0);
+      tally_add(&m.irq[IRQ_ERR_HOST + tlp->port], choice, alt, lo, hi, 1, maybe, (int)tlp->seq);
     }
   }
   piece->next += tlp->len;

@@ -94,6 +94,8 @@ struct read_s {
   long long bme_fall;
   int bme_lo;
   int loose;
+  int held;
+  int hold_tag;
   int late_timeout;
   int end_contained;
 };
@@ -277,6 +279,8 @@ static void expect_read(tlp_t *tlp, int choice, int alt, const outcome_t *out) {
   read->arrival = (long long *)calloc((size_t)read->len, sizeof(long long));
   read->ready = (long long *)calloc((size_t)read->len, sizeof(long long));
   read->tie_choice = -1;
+  read->held = tlp->held;
+  read->hold_tag = tlp->hold_tag;
   read->bme_fall = NEVER;
   read->window = window_bit(tlp->port, tlp->bar_hit);
   count = cfg_choices(read->egress, tlp->start, m.now, cfgs, 4);
@@ -593,8 +597,10 @@ static void read_port_reset(int port, long long cycle) {
 
     if (read->finished || read->discarded) continue;
 
-    /* Its decision may come after a short reset, and then it is an ordinary read */
-    if (read->issued == 0 && read->end + LOST_WINDOW >= cycle) {
+    /* Its decision may come after a short reset, or after the reset when it waited in the commit
+     * hold, and then it is an ordinary read */
+    if (read->issued == 0 &&
+        (read->end + LOST_WINDOW >= cycle || (read->held && drain_bound(read->hold_tag) >= cycle))) {
       read->loose = 1;
       continue;
     }
@@ -615,6 +621,12 @@ static void read_port_reset(int port, long long cycle) {
     if (tally_remove_tag(&m.counter[port][CNT_RX_TLP], (int)rp.recent_cpl[i].seq, &maybe))
       count_event(port, CNT_RX_TLP, -1, 0, rp.recent_cpl[i].end - LONGEST_TLP,
                   rp.recent_cpl[i].end + EVENT_LATENCY, 1, 0);
+
+    /* Nor is it then reported or logged, unexpected or poisoned */
+    tally_maybe_tag(&m.counter[port][CNT_UNEXPECTED_CPL], (int)rp.recent_cpl[i].seq);
+    tally_maybe_tag(&m.counter[port][CNT_POISONED], (int)rp.recent_cpl[i].seq);
+    tally_maybe_tag(&m.irq[IRQ_ERR_HOST + port], (int)rp.recent_cpl[i].seq);
+    audit_completion_lost(port, rp.recent_cpl[i].seq);
     rp.recent_cpl[i].seq = 0;
   }
   update_next_deadline();

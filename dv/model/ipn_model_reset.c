@@ -178,7 +178,9 @@ static int tally_remove_tag(tally_t *tally, int tag, int *maybe) {
 }
 
 /* A TLP whose end beat came in the last LOST_WINDOW cycles before its own port's reset may vanish
- * without a count or report. Its RX_TLP count then follows its outcomes. */
+ * without a count or report. Its RX_TLP count then follows its outcomes. The specification does not
+ * say what the reset does to a request still waiting in the commit hold, so such a request may
+ * vanish as well. */
 static void lose_recent(int port, long long cycle) {
   int i;
 
@@ -188,7 +190,9 @@ static void lose_recent(int port, long long cycle) {
     int k;
 
     if (tlp->port != port || tlp->lost_possible || tlp->choice < 0) continue;
-    if (tlp->end < cycle - LOST_WINDOW || tlp->end >= cycle) continue;
+    if ((tlp->end < cycle - LOST_WINDOW || tlp->end >= cycle) &&
+        !(tlp->held && tlp->end < cycle && held_until(tlp) >= cycle))
+      continue;
     if (m.choice[tlp->choice].observed) continue;
     tlp->lost_possible = 1;
     if (!tally_remove_tag(&m.counter[port][CNT_RX_TLP], (int)tlp->seq, &maybe)) continue;
