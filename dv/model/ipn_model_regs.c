@@ -62,6 +62,7 @@ typedef struct {
   int maybe;
   int waited;
   int walked;
+  int reset_hit;
   int passable;
   long long ahead_left;
   int has_mask;
@@ -492,6 +493,23 @@ static void marker_drop(int index) {
   }
 }
 
+/* A write that landed when decided may instead have been lost in the pipeline by a reset of its
+ * own port, and then it never landed */
+static void prompt_lost(int index) {
+  const marker_t *marker = &r.marker[index];
+  cell_t *cells[REGS_CELLS];
+  int count = marker_cells(cells);
+  int c;
+  int k;
+
+  for (c = 0; c < count; c++)
+    for (k = 0; k < cells[c]->count; k++) {
+      cell_write_t *write = &cells[c]->write[k];
+
+      if (write->writer == marker->ingress && write->start == marker->start) write->maybe = 1;
+    }
+}
+
 /* The write can only land after the last beat of every write ahead of it */
 static void marker_raise(int index, long long lo) {
   cell_t *cells[REGS_CELLS];
@@ -593,7 +611,7 @@ static void marker_place(int index, long long hi) {
 static int regs_prompt_states(int port, long long start, long long end) {
   int sender_before = oneway_mode(&m.live_before) ? oneway_sender(&m.live_before) : -1;
   int sender_after = oneway_mode(&m.live) ? oneway_sender(&m.live) : -1;
-  int by_start = (port == sender_before) != (port == sender_after);
+  int by_start = port == sender_before && port != sender_after;
   int prompt_before = port == sender_before || oneway_mode(&m.live_before);
   int prompt_after = port == sender_after || oneway_mode(&m.live);
   long long last = by_start ? start : end + DECIDE_SLACK;
@@ -904,6 +922,23 @@ static void regs_reset_port(int port, long long cycle) {
     int other = marker->ingress != port;
 
     if (!marker->used || marker->start > cycle) continue;
+    /* A TLP whose end beat came just before its own port's reset may have been lost in the
+     * pipeline, so a write that landed when decided or a ring that landed at once may never have
+     * landed */
+    if (!other && !marker->is_ring && !marker->queued && !marker->walked &&
+        marker->end >= cycle - LOST_WINDOW && marker->end < cycle) {
+      marker->maybe = 1;
+      prompt_lost(i);
+      continue;
+    }
+    if (!other && marker->is_ring && marker->end >= cycle - LOST_WINDOW && marker->end < cycle) {
+      for (n = 0; n < MSIX_VECTORS; n++) {
+        if (!((marker->ring >> n) & 1)) continue;
+        r.vector[1 - port][n].owed_lo = 0;
+        r.vector[1 - port][n].changed_at = cycle;
+      }
+      marker->maybe = 1;
+    }
     if (!marker->is_ring && marker->walked) {
       if (marker->hi < cycle) continue;
       if (other && !marker->scratch) {
@@ -941,6 +976,7 @@ static void regs_reset_port(int port, long long cycle) {
     if (marker->hi <= cycle) continue;
     tally_add(&m.counter[port][CNT_RESET_DISCARD], -1, 0, cycle, cycle + EVENT_LATENCY, 1, 1, 0);
     marker->maybe = 1;
+    marker->reset_hit = 1;
     if (marker->hi == NEVER) {
       marker->hi = cycle;
       if (1 - marker->ingress != port) ring_land(1 - marker->ingress, marker);
@@ -1064,17 +1100,19 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
   /* A reset of the writer's port discards a write that had not landed by its first cycle, and a
    * reset of the other port does the same to a scratchpad write whose start beat came in that
    * first cycle or before. The other port's reset flushes the queue of a later scratchpad write
-   * and of a write to the writer's own registers, which then land in the reset's walk. */
+   * and of a write to the writer's own registers, which then land in the reset's walk. A write
+   * that surely lands when decided, in live one-way mode, waits in no queue, and the receiver's
+   * reset must not change what the sender sees. */
   if (m.reset_last[port] >= tlp->start) cut = m.reset_start[port];
-  if (m.reset_last[other] >= tlp->start && scratch && tlp->start <= m.reset_start[other] &&
-      m.reset_start[other] < cut)
+  if (m.reset_last[other] >= tlp->start && scratch && !prompt &&
+      tlp->start <= m.reset_start[other] && m.reset_start[other] < cut)
     cut = m.reset_start[other];
   if (cut != NEVER) {
     if (cut - 1 < lo || posted_surely_ahead(port, tlp->start, NULL)) discarded = 1;
     prompt = 1;
     maybe = 1;
     hi = cut - 1;
-  } else if (m.reset_last[other] >= tlp->start) {
+  } else if (m.reset_last[other] >= tlp->start && !prompt) {
     prompt = 1;
     walked = 1;
     hi = flushed_bound(other, tlp->end);
@@ -1242,8 +1280,10 @@ static void ring_settle(int port, long long lo, long long hi, uint32_t seen) {
       if (write_hi(other) >= write->lo) cleared |= other->bits & ~other->value;
     }
     if (!alone) continue;
+    /* A clear bit does not show an overflow drop when a reset may have discarded the ring */
     if (seen & write->bits & ~set_by_others) choice_keep(write->choice, write->alt);
-    else if (~seen & write->bits & ~cleared) choice_drop(write->choice, write->alt);
+    else if (~seen & write->bits & ~cleared && !r.marker[write->marker].reset_hit)
+      choice_drop(write->choice, write->alt);
   }
 }
 
@@ -1261,13 +1301,15 @@ static int regs_bar0_read_check(int port, long long start, long long sent, int o
   sample.lo = start;
   sample.hi = sent;
 
-  /* The read executes only after the queued register writes of its port that came before it */
+  /* The read executes only after the queued register writes of its port that came before it.
+   * A ring is not waited for: the port cannot read what it sets, and a one-way sender's rings
+   * travel behind its data at the receiver's pace. */
   for (i = 0; i < REGS_MARKERS; i++) {
     const marker_t *marker = &r.marker[i];
     long long ahead;
 
     if (!marker->used || !marker->queued || marker->maybe || marker->early ||
-        marker->ingress != port)
+        marker->is_ring || marker->ingress != port)
       continue;
     if (marker->start >= start || marker->hi != NEVER) continue;
     if (!posted_surely_ahead(port, marker->start, &ahead)) continue;
