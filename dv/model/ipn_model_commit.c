@@ -249,7 +249,8 @@ static void flip_seen(long long flip) {
 
       if (!(read->window & m.affected) || read_state(read) != STATE_CERTAIN) continue;
       if (read->end + DECIDE_SLACK >= m.commit_start) continue;
-      if (read->discarded || read->ended || first_incomplete(read) >= read->len) continue;
+      if (read->discarded || read->ended || read->finished || first_incomplete(read) >= read->len)
+        continue;
       model_error("cycle %lld: commit went live while the read of cycle %lld through an affected "
                   "window still waited for data",
                   flip, read->start);

@@ -199,7 +199,10 @@ static void ow_entry_checks(int sender, long long flip, int exact) {
         int state = read_state(read);
 
         if (state == STATE_DEAD || read->finished || read->discarded) continue;
-        if (state == STATE_POSSIBLE && read->issued == 0 && read->returned == 0 && !read->ended &&
+        /* A read that may have waited in the commit hold and sent nothing was held, also when
+         * a reset of the other port would have ended it as a forwarded read, because the entry
+         * waits for every outcome to be sent */
+        if (state == STATE_POSSIBLE && read->issued == 0 && read->returned == 0 &&
             choice_drop(read->item.choice, read->item.alt))
           continue;
         model_error("port %s cycle %lld: flip into one-way mode while the read of cycle %lld had "
@@ -292,6 +295,18 @@ static void ow_flip(long long flip, int exact) {
       if (ow.exits[port][i].stop > flip) ow.exits[port][i].stop = flip;
     ow_close(port, SEG_PACE, flip);
     ow_open(port, SEG_PACE, flip + 1, exact, flip + interval);
+
+    /* A reset of the sender in the flip cycle, reported ahead of irq, restarts the interval of
+     * the pacer just opened */
+    if (ow.reset_at[port] >= flip) {
+      ow_segment_t *pace = ow_open_segment(port, SEG_PACE);
+
+      if (pace) {
+        pace->from = ow.reset_at[port] + 1;
+        pace->next = ow.reset_at[port] + 1;
+        pace->anchored = 0;
+      }
+    }
     ow_entry_checks(port, flip, exact);
   }
   ow.leaving = -1;
