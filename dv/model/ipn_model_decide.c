@@ -229,12 +229,14 @@ static void complete(outcome_t *out, int status, int err_type) {
 static uint32_t bar0_read_value(int port, int offset, uint32_t *mask) {
   *mask = 0xFFFFFFFFu;
   if (regs_bar0_mask(offset, mask)) return 0;
+  /* The read may execute long after its decision, behind its port's register writes, so the
+   * count is checked when the completion leaves, from this floor up (drop_count_check) */
   if (offset == BAR0_DROP_COUNT) {
     long long lo;
     long long hi;
 
     tally_range(&m.drop_count[port], m.now, &lo, &hi);
-    if (lo != hi) *mask = 0;
+    *mask = 0;
     return (uint32_t)lo;
   }
   return 0;

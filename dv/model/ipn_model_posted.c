@@ -113,6 +113,28 @@ static int skip_posted(posted_t *record, int dry_run) {
   return 0;
 }
 
+/* DROP_COUNT in a BAR0 read completion: at least the drops surely counted when the read was
+ * decided, at most those that may have been counted by the cycle its first beat is on offer */
+static int drop_count_check(const completion_t *cpl, int port, long long start,
+                            const uint32_t *dws) {
+  long long lo;
+  long long hi;
+  int i;
+
+  for (i = 0; i < cpl->len && i < 2; i++) {
+    uint32_t seen = dws[3 + i];
+
+    if (cpl->offset + 4 * i != BAR0_DROP_COUNT) continue;
+    tally_range(&m.drop_count[port], start, &lo, &hi);
+    if (seen >= cpl->data[i] && (long long)seen <= hi) continue;
+    model_error("port %s cycle %lld: DROP_COUNT read (request from cycle %lld) returned %u, "
+                "expected %u to %lld",
+                port_names[port], start, cpl->start, seen, cpl->data[i], hi);
+    return 1;
+  }
+  return 0;
+}
+
 static int tx_posted(int port, long long start, long long end, const uint32_t *dws, int ndw,
                      int poison) {
   queue_t *queue = &m.posted[port];
@@ -331,6 +353,7 @@ static int tx_completion(int port, long long start, long long end, const uint32_
         if (cpl->bar0 &&
             regs_bar0_read_check(port, cpl->start, start, cpl->offset, cpl->len, dws + 3))
           status = IPN_MODEL_MISMATCH;
+        if (cpl->bar0 && drop_count_check(cpl, port, start, dws)) status = IPN_MODEL_MISMATCH;
         queue_trim(queue);
         return status;
       }
