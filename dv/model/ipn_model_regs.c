@@ -605,9 +605,10 @@ static void marker_place(int index, long long hi) {
 
 /* Whether a register write of the port may wait in its queue (1) and may take effect when it is
  * decided (2). One-way mode takes the writes of both ports when they are decided. Around the flip
- * of a commit that makes the port the sender or stops it being one, its start beat decides
- * instead: a sender's write that arrived while its mode was live is taken when decided, and the
- * entry's flip waits for every write of the new sender that arrived before it. */
+ * of a commit that stops the port being the sender, its start beat decides instead, because a
+ * sender's write that arrived while its mode was live is taken when decided. At an entry the
+ * decision decides, for the flip waits only for the new sender's writes in the last three cycles
+ * before their decision. */
 static int regs_prompt_states(int port, long long start, long long end) {
   int sender_before = oneway_mode(&m.live_before) ? oneway_sender(&m.live_before) : -1;
   int sender_after = oneway_mode(&m.live) ? oneway_sender(&m.live) : -1;
