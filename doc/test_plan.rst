@@ -86,6 +86,7 @@ File                         Tests (``+test=`` names)
 ``ipn_tests_tags.sv``        ``tag_reads``, ``tag_local``, ``tag_read_status``, ``tag_alias``
 ``ipn_tests_ext_tag.sv``     ``ext_tag_toggle``, ``ext_tag_live16``, ``ext_tag_containment``,
                              ``ext_tag_reset_y``
+``ipn_tests_stress.sv``      ``mode_reset_random``
 ===========================  =======================================================================
 
 Top-level tests
@@ -999,6 +1000,20 @@ Test                           What it drives
                                its ``DB_MASK`` in every cycle, third, fourth, fifth or sixth cycle
                                (``+mask_every=``) for 3,500 cycles, with no other traffic. The flip
                                must come within 2,000 cycles and the value must read back
+``mode_reset_random``          60,000 cycles (``+cycles=``) of commits every 300 to 2,500 cycles
+                               that enter, leave and turn one-way mode or move a window, under
+                               window writes and reads, rings, writes of scratchpads, ``DB_MASK``,
+                               ``DB_STATUS`` and two MSI-X data words, and BAR0 reads from both
+                               ports. Each partner withholds posted or non-posted credits or takes
+                               TX beats at 10 to 60% now and then, for at most 400 cycles of a
+                               pending entry. Each port resets at random, and more resets come in
+                               the new sender's RX hold, in the cycle after ``irq`` shows a flip,
+                               at the flip time of the last commit of the same kind, and 1 to 72
+                               cycles after another reset. RX ready out of reset may only rise in a
+                               flip cycle. At the end the run needs an entry, an exit and a reset
+                               within 72 cycles of another, credits come home in two-way mode, and
+                               a scratchpad written by each port reads back from both. Also run
+                               on the posted-only build
 ``oneway_withheld``            The receiver's credits withheld; the sender's writes beyond the
                                room are dropped, its BAR0 writes take effect and its errors are
                                reported (R2)

@@ -17,6 +17,7 @@ package ipn_tests_pkg;
   `include "ipn_tests_perf.sv"
   `include "ipn_tests_tags.sv"
   `include "ipn_tests_ext_tag.sv"
+  `include "ipn_tests_stress.sv"
 
 `define IPN_OWNER(feature) \
     if (feature::owns(name)) begin \
@@ -44,6 +45,7 @@ package ipn_tests_pkg;
     `IPN_OWNER(ipn_tests_perf)
     `IPN_OWNER(ipn_tests_tags)
     `IPN_OWNER(ipn_tests_ext_tag)
+    `IPN_OWNER(ipn_tests_stress)
     env = new();
     env.connect(host, secure, mgmt);
     return env;
