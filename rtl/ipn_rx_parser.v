@@ -139,14 +139,24 @@ module ipn_rx_parser (
   reg                          in_poison_reg;
   reg                          in_mps256_reg;
 
-  // A commit that makes the port the one-way sender may hold the stream until its flip
-  assign s_rx_ready = rst_n & ~rx_hold;
+  // A commit that makes the port the one-way sender may hold the stream until its flip. The
+  // hold waits for the end beat of a TLP already started, because the record of a TLP is
+  // written only after its end beat and the flip waits for the records ahead of it.
+  reg                          stream_open_reg;
+  wire                         holding;
+
+  assign holding = rx_hold & ~stream_open_reg;
+  assign s_rx_ready = rst_n & ~holding;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      in_valid_reg <= 1'b0;
+      in_valid_reg    <= 1'b0;
+      stream_open_reg <= 1'b0;
     end else begin
-      in_valid_reg <= s_rx_valid && !rx_hold;
+      in_valid_reg <= s_rx_valid && !holding;
+      if (s_rx_valid && !holding) begin
+        stream_open_reg <= ~s_rx_eop;
+      end
     end
   end
 
