@@ -5,6 +5,8 @@
 module ipn_rx_parser_checker (
     input wire                            clk,
     input wire                            rst_n,
+    input wire                            s_rx_valid,
+    input wire                            s_rx_eop,
     input wire                            s_rx_ready,
     input wire                            rx_hold,
     input wire                            in_valid,
@@ -36,16 +38,28 @@ module ipn_rx_parser_checker (
   // Failures are counted so that a testbench can refuse to pass
   int failures = 0;
 
-  // Ready follows reset and the hold of a one-way entry only
-  a_ready_is_reset: assert property (@(posedge clk) s_rx_ready == (rst_n && !rx_hold))
+  // A TLP is open on the stream from its first taken beat to its taken end beat
+  logic stream_open = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stream_open <= 1'b0;
+    end else if (s_rx_valid && s_rx_ready) begin
+      stream_open <= !s_rx_eop;
+    end
+  end
+
+  // Ready follows reset, and the hold of a one-way entry once no TLP is open
+  a_ready_is_reset:
+  assert property (@(posedge clk) s_rx_ready == (rst_n && !(rx_hold && !stream_open)))
   else begin
     failures++;
     $error("a_ready_is_reset");
   end
 
-  // A beat offered while the hold is up is not taken
+  // A beat offered while the hold is up and no TLP is open is not taken
   a_hold_takes_no_beat:
-  assert property (@(posedge clk) disable iff (!rst_n) rx_hold |=> !in_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rx_hold && !stream_open |=> !in_valid)
   else begin
     failures++;
     $error("a_hold_takes_no_beat");
@@ -158,6 +172,8 @@ endmodule
 bind ipn_rx_parser ipn_rx_parser_checker u_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .s_rx_valid            (s_rx_valid),
+    .s_rx_eop              (s_rx_eop),
     .s_rx_ready            (s_rx_ready),
     .rx_hold               (rx_hold),
     .in_valid              (in_valid_reg),

@@ -341,9 +341,11 @@ module tb;
   int poisoned_seen = 0;
   int refusals_seen = 0;
   int resets_done = 0;
-  // Beats offered while the RX hold was up, and holds of a beat inside a TLP
+  // Beats refused under the RX hold, holds raised inside a TLP, and whether a TLP is open on
+  // the stream (its start beat taken and its end beat not yet)
   int held_offers = 0;
   int held_inside = 0;
+  bit stream_open = 1'b0;
   // Cumulative credits per class (PH, PD, NPH, NPD): driven, driven one and two edges ago, seen
   longint credits_driven[4];
   longint credits_delayed[4];
@@ -416,6 +418,7 @@ module tb;
     end
 
     if (!rst_n) begin
+      stream_open <= 1'b0;
       if (s_rx_ready) error("s_rx_ready high in reset");
       if (req_valid | cpl_valid | pay_wr_valid | alloc_valid | cpl_beat_valid | rx_posted_valid)
         error("output valid while in reset");
@@ -429,8 +432,10 @@ module tb;
         row_written[r] = 1'b0;
       end
     end else begin
-      if (s_rx_ready == rx_hold) error("s_rx_ready does not follow the RX hold out of reset");
-      if (s_rx_valid && rx_hold) held_offers++;
+      if (s_rx_ready != !(rx_hold && !stream_open))
+        error("s_rx_ready does not follow the RX hold out of reset");
+      if (s_rx_valid && !s_rx_ready) held_offers++;
+      if (s_rx_valid && s_rx_ready) stream_open <= !s_rx_eop;
 
       // Allocation
       if (alloc_valid) begin
@@ -773,6 +778,7 @@ module tb;
     int bad_beat;
     bit eop;
     bit held;
+    bit taken;
     reg [`IPN_DATA_W-1:0] beat;
     reg [`IPN_BV_W-1:0] valid;
 
@@ -786,8 +792,8 @@ module tb;
         s_rx_eop   <= $urandom % 2;
         @(negedge clk);
       end
-      // A gap under the RX hold offers beats of noise, which must not be taken
-      while (($urandom % 100) < hold_percent / 2) begin
+      // A gap under the RX hold between TLPs offers beats of noise, which must not be taken
+      while (b == 0 && !stream_open && ($urandom % 100) < hold_percent / 2) begin
         rx_hold         <= 1'b1;
         s_rx_valid      <= 1'b1;
         s_rx_sop        <= $urandom % 2;
@@ -819,16 +825,19 @@ module tb;
       s_rx_byte_valid <= valid;
       s_rx_bar_hit    <= $urandom % 8;
       s_rx_poison     <= (b == poison_beat);
-      // The hold keeps the beat on offer, untaken, for a few cycles
+      // A hold raised inside a TLP lets the rest of it through. Between TLPs it keeps the
+      // start beat on offer, untaken, for a few cycles.
       held = ($urandom % 100) < hold_percent;
       if (held && b != 0) held_inside++;
       rx_hold <= held;
-      while (held) begin
+      forever begin
+        @(posedge clk);
+        taken = s_rx_ready;
         @(negedge clk);
+        if (taken) break;
         held = ($urandom % 3) != 0;
         rx_hold <= held;
       end
-      @(negedge clk);
     end
   endtask
 
