@@ -612,7 +612,10 @@ behind data that the receiver's credits hold back, or sends a BAR0 write every f
 cycles, would hold the flip for as long as it goes on. Once the sequencer is in its copy
 step and only the new sender's own register writes keep the flip waiting, it therefore
 holds the sender's RX stream (``rx_hold``, which drops ``s_*_rx_ready`` and makes the parser
-take no beat) until the flip step. The sender's queue then drains at the receiver's pace
+take no beat) until the flip step. The parser applies the hold only between TLPs, because
+the translator writes a record after the TLP's end beat, and a TLP held between its beats
+would leave its entry without a record, so the queue would stall and the flip never
+come. The sender's queue then drains at the receiver's pace
 with nothing added, its register records retire in order behind its data, and the flip
 follows. With a full queue of 256-byte writes and the receiver's TX ready in 9 of 10
 cycles that takes about 400 cycles. The hold ends with the flip step, so the sender's

@@ -945,7 +945,9 @@ from Y is queued toward X. Once Y's requests have been filtered for 16 cycles an
 waits only for X's own register writes (a register write queued in the posted queue from X
 or on its way there, a posted BAR0 write of X in the last three cycles before its decision,
 or one that the queue is still writing to X's registers), X's ``s_*_rx_ready`` goes low in
-the next cycle and stays low until the flip cycle, in which it is high again. X then adds nothing, its
+the next cycle, or after the end beat of a TLP whose start beat was taken, and stays low
+until the flip cycle, in which it is high again. A TLP is never held between its beats,
+because its record, and so the flip, waits for its end beat. X then adds nothing, its
 register writes leave its queue in order behind its data as Y's egress sends it, and the
 flip follows. With the posted queue from X full (64 entries, 16 KB) and Y's TX stream
 ready in 9 of 10 cycles, that takes about 400 cycles. Register writes of X therefore keep
