@@ -68,8 +68,8 @@ module ipn_overflow_groups (
   wire [QueuedW:0] front_ahead_left;
   wire [QueuedW:0] back_ahead_left;
   wire [QueuedW:0] overflow_ahead;
-  wire [ HdrW-1:0] back_headers_base;
-  wire [DataW-1:0] back_data_base;
+  wire [   HdrW:0] back_headers_base;
+  wire [  DataW:0] back_data_base;
   wire [   HdrW:0] back_headers_sum;
   wire [  DataW:0] back_data_sum;
 
@@ -87,11 +87,13 @@ module ipn_overflow_groups (
   assign back_ahead_left = (retire && (back_ahead_reg != 0)) ? back_ahead_less : back_ahead_reg;
   assign overflow_ahead = dropping ? {(QueuedW + 1) {1'b0}} : retire ? queued_less : queued_records;
 
-  // Counts saturate, as only a partner far beyond its credits could fill them
-  assign back_headers_base = front_done ? {HdrW{1'b0}} : back_headers_reg;
-  assign back_data_base = front_done ? {DataW{1'b0}} : back_data_reg;
-  assign back_headers_sum = {1'b0, back_headers_base} + {1'b0, OneHeader};
-  assign back_data_sum = {1'b0, back_data_base} + {{(CreditPad + 1) {1'b0}}, overflow_credits};
+  // Counts saturate, as only a partner far beyond its credits could fill them. The sums are
+  // formed from the registers, and the front group's completion, which the queue's drop
+  // decides late, only picks between them and the new overflow's own credits.
+  assign back_headers_base = {1'b0, back_headers_reg} + {1'b0, OneHeader};
+  assign back_data_base = {1'b0, back_data_reg} + {{(CreditPad + 1) {1'b0}}, overflow_credits};
+  assign back_headers_sum = front_done ? {1'b0, OneHeader} : back_headers_base;
+  assign back_data_sum = front_done ? {{(CreditPad + 1) {1'b0}}, overflow_credits} : back_data_base;
 
   always @* begin
     front_valid_next   = front_valid_reg;

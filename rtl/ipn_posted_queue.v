@@ -512,35 +512,55 @@ module ipn_posted_queue (
   // Head register
   // The head entry is held in registers of its own, so the egress split starts from flops
   // rather than from the FIFO's read mux. A retirement loads the entry behind the head, and
-  // a FIFO that empties takes the entry written in the same cycle.
+  // a FIFO that empties takes the entry written in the same cycle. Both loads are formed
+  // ahead of the retirement, which comes late through the builder and the arbiter and only
+  // picks one of them in front of the registers.
   wire [PrefetchPtrWidth-1:0] fifo_behind_ptr = fifo_rd_ptr_reg + PrefetchStep;
-  wire fifo_emptying = (fifo_count_reg == 0) || ((fifo_count_reg == 1) && retire_fire);
   wire [EntryWidth-1:0] pending_entry = pending_seq_reg[EntryWidth-1:0];
+  wire fifo_empty = fifo_count_reg == 0;
+  wire fifo_last = fifo_count_reg == 1;
+
+  wire [`IPN_PREC_KIND_W-1:0] kind_retired;
+  wire [`IPN_PREC_KIND_W-1:0] kind_kept;
+  wire [`IPN_SEQ_W-1:0] seq_retired;
+  wire [`IPN_SEQ_W-1:0] seq_kept;
+  wire [`IPN_PQ_ROW_W-1:0] row_retired;
+  wire [`IPN_PQ_ROW_W-1:0] row_kept;
+  wire [RecordWidth-1:0] rec_retired;
+  wire [RecordWidth-1:0] rec_kept;
+  wire [`IPN_MAX_ROWS_W-1:0] rows_retired;
+  wire [`IPN_MAX_ROWS_W-1:0] rows_kept;
+  wire [`IPN_TLP_DATA_CRED_W-1:0] credits_retired;
+  wire [`IPN_TLP_DATA_CRED_W-1:0] credits_kept;
+
+  assign kind_retired = fifo_last ? entry_kind_reg[pending_entry] : fifo_kind_reg[fifo_behind_ptr];
+  assign kind_kept = fifo_empty ? entry_kind_reg[pending_entry] : head_kind_reg;
+  assign seq_retired = fifo_last ? pending_seq_reg : fifo_seq_reg[fifo_behind_ptr];
+  assign seq_kept = fifo_empty ? pending_seq_reg : head_seq_reg;
+  assign row_retired = fifo_last ? pending_row_reg : fifo_row_reg[fifo_behind_ptr];
+  assign row_kept = fifo_empty ? pending_row_reg : head_row_reg;
+  assign rec_retired = fifo_last ? fetch_rec : fifo_rec_reg[fifo_behind_ptr];
+  assign rec_kept = fifo_empty ? fetch_rec : head_rec_reg;
+  assign rows_retired = fifo_last ? entry_rows_reg[pending_entry] : fifo_rows_reg[fifo_behind_ptr];
+  assign rows_kept = fifo_empty ? entry_rows_reg[pending_entry] : head_rows_reg;
+  assign credits_retired = fifo_last ? entry_credits_reg[pending_entry] :
+      fifo_credits_reg[fifo_behind_ptr];
+  assign credits_kept = fifo_empty ? entry_credits_reg[pending_entry] : head_credits_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       head_kind_reg <= `IPN_PREC_SKIP;
-    end else if (fifo_emptying) begin
-      head_kind_reg <= entry_kind_reg[pending_entry];
-    end else if (retire_fire) begin
-      head_kind_reg <= fifo_kind_reg[fifo_behind_ptr];
+    end else begin
+      head_kind_reg <= retire_fire ? kind_retired : kind_kept;
     end
   end
 
   always @(posedge clk) begin
-    if (fifo_emptying) begin
-      head_seq_reg     <= pending_seq_reg;
-      head_row_reg     <= pending_row_reg;
-      head_rec_reg     <= fetch_rec;
-      head_rows_reg    <= entry_rows_reg[pending_entry];
-      head_credits_reg <= entry_credits_reg[pending_entry];
-    end else if (retire_fire) begin
-      head_seq_reg     <= fifo_seq_reg[fifo_behind_ptr];
-      head_row_reg     <= fifo_row_reg[fifo_behind_ptr];
-      head_rec_reg     <= fifo_rec_reg[fifo_behind_ptr];
-      head_rows_reg    <= fifo_rows_reg[fifo_behind_ptr];
-      head_credits_reg <= fifo_credits_reg[fifo_behind_ptr];
-    end
+    head_seq_reg     <= retire_fire ? seq_retired : seq_kept;
+    head_row_reg     <= retire_fire ? row_retired : row_kept;
+    head_rec_reg     <= retire_fire ? rec_retired : rec_kept;
+    head_rows_reg    <= retire_fire ? rows_retired : rows_kept;
+    head_credits_reg <= retire_fire ? credits_retired : credits_kept;
   end
 
   // Receiver overflows
