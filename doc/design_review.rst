@@ -750,11 +750,14 @@ exists.
        taken) until the flip step. The sender's queue drains at the receiver's pace with
        nothing added, and the flip follows. The flip condition is unchanged, so register
        writes keep their order with the port's posted writes up to the flip, and the hold
-       ends before the mode is live.
+       ends before the mode is live. The hold starts only between TLPs: a first version
+       stopped a TLP between its beats, whose record then never came, so the queue and the
+       flip waited for ever (found by ``top_mode_reset_random`` on seed 30).
      - ``top_oneway_entry_traffic_1`` and ``_2`` (live 570 cycles after ``COMMIT``, the RX
        stream held for 399), ``top_oneway_entry_mask_stream_1`` to ``_10`` (a mask write in
        every 1st, 3rd, 4th, 5th or 6th cycle, live within 185 cycles), both ports as the
        sender, the port checker's ``rx_ready_out_of_reset`` (ready low only while such a
        commit is pending), the control bench's hold monitor (``ctrl_unit_*``), the proofs
-       ``commit_flip`` and ``commit_entry``, the structural check of ``make formal``, ``make
-       isolation`` and ``make perf-reconfig-oneway``.
+       ``commit_entry``, the structural check of ``make formal``, the parser's checker and
+       bench (the hold waits for a started TLP's end beat), ``top_mode_reset_random_*``,
+       ``make isolation`` and ``make perf-reconfig-oneway``.
