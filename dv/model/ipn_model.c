@@ -576,6 +576,7 @@ static void ow_port_reset(int port, long long cycle);
 static void ow_advance(void);
 static void ow_rx_posted(tlp_t *tlp);
 static void ow_rx_added(tlp_t *tlp);
+static int ow_rx_cut(int port, long long start, long long cycle, int ph, int pd);
 static void ow_release(int port, long long cycle, int ph, int pd);
 static void ow_commit_start(long long cycle, int refused);
 static void ow_flip(long long flip, int exact);

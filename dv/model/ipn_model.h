@@ -53,8 +53,9 @@ void ipn_model_rx_tlp(int port, long long start_cycle, long long cycle,
                       const uint32_t *dws, int ndw, int bar_hit, int poison);
 
 /* A TLP whose start beat was received on a port and whose end beat had not come when the
- * port's reset began. Called in the first reset cycle, before ipn_model_port_reset. */
-void ipn_model_rx_cut(int port, long long start_cycle, long long cycle);
+ * port's reset began. dw0 is its first header DW. Called in the first reset cycle, before
+ * ipn_model_port_reset. */
+void ipn_model_rx_cut(int port, long long start_cycle, long long cycle, uint32_t dw0);
 
 /* A TLP left a port's TX stream. start_cycle and cycle are the cycles of its first and
  * last accepted beat; poison is 1 if m_tx_poison was high on any beat. Returns

@@ -395,6 +395,29 @@ static void ow_rx_posted(tlp_t *tlp) {
   ow.entry[port][ow.entries[port]++] = entry;
 }
 
+/* A posted TLP cut off by a reset of its port, if a reset of the other port met it before the
+ * cut. Its entry has no decision, so its credits count as possibly held and never as surely
+ * free. The port's own reset clears it in the same cycle. */
+static int ow_rx_cut(int port, long long start, long long cycle, int ph, int pd) {
+  ow_entry_t *entry;
+
+  if (!ow_flushed(1 - port, start, cycle - 1)) return 0;
+  if (ow.entries[port] == ow.entry_capacity[port]) {
+    ow.entry_capacity[port] = ow.entry_capacity[port] ? 2 * ow.entry_capacity[port] : 256;
+    ow.entry[port] = (ow_entry_t **)realloc(ow.entry[port],
+                                            (size_t)ow.entry_capacity[port] * sizeof(ow_entry_t *));
+  }
+  entry = (ow_entry_t *)calloc(1, sizeof(*entry));
+  entry->seq = NEVER;
+  entry->start = start;
+  entry->end = cycle;
+  entry->ph = ph;
+  entry->pd = pd;
+  entry->choice = -1;
+  ow.entry[port][ow.entries[port]++] = entry;
+  return 1;
+}
+
 static void ow_rx_added(tlp_t *tlp) {
   ow_entry_t *entry = find_entry(tlp->port, tlp->seq);
 

@@ -202,10 +202,26 @@ static void lose_recent(int port, long long cycle) {
   }
 }
 
-void ipn_model_rx_cut(int port, long long start_cycle, long long cycle) {
+/* A posted TLP cut off by its own port's reset may already have been discarded by a reset of
+ * the other port, which releases its credits before the end beat. Its credits are then allowed,
+ * but not required, in the releases before the cut. */
+void ipn_model_rx_cut(int port, long long start_cycle, long long cycle, uint32_t dw0) {
+  int type = (int)((dw0 >> 24) & 0x1F);
+  int has_data = (int)((dw0 >> 30) & 1);
+  int length = (int)(dw0 & 0x3FF);
+  int posted = (type == 0 && has_data) || (type & 0x18) == 0x10;
+
   advance(cycle);
   m.cut_start[port] = start_cycle;
   m.cuts++;
+  if (posted) {
+    int pd = has_data ? ((length ? length : 1024) + 3) / 4 : 0;
+
+    if (ow_rx_cut(port, start_cycle, cycle, 1, pd)) {
+      tally_add(&m.credit[port][CRED_PH], -1, 0, start_cycle, NEVER, 1, 1, 0);
+      if (pd) tally_add(&m.credit[port][CRED_PD], -1, 0, start_cycle, NEVER, pd, 1, 0);
+    }
+  }
   if (m.trace)
     printf("IPN_MODEL TRACE: port %s TLP from cycle %lld cut off by the reset in cycle %lld\n",
            port_names[port], start_cycle, cycle);

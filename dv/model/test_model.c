@@ -235,6 +235,7 @@ int main(void) {
   test_credits_counted_once();
   test_credits();
   test_reset_cut();
+  test_reset_cut_credits();
   test_overflow_credits(65);
   test_overflow_credits(64);
   test_np_overflow();

@@ -399,19 +399,48 @@ static void test_reset_cut(void) {
   check(refuses(0x0200, 2, &wrong), "RX_TLP above a reset without a cut found");
 
   host_stray_write(41);
-  ipn_model_rx_cut(HOST, now - 2, now);
+  ipn_model_rx_cut(HOST, now - 2, now, 0x40000001);
   reset_port(HOST, 5);
   now += 60;
   check(accepts(0x0200, 2) && accepts(0x0200, 3), "RX_TLP with and without a TLP cut early");
   check(refuses(0x0200, 4, &wrong), "RX_TLP above one cut TLP found");
 
-  ipn_model_rx_cut(HOST, now - 40, now);
+  ipn_model_rx_cut(HOST, now - 40, now, 0x40000001);
   reset_port(HOST, 5);
   now += 60;
   check(accepts(0x0200, 3) && accepts(0x0200, 4), "a TLP cut late counts once");
   check(refuses(0x0200, 2, &wrong), "RX_TLP without a TLP cut late found");
   now += 100;
   check(ipn_model_final_check(now) == before + wrong, "reset cuts end with the planted faults");
+}
+
+/* A write of H cut off by H's reset whose start beat came while S was in reset was discarded
+ * by S's reset, so its credits may come back before the cut. Without S's reset they may not. */
+static void cut_write_released(int other_reset) {
+  long long first = now;
+  long long c;
+
+  for (c = first; c < first + 13; c++) {
+    if (other_reset) ipn_model_port_reset(SECURE, c);
+    if (c == first + 7) ipn_model_rx_release(HOST, c, 1, 16, 0, 0);
+    if (c == first + 9) ipn_model_rx_cut(HOST, first + 4, c, 0x40000040);
+    if (c >= first + 9) ipn_model_port_reset(HOST, c);
+  }
+  now = c + 100;
+  axi_write(0x0044, 0);
+}
+
+static void test_reset_cut_credits(void) {
+  int before;
+
+  start();
+  before = ipn_model_error_count();
+  cut_write_released(1);
+  check(ipn_model_error_count() == before, "credits of a cut write discarded by the other reset");
+  cut_write_released(0);
+  check(ipn_model_error_count() == before + 2, "credits of a cut write without the other reset");
+  now += 100;
+  check(ipn_model_final_check(now) == before + 2, "cut write credits end with the planted faults");
 }
 
 /* A receiver overflow in two-way mode owes its credits, which come back as a dropped TLP's */

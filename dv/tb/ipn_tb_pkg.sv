@@ -29,7 +29,8 @@ package ipn_tb_pkg;
   import "DPI-C" function void ipn_model_rx_cut(
     input int port,
     input longint start_cycle,
-    input longint cycle
+    input longint cycle,
+    input int unsigned dw0
   );
   import "DPI-C" function void ipn_model_set_cfg(
     input int port,
@@ -747,7 +748,8 @@ package ipn_tb_pkg;
 
     function automatic void sample_reset(longint cycle);
       bit in_reset = !vif.glob_rst_n || !vif.rst_n;
-      if (!vif.rst_n && vif.glob_rst_n && rx_open) ipn_model_rx_cut(port, rx_start, cycle);
+      if (!vif.rst_n && vif.glob_rst_n && rx_open)
+        ipn_model_rx_cut(port, rx_start, cycle, rx_words.size() ? rx_words[0] : 0);
       if (!vif.rst_n) ipn_model_port_reset(port, cycle);
       if (in_reset) begin
         rx_open = 0;
