@@ -15,7 +15,8 @@
 #define BAR0_MSIX_PBA 0x3000
 
 /* Cells are register DWs. Each keeps the writes that may still decide a read, each landing at an
- * unknown cycle of [lo, hi]. hi is NEVER until a write queued behind posted traffic is placed. */
+ * unknown cycle of [lo, hi]. hi is NEVER until a write queued behind posted traffic is placed.
+ * when_decided marks a write that one-way mode may have taken at its decision. */
 typedef struct {
   long long lo;
   long long hi;
@@ -27,6 +28,7 @@ typedef struct {
   int marker;
   int choice;
   int alt;
+  int when_decided;
 } cell_write_t;
 
 /* A write folded into the base while a read may still see it leaves its bits open to reads
@@ -43,6 +45,7 @@ typedef struct {
 /* A BAR0 write of a port may wait behind the posted writes of that port that arrived first. A
  * marker is placed (hi known) once none of them is left. An early one may also have landed at its
  * decision, because the flip of the commit it was decided under is not yet known closely enough.
+ * One found to have landed at its decision is when_decided.
  * A DB_MASK write raises its events when it is placed. A walked one lands in the walk of a reset
  * of the other port, and a passable one was flushed by that reset, so the port's later forwarded
  * writes may leave before it lands. */
@@ -64,6 +67,7 @@ typedef struct {
   int walked;
   int reset_hit;
   int passable;
+  int when_decided;
   long long ahead_left;
   int has_mask;
   uint32_t mask_value;
@@ -198,6 +202,7 @@ static void cell_write(cell_t *cell, long long lo, long long hi, uint32_t value,
   write->marker = marker;
   write->choice = -1;
   write->alt = 0;
+  write->when_decided = 0;
 }
 
 static sample_t window_of(long long lo, long long hi) {
@@ -328,8 +333,19 @@ static int own_value_before(const cell_t *cell, long long start, uint32_t bit, i
   return known;
 }
 
+/* A write that one-way mode took, or may have taken, at its decision, ahead of the data its port
+ * had queued */
+static int landed_when_decided(const cell_write_t *write) {
+  const marker_t *marker;
+
+  if (write->marker < 0) return write->when_decided;
+  marker = &r.marker[write->marker];
+  return marker->early || marker->when_decided;
+}
+
 /* The earliest start of a write from the other port that explains a seen bit no other write
- * explains. Reads that return such a value must also follow the writes before it. */
+ * explains, and that waited in its queue. Reads that return such a value must also follow the
+ * writes before it. */
 static long long cell_source(const cell_t *cell, const sample_t *sample, uint32_t seen, int other) {
   long long lo = sample_floor(cell, sample);
   long long needed = -NEVER;
@@ -348,7 +364,7 @@ static long long cell_source(const cell_t *cell, const sample_t *sample, uint32_
       const cell_write_t *write = &cell->write[i];
 
       if (((write->value ^ seen) & bit) || !(write_live(cell, i, sample, lo) & bit)) continue;
-      if (write->writer != other) own = 1;
+      if (write->writer != other || landed_when_decided(write)) own = 1;
       else if (write->start < earliest) earliest = write->start;
     }
     if (!(hidden & bit) && !((cell->base ^ seen) & bit)) own = 1;
@@ -471,6 +487,7 @@ static int marker_release(int index) {
         continue;
       }
       write->hi = r.marker[index].hi;
+      write->when_decided = r.marker[index].early || r.marker[index].when_decided;
       write->marker = -1;
     }
   return referenced;
@@ -647,6 +664,7 @@ static void regs_resolve(void) {
       continue;
     }
     marker->queued = 0;
+    marker->when_decided = 1;
     if (marker->hi == NEVER) marker_place(i, decided);
     else if (marker->hi > decided) marker->hi = decided;
   }
@@ -1195,6 +1213,7 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
     }
     if (!cell || !bits) continue;
     cell_write(cell, lo, until, value, bits, maybe, port, tlp->start, at);
+    if (at < 0 && (states & 2)) cell->write[cell->count - 1].when_decided = 1;
     if (queued) r.marker[marker].queued = 1;
   }
 }

@@ -858,3 +858,57 @@ static void test_exit_order(void) {
   now += 100;
   check(ipn_model_final_check(now) == before + 1, "exit order ends with the planted fault");
 }
+
+/* S asks for SCRATCH3, then H writes 64 bytes toward S, which wait, and SCRATCH3 behind them.
+ * In two-way mode the write lands behind the data, so S's completion may not carry it before
+ * the data has left. With H the live one-way sender the write lands when decided, and S may
+ * read it at once. */
+static void test_scratch_passes_data(void) {
+  uint32_t out[32];
+  long long flip = 0;
+  int before;
+  int oneway;
+  int n;
+
+  for (oneway = 0; oneway < 2; oneway++) {
+    start_registers();
+    now = 900;
+    if (oneway) {
+      commit_mode(1);
+      now = 1001;
+      flip = now;
+      see_flip();
+    }
+    before = ipn_model_error_count();
+
+    now = 1003;
+    bar0_request(SECURE, 0x010C, 0x92);
+    now += 2;
+    host_data(140);
+    bar0_write(HOST, 0x010C, 0x5C5C0001u, 141);
+    now += 10;
+    if (oneway)
+      check(bar0_answer(SECURE, 0x010C, 0x92, 0x5C5C0001u) == IPN_MODEL_OK,
+            "one-way sender's scratchpad write read ahead of its data");
+    else
+      check(bar0_answer(SECURE, 0x010C, 0x92, 0x5C5C0001u) == IPN_MODEL_MISMATCH,
+            "scratchpad write read ahead of the writer's data found");
+
+    now += 20;
+    n = build_piece(out, 0x12300040ull, 16, 0, 16, 0xF, 0xF, SECURE_RID, 140);
+    check(ipn_model_tx_tlp(SECURE, now, now + 1, out, n, 0) == IPN_MODEL_OK, "data leaves S");
+    if (oneway) {
+      ipn_model_rx_release(HOST, flip + 256, 2, 5, 0, 0);
+      now = flip + 300;
+    } else {
+      release_posted(HOST, 16);
+      release_posted(HOST, 1);
+      now += 100;
+    }
+    check(bar0_read(SECURE, 0x010C, 0x93, 10, 0x5C5C0001u) == IPN_MODEL_OK,
+          "S reads the write after the data");
+    now += 100;
+    check(ipn_model_final_check(now) == before + !oneway,
+          "scratchpad order ends with the planted fault");
+  }
+}
