@@ -707,7 +707,7 @@ static void regs_update(void) {
       } else {
         at = (m.now > decided ? m.now : decided) + REGS_SLACK;
       }
-      if (!marker->early && at < walk_floor(marker)) at = walk_floor(marker);
+      if (at < walk_floor(marker)) at = walk_floor(marker);
       marker_place(i, at);
     }
     if (marker->hi < m.now - 2048 && !marker_release(i)) marker->used = 0;

@@ -250,6 +250,7 @@ int main(void) {
   test_scratch_reset_data();
   test_flushed_passed();
   test_scratch_walk_reset();
+  test_scratch_walk_entry();
   test_scratch_fold_order();
   test_entry_order();
   test_entry_reset();

@@ -599,6 +599,41 @@ static void test_scratch_walk_reset(void) {
   }
 }
 
+/* S resets while a commit that makes H the sender runs, and H writes SCRATCH5 after the reset's
+ * first cycle. The write may have landed at its decision or wait for the walk, so a further
+ * reset of S within the walk's bound may have discarded it. */
+static void test_scratch_walk_entry(void) {
+  long long first;
+  int before;
+
+  start_registers();
+  bar0_write(HOST, 0x0114, 0x01D0000Eu, 174);
+  now += 60;
+  release_posted(HOST, 1);
+  before = ipn_model_error_count();
+
+  commit_mode(1);
+  now += 10;
+  first = now;
+  reset_port(SECURE, 4);
+  set_port(SECURE, 0, 1, now);
+  now = first + 10;
+  bar0_write(HOST, 0x0114, 0x5C4A7C0Eu, 175);
+  release_posted(HOST, 1);
+  now = first + 50;
+  reset_port(SECURE, 3);
+  set_port(SECURE, 0, 1, now);
+  now = first + 100;
+  see_flip();
+  now = first + 150;
+  check(bar0_read(SECURE, 0x0114, 0x64, 4, 0x01D0000Eu) == IPN_MODEL_OK,
+        "new sender's write in the walk discarded by a further reset");
+  check(bar0_read(HOST, 0x0114, 0x65, 4, 0x5C4A7C0Eu) == IPN_MODEL_OK,
+        "new sender's write landed before a further reset");
+  now += 100;
+  check(ipn_model_final_check(now) == before, "new sender's write in the walk ends clean");
+}
+
 /* H's MSI-X entry write waits behind its data toward S when S resets, so it lands in the walk.
  * H's data after the reset may pass it there, so a message that leaves after that data may still
  * carry the old entry. */
