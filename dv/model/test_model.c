@@ -251,11 +251,13 @@ int main(void) {
   test_scratch_reset_data();
   test_flushed_passed();
   test_scratch_walk_reset();
+  test_scratch_walk_entry();
   test_scratch_fold_order();
   test_entry_order();
   test_entry_reset();
   test_entry_held();
   test_exit_order();
+  test_scratch_passes_data();
   test_one_way();
   test_pacer();
   test_exit();

@@ -599,6 +599,41 @@ static void test_scratch_walk_reset(void) {
   }
 }
 
+/* S resets while a commit that makes H the sender runs, and H writes SCRATCH5 after the reset's
+ * first cycle. The write may have landed at its decision or wait for the walk, so a further
+ * reset of S within the walk's bound may have discarded it. */
+static void test_scratch_walk_entry(void) {
+  long long first;
+  int before;
+
+  start_registers();
+  bar0_write(HOST, 0x0114, 0x01D0000Eu, 174);
+  now += 60;
+  release_posted(HOST, 1);
+  before = ipn_model_error_count();
+
+  commit_mode(1);
+  now += 10;
+  first = now;
+  reset_port(SECURE, 4);
+  set_port(SECURE, 0, 1, now);
+  now = first + 10;
+  bar0_write(HOST, 0x0114, 0x5C4A7C0Eu, 175);
+  release_posted(HOST, 1);
+  now = first + 50;
+  reset_port(SECURE, 3);
+  set_port(SECURE, 0, 1, now);
+  now = first + 100;
+  see_flip();
+  now = first + 150;
+  check(bar0_read(SECURE, 0x0114, 0x64, 4, 0x01D0000Eu) == IPN_MODEL_OK,
+        "new sender's write in the walk discarded by a further reset");
+  check(bar0_read(HOST, 0x0114, 0x65, 4, 0x5C4A7C0Eu) == IPN_MODEL_OK,
+        "new sender's write landed before a further reset");
+  now += 100;
+  check(ipn_model_final_check(now) == before, "new sender's write in the walk ends clean");
+}
+
 /* H's MSI-X entry write waits behind its data toward S when S resets, so it lands in the walk.
  * H's data after the reset may pass it there, so a message that leaves after that data may still
  * carry the old entry. */
@@ -857,4 +892,58 @@ static void test_exit_order(void) {
         "the writer reads its last write");
   now += 100;
   check(ipn_model_final_check(now) == before + 1, "exit order ends with the planted fault");
+}
+
+/* S asks for SCRATCH3, then H writes 64 bytes toward S, which wait, and SCRATCH3 behind them.
+ * In two-way mode the write lands behind the data, so S's completion may not carry it before
+ * the data has left. With H the live one-way sender the write lands when decided, and S may
+ * read it at once. */
+static void test_scratch_passes_data(void) {
+  uint32_t out[32];
+  long long flip = 0;
+  int before;
+  int oneway;
+  int n;
+
+  for (oneway = 0; oneway < 2; oneway++) {
+    start_registers();
+    now = 900;
+    if (oneway) {
+      commit_mode(1);
+      now = 1001;
+      flip = now;
+      see_flip();
+    }
+    before = ipn_model_error_count();
+
+    now = 1003;
+    bar0_request(SECURE, 0x010C, 0x92);
+    now += 2;
+    host_data(140);
+    bar0_write(HOST, 0x010C, 0x5C5C0001u, 141);
+    now += 10;
+    if (oneway)
+      check(bar0_answer(SECURE, 0x010C, 0x92, 0x5C5C0001u) == IPN_MODEL_OK,
+            "one-way sender's scratchpad write read ahead of its data");
+    else
+      check(bar0_answer(SECURE, 0x010C, 0x92, 0x5C5C0001u) == IPN_MODEL_MISMATCH,
+            "scratchpad write read ahead of the writer's data found");
+
+    now += 20;
+    n = build_piece(out, 0x12300040ull, 16, 0, 16, 0xF, 0xF, SECURE_RID, 140);
+    check(ipn_model_tx_tlp(SECURE, now, now + 1, out, n, 0) == IPN_MODEL_OK, "data leaves S");
+    if (oneway) {
+      ipn_model_rx_release(HOST, flip + 256, 2, 5, 0, 0);
+      now = flip + 300;
+    } else {
+      release_posted(HOST, 16);
+      release_posted(HOST, 1);
+      now += 100;
+    }
+    check(bar0_read(SECURE, 0x010C, 0x93, 10, 0x5C5C0001u) == IPN_MODEL_OK,
+          "S reads the write after the data");
+    now += 100;
+    check(ipn_model_final_check(now) == before + !oneway,
+          "scratchpad order ends with the planted fault");
+  }
 }
