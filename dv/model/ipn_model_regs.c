@@ -80,7 +80,9 @@ typedef struct {
   long long hi;
 } sample_t;
 
-/* Messages of one vector still allowed (owed_hi) and certainly due (owed_lo) */
+/* Messages of one vector still allowed (owed_hi) and certainly due (owed_lo). owed_lo_from is the
+ * earliest cycle of the event that made owed_lo certain, and certain_lo that of the latest certain
+ * event. */
 typedef struct {
   int owed_lo;
   int owed_hi;
@@ -88,6 +90,7 @@ typedef struct {
   long long changed_at;
   long long ring_start;
   long long certain_lo;
+  long long owed_lo_from;
 } vector_t;
 
 static struct {
@@ -558,6 +561,8 @@ static void vector_event(int port, int n, long long lo, long long hi, int certai
   int blocked_long = !port_may_send(port, lo - REGS_SETTLE, hi, &port_certain) ||
                      (cell_certain(&r.table[port][n][3], lo - REGS_SETTLE, hi, 1, &value) && value);
 
+  if (certain && !vector->owed_lo) vector->owed_lo_from = lo;
+
   /* A masked vector keeps one pending bit, so its events merge into one message */
   if (blocked_long && vector->owed_hi >= 1) {
     if (certain) vector->owed_lo = 1;
@@ -568,6 +573,16 @@ static void vector_event(int port, int n, long long lo, long long hi, int certai
   if (certain && lo > vector->certain_lo) vector->certain_lo = lo;
   if (vector->owed_since == NEVER) vector->owed_since = lo;
   vector->changed_at = hi;
+}
+
+/* A certain event of the ring that lands from cycle lo may not have happened after all. The vector
+ * is then no longer surely owed, unless another certain event made it so. */
+static void ring_event_doubt(int port, int n, long long lo, long long cycle) {
+  vector_t *vector = &r.vector[port][n];
+
+  if (!vector->owed_lo || vector->owed_lo_from != lo || vector->certain_lo != lo) return;
+  vector->owed_lo = 0;
+  if (vector->changed_at < cycle) vector->changed_at = cycle;
 }
 
 /* A ring whose place in the queue is known decides its events */
@@ -981,6 +996,11 @@ static void regs_reset_port(int port, long long cycle) {
     if (marker->hi == NEVER) {
       marker->hi = cycle;
       if (1 - marker->ingress != port) ring_land(1 - marker->ingress, marker);
+    } else if (!other) {
+      /* A placed ring of this port that may reach the head in the reset's first cycle or later
+       * may be discarded, so the events it raised on the other port may not have happened */
+      for (n = 0; n < MSIX_VECTORS; n++)
+        if ((marker->ring >> n) & 1) ring_event_doubt(1 - port, n, marker->end, cycle);
     }
     for (k = 0; k < r.status[1 - marker->ingress].count; k++)
       if (r.status[1 - marker->ingress].write[k].marker == i)

@@ -379,6 +379,36 @@ static void test_mask_order(void) {
   check(ipn_model_final_check(now) == before + 1, "mask order ends with the planted fault");
 }
 
+/* H rings bit 7 of S and resets 10 cycles later, when the ring may still be on its way, so S's
+ * PBA may show vector 7 clear. A reset 40 cycles after the ring comes after its latest landing,
+ * and the event must then be pending. */
+static void test_ring_reset_race(void) {
+  int before;
+  int gap;
+
+  for (gap = 10; gap <= 40; gap += 30) {
+    start_registers();
+    bar0_write(SECURE, 0x0004, ~(1u << 7), 95);
+    now += 60;
+    release_posted(SECURE, 1);
+    now += 100;
+    before = ipn_model_error_count();
+
+    bar0_write(HOST, 0x0008, 1u << 7, 96);
+    now += 2;
+    release_posted(HOST, 1);
+    now += gap - 2;
+    reset_port(HOST, 4);
+    set_port(HOST, 0, 1, now);
+    now += 100;
+    check(bar0_read(SECURE, 0x3000, 0x64, 10, 0) == (gap == 10 ? IPN_MODEL_OK : IPN_MODEL_MISMATCH),
+          gap == 10 ? "ring cut by its port's reset raised nothing"
+                    : "event of a ring that landed before the reset missing from the PBA found");
+    now += 100;
+    check(ipn_model_final_check(now) == before + (gap == 40), "ring and reset race ends as planted");
+  }
+}
+
 /* S writes its MSI-X entry and SCRATCH3 while port H is in reset. The reset flushes S's queue,
  * so the writes take effect within 72 cycles of the reset's first cycle and the message of a
  * later ring carries the new entry. The scratchpad write started after the reset's first cycle, so
