@@ -1056,6 +1056,23 @@ static uint32_t bytes_mask(int be) {
   return mask;
 }
 
+/* A ring of the other port placed before this mask write was known took its bits as unmasked.
+ * When the write masks a bit and may land before the ring does, the ring may have found it
+ * masked and raised nothing. */
+static void ring_mask_doubt(int port, long long lo, uint32_t masked) {
+  int i;
+  int n;
+
+  for (i = 0; i < REGS_MARKERS; i++) {
+    const marker_t *marker = &r.marker[i];
+
+    if (!marker->used || marker->ingress != 1 - port || !(marker->ring & masked)) continue;
+    if (marker->hi == NEVER || marker->hi < lo) continue;
+    for (n = 0; n < MSIX_VECTORS; n++)
+      if ((marker->ring & masked) >> n & 1) ring_event_doubt(port, n, marker->end, lo);
+  }
+}
+
 /* An unmask of a bit whose status may be set raises an event. The port's own earlier writes have
  * landed by then, and rings from the other side may land anywhere in the window. */
 static void mask_written(int port, long long lo, long long hi, uint32_t value, uint32_t bits,
@@ -1192,6 +1209,7 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
       bits &= data;
     } else if (offset == BAR0_DB_MASK) {
       cell = &r.mask[port];
+      ring_mask_doubt(port, lo, data & bits);
       if (queued) {
         r.marker[marker].has_mask = 1;
         r.marker[marker].mask_value = data;

@@ -245,6 +245,7 @@ int main(void) {
   test_register_discard();
   test_register_offer();
   test_mask_order();
+  test_ring_mask_race();
   test_ring_reset_race();
   test_flushed_write();
   test_scratch_reset_edge();

@@ -379,6 +379,42 @@ static void test_mask_order(void) {
   check(ipn_model_final_check(now) == before + 1, "mask order ends with the planted fault");
 }
 
+/* S rings bit 5 of H, which H has unmasked, and H masks the bit again 3 cycles later, before
+ * the ring can have landed. The ring may find the bit masked, so H's PBA may show vector 5 clear.
+ * Without the mask write the ring surely raised an event, which waits in the PBA. */
+static void test_ring_mask_race(void) {
+  int before;
+  int masked;
+
+  for (masked = 0; masked < 2; masked++) {
+    start_registers();
+    bar0_write(HOST, 0x0004, ~(1u << 5), 90);
+    now += 60;
+    release_posted(HOST, 1);
+    now += 100;
+    before = ipn_model_error_count();
+
+    bar0_write(SECURE, 0x0008, 1u << 5, 91);
+    now += 3;
+    if (masked) bar0_write(HOST, 0x0004, 0xFFFFFFFFu, 92);
+    now += 40;
+    release_posted(SECURE, 1);
+    if (masked) release_posted(HOST, 1);
+    now += 100;
+    if (masked) {
+      check(bar0_read(HOST, 0x3000, 0x60, 10, 0) == IPN_MODEL_OK,
+            "ring that met the mask write raised nothing");
+      check(bar0_read(HOST, 0x3000, 0x61, 10, 1u << 5) == IPN_MODEL_OK,
+            "ring that landed before the mask write is pending");
+    } else {
+      check(bar0_read(HOST, 0x3000, 0x62, 10, 0) == IPN_MODEL_MISMATCH,
+            "event of an unmasked ring missing from the PBA found");
+    }
+    now += 100;
+    check(ipn_model_final_check(now) == before + !masked, "ring and mask race ends as planted");
+  }
+}
+
 /* H rings bit 7 of S and resets 10 cycles later, when the ring may still be on its way, so S's
  * PBA may show vector 7 clear. A reset 40 cycles after the ring comes after its latest landing,
  * and the event must then be pending. */
