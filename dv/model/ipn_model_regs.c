@@ -84,7 +84,9 @@ typedef struct {
   long long hi;
 } sample_t;
 
-/* Messages of one vector still allowed (owed_hi) and certainly due (owed_lo) */
+/* Messages of one vector still allowed (owed_hi) and certainly due (owed_lo). owed_lo_from is the
+ * earliest cycle of the event that made owed_lo certain, and certain_lo that of the latest certain
+ * event. */
 typedef struct {
   int owed_lo;
   int owed_hi;
@@ -92,6 +94,7 @@ typedef struct {
   long long changed_at;
   long long ring_start;
   long long certain_lo;
+  long long owed_lo_from;
 } vector_t;
 
 static struct {
@@ -575,6 +578,8 @@ static void vector_event(int port, int n, long long lo, long long hi, int certai
   int blocked_long = !port_may_send(port, lo - REGS_SETTLE, hi, &port_certain) ||
                      (cell_certain(&r.table[port][n][3], lo - REGS_SETTLE, hi, 1, &value) && value);
 
+  if (certain && !vector->owed_lo) vector->owed_lo_from = lo;
+
   /* A masked vector keeps one pending bit, so its events merge into one message */
   if (blocked_long && vector->owed_hi >= 1) {
     if (certain) vector->owed_lo = 1;
@@ -585,6 +590,16 @@ static void vector_event(int port, int n, long long lo, long long hi, int certai
   if (certain && lo > vector->certain_lo) vector->certain_lo = lo;
   if (vector->owed_since == NEVER) vector->owed_since = lo;
   vector->changed_at = hi;
+}
+
+/* A certain event of the ring that lands from cycle lo may not have happened after all. The vector
+ * is then no longer surely owed, unless another certain event made it so. */
+static void ring_event_doubt(int port, int n, long long lo, long long cycle) {
+  vector_t *vector = &r.vector[port][n];
+
+  if (!vector->owed_lo || vector->owed_lo_from != lo || vector->certain_lo != lo) return;
+  vector->owed_lo = 0;
+  if (vector->changed_at < cycle) vector->changed_at = cycle;
 }
 
 /* A ring whose place in the queue is known decides its events */
@@ -999,6 +1014,11 @@ static void regs_reset_port(int port, long long cycle) {
     if (marker->hi == NEVER) {
       marker->hi = cycle;
       if (1 - marker->ingress != port) ring_land(1 - marker->ingress, marker);
+    } else if (!other) {
+      /* A placed ring of this port that may reach the head in the reset's first cycle or later
+       * may be discarded, so the events it raised on the other port may not have happened */
+      for (n = 0; n < MSIX_VECTORS; n++)
+        if ((marker->ring >> n) & 1) ring_event_doubt(1 - port, n, marker->end, cycle);
     }
     for (k = 0; k < r.status[1 - marker->ingress].count; k++)
       if (r.status[1 - marker->ingress].write[k].marker == i)
@@ -1052,6 +1072,23 @@ static uint32_t bytes_mask(int be) {
   for (b = 0; b < 4; b++)
     if ((be >> b) & 1) mask |= 0xFFu << (8 * b);
   return mask;
+}
+
+/* A ring of the other port placed before this mask write was known took its bits as unmasked.
+ * When the write masks a bit and may land before the ring does, the ring may have found it
+ * masked and raised nothing. */
+static void ring_mask_doubt(int port, long long lo, uint32_t masked) {
+  int i;
+  int n;
+
+  for (i = 0; i < REGS_MARKERS; i++) {
+    const marker_t *marker = &r.marker[i];
+
+    if (!marker->used || marker->ingress != 1 - port || !(marker->ring & masked)) continue;
+    if (marker->hi == NEVER || marker->hi < lo) continue;
+    for (n = 0; n < MSIX_VECTORS; n++)
+      if ((marker->ring & masked) >> n & 1) ring_event_doubt(port, n, marker->end, lo);
+  }
 }
 
 /* An unmask of a bit whose status may be set raises an event. The port's own earlier writes have
@@ -1190,6 +1227,7 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
       bits &= data;
     } else if (offset == BAR0_DB_MASK) {
       cell = &r.mask[port];
+      ring_mask_doubt(port, lo, data & bits);
       if (queued) {
         r.marker[marker].has_mask = 1;
         r.marker[marker].mask_value = data;
