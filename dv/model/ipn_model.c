@@ -252,6 +252,7 @@ typedef struct {
   item_t item;
   int type;
   uint32_t header[4];
+  long long end;
   int optional;
   int unordered;
   int held;

@@ -617,6 +617,7 @@ static error_request_t *expect_error(tlp_t *tlp, int choice, int alt, int type) 
   error->item.choice = choice;
   error->item.alt = alt;
   error->type = type;
+  error->end = tlp->end;
   memcpy(error->header, tlp->header, sizeof(error->header));
   if (tlp->hdr == 3) error->header[3] = 0;
 

@@ -295,8 +295,17 @@ void ipn_model_port_reset(int port, long long cycle) {
 
     if (!cpl->item.done && cpl->send_deadline == NEVER) cpl->send_deadline = cycle;
   }
+  /* A TLP that ended in the LOST_WINDOW cycles before the reset may still be in the pipeline
+   * rather than queued, and its request then comes after the reset */
   queue = &m.error_queue[port];
-  for (i = queue->head; i < queue->count; i++) queue->slot[i]->done = 1;
+  for (i = queue->head; i < queue->count; i++) {
+    error_request_t *error = (error_request_t *)queue->slot[i];
+
+    if (error->end >= m.reset_first[port] - LOST_WINDOW && error->end < m.reset_first[port])
+      error->optional = 1;
+    else
+      error->item.done = 1;
+  }
 
   /* Credit state restarts */
   check_releases(port, cycle);

@@ -232,6 +232,7 @@ int main(void) {
   test_bme_counting();
   test_split_write_reset();
   test_reset_edge();
+  test_reset_late_report();
   test_credits_counted_once();
   test_credits();
   test_reset_cut();

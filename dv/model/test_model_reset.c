@@ -341,6 +341,38 @@ static void test_reset_edge(void) {
   check(ipn_model_final_check(now) == before + wrong, "reset edge ends with the planted faults");
 }
 
+/* A UR write that ends 3 cycles before its port's reset may still be in the pipeline, so its
+ * request may come after the reset. One that ended 20 cycles before was queued and is lost. */
+static void test_reset_late_report(void) {
+  uint32_t in[16];
+  uint32_t early[4];
+  uint32_t late[4];
+  int n;
+  int before;
+
+  start();
+  before = ipn_model_error_count();
+  n = build_mwr(in, 0x70000000ull, 1, 0xF, 0, HOST_RID, 31, 0, 0);
+  ipn_model_rx_tlp(HOST, now, now, in, n, 0, 0);
+  memcpy(early, in, 3 * sizeof(uint32_t));
+  early[3] = 0;
+  now += 17;
+  n = build_mwr(in, 0x70001000ull, 1, 0xF, 0, HOST_RID, 32, 0, 0);
+  ipn_model_rx_tlp(HOST, now, now, in, n, 0, 0);
+  memcpy(late, in, 3 * sizeof(uint32_t));
+  late[3] = 0;
+  now += 3;
+  reset_port(HOST, 3);
+  now += 2;
+  check(ipn_model_err_req(HOST, now, 20, late) == IPN_MODEL_OK,
+        "request of a TLP just before the reset comes after it");
+  now += 2;
+  check(ipn_model_err_req(HOST, now, 20, early) == IPN_MODEL_MISMATCH,
+        "request queued before the reset found after it");
+  now += 100;
+  check(ipn_model_final_check(now) == before + 1, "late report ends with the planted fault");
+}
+
 /* A write that gains a decision after its credits were tallied is counted once */
 static void test_credits_counted_once(void) {
   uint32_t in[80];
