@@ -45,7 +45,9 @@ typedef struct {
 /* A BAR0 write of a port may wait behind the posted writes of that port that arrived first. A
  * marker is placed (hi known) once none of them is left. An early one may also have landed at its
  * decision, because the flip of the commit it was decided under is not yet known closely enough.
- * One found to have landed at its decision is when_decided.
+ * One found to have landed at its decision is when_decided. An early scratchpad write that a
+ * reset of the other port cut in its first cycle is cut: it lands at its decision if the flip
+ * takes it then, and is discarded if it turns out to have waited in the queue.
  * A DB_MASK write raises its events when it is placed. A walked one lands in the walk of a reset
  * of the other port, and a passable one was flushed by that reset, so the port's later forwarded
  * writes may leave before it lands. */
@@ -67,6 +69,7 @@ typedef struct {
   int walked;
   int reset_hit;
   int passable;
+  int cut;
   int when_decided;
   long long ahead_left;
   int has_mask;
@@ -513,6 +516,20 @@ static void marker_drop(int index) {
   }
 }
 
+/* A cut write found to have landed at its decision surely happened */
+static void marker_settle(int index) {
+  cell_t *cells[REGS_CELLS];
+  int count = marker_cells(cells);
+  int c;
+  int k;
+
+  r.marker[index].maybe = 0;
+  r.marker[index].cut = 0;
+  for (c = 0; c < count; c++)
+    for (k = 0; k < cells[c]->count; k++)
+      if (cells[c]->write[k].marker == index) cells[c]->write[k].maybe = 0;
+}
+
 /* A write that landed when decided may instead have been lost in the pipeline by a reset of its
  * own port, and then it never landed */
 static void prompt_lost(int index) {
@@ -674,10 +691,15 @@ static void regs_resolve(void) {
     states = regs_prompt_states(marker->ingress, marker->start, marker->end);
     if (states == 3) continue;
     marker->early = 0;
+    if (states == 1 && marker->cut) {
+      marker_drop(i);
+      continue;
+    }
     if (states == 1) {
       if (marker->ahead_left + 1 > marker->lo) marker_raise(i, marker->ahead_left + 1);
       continue;
     }
+    if (marker->cut) marker_settle(i);
     marker->queued = 0;
     marker->when_decided = 1;
     if (marker->hi == NEVER) marker_place(i, decided);
@@ -962,6 +984,7 @@ static void regs_reset_port(int port, long long cycle) {
     if (!other && !marker->is_ring && !marker->queued && !marker->walked &&
         marker->end >= cycle - LOST_WINDOW && marker->end < cycle) {
       marker->maybe = 1;
+      marker->cut = 0;
       prompt_lost(i);
       continue;
     }
@@ -1137,6 +1160,7 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
   int early = states == 3;
   int walked = 0;
   int discarded = 0;
+  int early_cut = 0;
   long long cut = NEVER;
   int marker;
   int i;
@@ -1158,12 +1182,16 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
    * first cycle or before. The other port's reset flushes the queue of a later scratchpad write
    * and of a write to the writer's own registers, which then land in the reset's walk. A write
    * that surely lands when decided, in live one-way mode, waits in no queue, and the receiver's
-   * reset must not change what the sender sees. */
+   * reset must not change what the sender sees. An early write may turn out to be either, so it
+   * stays open until the flip is known. */
   if (m.reset_last[port] >= tlp->start) cut = m.reset_start[port];
   if (m.reset_last[other] >= tlp->start && scratch && !prompt &&
       tlp->start <= m.reset_start[other] && m.reset_start[other] < cut)
     cut = m.reset_start[other];
-  if (cut != NEVER) {
+  if (cut != NEVER && early && cut == m.reset_start[other] && m.reset_last[port] < tlp->start) {
+    early_cut = 1;
+    maybe = 1;
+  } else if (cut != NEVER) {
     if (cut - 1 < lo || posted_surely_ahead(port, tlp->start, NULL)) discarded = 1;
     prompt = 1;
     maybe = 1;
@@ -1192,6 +1220,10 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
     r.marker[marker].queued = is_ring;
     r.marker[marker].early = early && !is_ring;
     r.marker[marker].commit = m.commit_tag;
+    if (early_cut && !is_ring) {
+      r.marker[marker].cut = 1;
+      r.marker[marker].hi = hi;
+    }
     if (walked && !is_ring) {
       r.marker[marker].walked = 1;
       r.marker[marker].hi = hi;
@@ -1202,8 +1234,8 @@ static void regs_bar0_write(const tlp_t *tlp, int choice, int alt, int no_ring) 
     int be = i == 0 ? tlp->first_be : tlp->last_be;
     uint32_t data = tlp->dw[tlp->hdr + i];
     uint32_t bits = bytes_mask(be);
-    int queued = !prompt && marker >= 0;
-    int at = queued || (walked && marker >= 0) ? marker : -1;
+    int queued = !prompt && !early_cut && marker >= 0;
+    int at = queued || ((walked || early_cut) && marker >= 0) ? marker : -1;
     long long until = queued ? NEVER : hi;
     cell_t *cell = NULL;
     uint32_t value = data;

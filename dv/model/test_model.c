@@ -260,6 +260,7 @@ int main(void) {
   test_entry_held();
   test_exit_order();
   test_scratch_passes_data();
+  test_scratch_reset_early();
   test_one_way();
   test_pacer();
   test_exit();

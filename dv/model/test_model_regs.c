@@ -1013,3 +1013,62 @@ static void test_scratch_passes_data(void) {
           "scratchpad order ends with the planted fault");
   }
 }
+
+/* S resets in the cycle of H's SCRATCH6 write, while a commit leaves one-way mode with H sending
+ * (flip seen later), enters it with H sending (flip seen later) or entered it a cycle before. The
+ * write waited in the queue only in the second case, so only there is it discarded. */
+static void test_scratch_reset_early(void) {
+  long long first;
+  int before;
+  int variant;
+
+  for (variant = 0; variant < 3; variant++) {
+    int kept = variant != 1;
+
+    start_registers();
+    if (variant == 0) axi_write(0x002C, 30000);
+    bar0_write(HOST, 0x0118, 0x01D00011u, 180);
+    now += 60;
+    release_posted(HOST, 1);
+    now = 900;
+    commit_mode(1);
+    if (variant == 0) {
+      now = 1001;
+      see_flip();
+      now = 1100;
+      axi_write(0x0040, 1);
+      axi_write(0x0480, 0);
+      axi_write(0x0010, 1);
+    }
+    before = ipn_model_error_count();
+
+    now += 10;
+    first = now;
+    ipn_model_port_reset(SECURE, now);
+    bar0_write(HOST, 0x0118, 0x5C4A7C11u, 181);
+    if (variant == 1) release_posted(HOST, 1);
+    if (variant == 2) see_flip();
+    else now++;
+    while (now < first + 4) ipn_model_port_reset(SECURE, now++);
+    set_port(SECURE, 0, 1, now);
+    if (variant == 2) {
+      ipn_model_rx_release(HOST, first + 256, 1, 1, 0, 0);
+      now = first + 300;
+    } else {
+      now = first + 40;
+      see_flip();
+      if (variant == 0) release_posted(HOST, 1);
+    }
+
+    now = first + 350;
+    check(bar0_read(HOST, 0x0118, 0x66, 4, kept ? 0x5C4A7C11u : 0x01D00011u) == IPN_MODEL_OK,
+          kept ? "write taken at its decision kept by the receiver's reset"
+               : "queued write in the reset's first cycle discarded");
+    check(bar0_read(SECURE, 0x0118, 0x67, 4, kept ? 0x01D00011u : 0x5C4A7C11u) ==
+              IPN_MODEL_MISMATCH,
+          kept ? "write taken at its decision lost" : "discarded write seen");
+    now += 100;
+    check(ipn_model_final_check(now) == before + 1,
+          "early write in the reset's first cycle ends with the planted fault");
+  }
+}
