@@ -791,7 +791,9 @@ came in the reset's first cycle or before and it has not yet taken effect, becau
 data written ahead of it went toward the reset port. A scratchpad write whose start beat
 comes after the first cycle of the other port's reset takes effect when it is decided, in
 order with the other register writes of its port as above, unless a further reset starts
-before it has taken effect. A discarded register write counts nowhere.
+before it has taken effect. A register write that takes effect when it is decided (in one-way
+mode, below) does not wait, so no reset of the other port discards it. A discarded register
+write counts nowhere.
 
 While the queue goes through flushed entries, a register write or doorbell ring of the
 port that reaches the head waits there until the last flushed entry has been gone through,
