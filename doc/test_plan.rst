@@ -1013,7 +1013,9 @@ Test                           What it drives
                                flip cycle. At the end the run needs an entry, an exit and a reset
                                within 72 cycles of another, credits come home in two-way mode, and
                                a scratchpad written by each port reads back from both. Also run
-                               on the posted-only build
+                               on the posted-only build. Six of its ten seeds in the test list
+                               fail, for the model faults and open cases that the README's
+                               known issues and ``dv/tests/known_failures.list`` give
 ``oneway_withheld``            The receiver's credits withheld; the sender's writes beyond the
                                room are dropped, its BAR0 writes take effect and its errors are
                                reported (R2)
