@@ -206,7 +206,9 @@ int ipn_model_err_req(int port, long long cycle, int type, const uint32_t *heade
       int j;
 
       /* A held request may be decided after later TLPs of its port, except after a later
-       * request that waits behind it */
+       * request that waits behind it. An optional request that is passed tells nothing of its
+       * outcome: a full queue or a reset of the port may have discarded it after the decision
+       * was counted. */
       for (j = queue->head; j < i && !error->unordered; j++) {
         error_request_t *earlier = (error_request_t *)queue->slot[j];
 
@@ -214,7 +216,7 @@ int ipn_model_err_req(int port, long long cycle, int type, const uint32_t *heade
           continue;
         if (earlier->unordered) continue;
         if (earlier->held && !error->chained) continue;
-        if (choice_drop(earlier->item.choice, earlier->item.alt)) continue;
+        if (!earlier->optional && choice_drop(earlier->item.choice, earlier->item.alt)) continue;
         if (earlier->held && !earlier->optional) {
           if (!passed) passed = earlier;
           continue;
