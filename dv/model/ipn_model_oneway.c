@@ -28,7 +28,9 @@ enum { FAULT_BETWEEN, FAULT_SILENT, FAULT_CAP, FAULT_OWED, FAULT_SLOW, FAULT_ABO
 enum { HOLD_NONE, HOLD_RECORD, HOLD_REGISTER, HOLD_DROP };
 
 /* A posted TLP of a port. Its outcomes say how long it keeps its queue entry. A TLP of the
- * sender that may have found no room (roomless) may have no entry at all. */
+ * sender that may have found no room (roomless) may have no entry at all. Entries folded away
+ * ahead of it leave the last cycle they may have held theirs in ahead_hi, because a drop
+ * behind them still retires after them. */
 typedef struct {
   long long seq;
   long long start;
@@ -37,6 +39,7 @@ typedef struct {
   int pd;
   int roomless;
   int choice;
+  long long ahead_hi;
   posted_t *record[MAX_ALTS];
 } ow_entry_t;
 
@@ -89,6 +92,7 @@ static struct {
   int entries[2];
   int entry_capacity[2];
   long long base[2][2];
+  long long folded_hi[2];
   ow_release_t *release[2];
   int releases[2];
   int release_capacity[2];
@@ -140,6 +144,11 @@ static int alt_alive(int choice, int alt) {
   return choice < 0 || alt_state(choice, alt) != STATE_DEAD;
 }
 
+/* The hold bound of the entries ahead, with those already folded away */
+static long long ahead_with_folded(const ow_entry_t *entry, long long ahead_hi) {
+  return entry->ahead_hi > ahead_hi ? entry->ahead_hi : ahead_hi;
+}
+
 /* ------------------------------------------------------------------------------------ */
 /* State of a port */
 
@@ -148,6 +157,7 @@ static void ow_clear_port(int port) {
 
   for (i = 0; i < ow.entries[port]; i++) free(ow.entry[port][i]);
   ow.entries[port] = 0;
+  ow.folded_hi[port] = -NEVER;
   ow.releases[port] = 0;
   memset(ow.base[port], 0, sizeof(ow.base[port]));
   memset(ow.release_base[port], 0, sizeof(ow.release_base[port]));
@@ -321,6 +331,7 @@ static void ow_sum(int port, long long at, ow_sum_t *sum) {
     int k;
 
     if (entry->start > at) break;
+    ahead_hi = ahead_with_folded(entry, ahead_hi);
     flushed = ow_flushed(1 - port, entry->start, at);
     entry_credits(entry, lo, hi);
     if (entry->choice >= 0) {
@@ -392,6 +403,8 @@ static void ow_rx_posted(tlp_t *tlp) {
   entry->pd = data_credits(tlp);
   entry->roomless = tlp->overflow_oneway;
   entry->choice = -1;
+  entry->ahead_hi = ow.folded_hi[port];
+  ow.folded_hi[port] = -NEVER;
   ow.entry[port][ow.entries[port]++] = entry;
 }
 
@@ -414,6 +427,8 @@ static int ow_rx_cut(int port, long long start, long long cycle, int ph, int pd)
   entry->ph = ph;
   entry->pd = pd;
   entry->choice = -1;
+  entry->ahead_hi = ow.folded_hi[port];
+  ow.folded_hi[port] = -NEVER;
   ow.entry[port][ow.entries[port]++] = entry;
   return 1;
 }

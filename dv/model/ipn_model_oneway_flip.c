@@ -33,12 +33,14 @@ static void ow_dump(int port, long long at) {
   if (!m.trace) return;
   for (i = 0; i < ow.entries[port]; i++) {
     const ow_entry_t *entry = ow.entry[port][i];
-    long long entry_hi = entry_hold_hi(entry, ahead_hi);
+    long long entry_hi;
     int certain = entry->choice >= 0;
     int flushed;
     int k;
 
     if (entry->start > at) break;
+    ahead_hi = ahead_with_folded(entry, ahead_hi);
+    entry_hi = entry_hold_hi(entry, ahead_hi);
     flushed = ow_flushed(1 - port, entry->start, at);
     for (k = 0; entry->choice >= 0 && k < m.choice[entry->choice].alt_count; k++) {
       const outcome_t *out = &m.choice[entry->choice].alt[k];
@@ -374,6 +376,7 @@ static void ow_port_reset(int port, long long cycle) {
 static void ow_prune(int port) {
   long long oldest = m.now - OW_DEFER - LONGEST_TLP;
   long long ahead_hi = -NEVER;
+  long long folded_hi = -NEVER;
   int kept = 0;
   int i;
   int index;
@@ -403,24 +406,35 @@ static void ow_prune(int port) {
     ow_entry_t *entry = ow.entry[port][i];
     long long lo[2];
     long long hi[2];
-    long long entry_hi = entry_hold_hi(entry, ahead_hi);
-    int gone = entry->choice >= 0 && entry->end + DECIDE_SLACK < oldest &&
-               popcount(m.choice[entry->choice].alive) == 1 && entry_hi < oldest;
+    long long entry_hi;
+    int gone;
 
+    ahead_hi = ahead_with_folded(entry, ahead_hi);
+    entry_hi = entry_hold_hi(entry, ahead_hi);
+    gone = entry->choice >= 0 && entry->end + DECIDE_SLACK < oldest &&
+           popcount(m.choice[entry->choice].alive) == 1 && entry_hi < oldest;
     if (entry_hi > ahead_hi) ahead_hi = entry_hi;
     if (gone) {
       entry_credits(entry, lo, hi);
       gone = lo[0] == hi[0] && lo[1] == hi[1];
     }
+
+    /* The bound of a folded entry stays with the next entry kept, so the drops behind it are
+     * still held one cycle past it */
     if (gone) {
+      folded_hi = ahead_with_folded(entry, folded_hi);
+      if (entry_hi > folded_hi) folded_hi = entry_hi;
       ow.base[port][0] += lo[0];
       ow.base[port][1] += lo[1];
       free(entry);
       continue;
     }
+    entry->ahead_hi = ahead_with_folded(entry, folded_hi);
+    folded_hi = -NEVER;
     ow.entry[port][kept++] = entry;
   }
   ow.entries[port] = kept;
+  if (folded_hi > ow.folded_hi[port]) ow.folded_hi[port] = folded_hi;
 
   index = release_index(port, oldest);
   if (index > 0) {
