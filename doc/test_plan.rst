@@ -1204,9 +1204,10 @@ Test                     What it checks
 ``parser_random``        Every TLP kind and malformed case, back-to-back single-beat TLPs,
                          allocation refusals and resets in mid-TLP, against a C model. Half
                          of the random blocks and the reset phase raise the RX hold of a
-                         one-way entry, keeping a beat on offer for a few cycles or offering
-                         noise between TLPs. Ready must be low exactly while the hold is up,
-                         and no beat offered under it may be taken
+                         one-way entry, inside TLPs and between them, where a start beat or
+                         noise stays on offer for a few cycles. Ready must be low exactly
+                         while the hold is up and no TLP is open, so a started TLP finishes,
+                         and no beat offered then may be taken
 ``builder_random``       Egress pieces, headers and payload beat by beat against a C model,
                          with credits, MPS changes, Bus Master Enable, flushes and egress
                          resets, driving the real posted queue. Before each burst phase the
@@ -1250,6 +1251,13 @@ Test                     What it checks
                          a flush and a Bus Master Enable drop. ``builder_discard_egress_2``
                          failed on the RTL before the start mark, which counted a write whose
                          first piece had gone
+``unit_topcheck_wrap``   The top checker alone: 700 rounds in which a BAR0 read takes its
+                         stamp, often just below a wrap of the 8-bit arrival count, one to
+                         three entries are allocated before its record comes, and a later
+                         register write is queued when it executes. The read and the write
+                         must get the numbers of their arrivals, and ``a_read_after_registers``
+                         must hold. With the checker's earlier numbering a read stamped 255
+                         took number 511, and the test fails
 ``unit_xlate``           The decision table and the local completer against a model, with
                          random configuration and epoch flips. A model of the segment tables
                          of both epochs answers the translator's lookups one cycle later, as

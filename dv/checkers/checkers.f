@@ -22,3 +22,4 @@ dv/checkers/ipn_audit_log_checker.sv
 dv/checkers/ipn_commit_seq_checker.sv
 dv/checkers/ipn_np_hold_checker.sv
 dv/checkers/ipn_top_checker.sv
+dv/checkers/ipn_top_checker_bind.sv
