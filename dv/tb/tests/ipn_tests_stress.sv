@@ -282,29 +282,21 @@ class ipn_tests_stress extends ipn_tests_registers;
       end
       if (mgmt.irq !== 1'b1) begin
         tb_fail($sformatf("%s commit of cycle %0d not live after %0d cycles",
-                          commit_kind_name(kind), commit_accepted, waited));
+                          ipn_tests_commit::commit_kind_name(kind), commit_accepted, waited));
       end else begin
         longint latency = tb_cycle - 1 - commit_accepted;
         flip_latency[kind] = latency;
         if (latency > worst_latency[kind]) worst_latency[kind] = latency;
       end
       commit_wait(status);
-      if (status[1]) tb_fail($sformatf("%s commit of cycle %0d refused", commit_kind_name(kind),
-                                       commit_accepted));
+      if (status[1])
+        tb_fail($sformatf("%s commit of cycle %0d refused",
+                          ipn_tests_commit::commit_kind_name(kind), commit_accepted));
       live_mode = next_mode;
       entry_sender = -1;
       commit_open = 0;
     end
   endtask
-
-  static function string commit_kind_name(int kind);
-    case (kind)
-      0: return "window";
-      1: return "entry";
-      2: return "exit";
-      default: return "turn";
-    endcase
-  endfunction
 
   // Commits that enter, leave and turn one-way mode under traffic both ways, with rings and every
   // kind of BAR0 register write and read, partner stalls, and port resets at random times, in
